@@ -1,0 +1,223 @@
+Pipersville-DMC microarchitecture
+=================================
+
+.. UNITS-AND-PIPELINES: the sections on units, data flow, pipelines, buffers
+   and flow control go above the interface section.
+
+Unit interfaces
+---------------
+
+Every signal between units is named after the unit that drives it. A valid and
+ready pair transfers in the cycle both are high, and the sender holds its
+payload stable while valid is high and ready is low. Every output listed here
+is a flop output unless the row says it is combinational. Widths come from the
+include files in ``rtl/include``. A per-port bus carries port ``p`` in slice
+``p``, and a per-entry bus carries entry ``e`` in slice ``e``.
+
+Read lines, pv_port to pv_msk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =========  ==================================================
+signal                    width      meaning
+========================  =========  ==================================================
+port_ar_valid             1 a port   a line read request is offered
+port_ar_line              29         line address (byte address bits 34 to 6)
+port_ar_mask              8          demand words, never zero
+port_ar_sig               16         requester signature from ARUSER
+port_ar_qos               4          max(ARQOS, the port's priority register)
+port_ar_tag               6          response tag, unique among the port's open lines
+msk_ar_ready              1 a port   combinational grant of the 4:1 arbiter
+========================  =========  ==================================================
+
+The port owns its tags. A tag is allocated when the line request is made and
+freed when the port has sent the line's last R beat.
+
+Write lines, pv_port to pv_que
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =========  ==================================================
+port_aw_valid             1 a port   a staged write line is offered
+port_aw_line              29         line address
+port_aw_strb              64         byte enables, WSTRB filtered by the AWUSER word mask, never zero
+port_aw_data              512        line data, byte b in bits 8b+7 to 8b
+port_aw_poison            1          AWUSER poison
+port_aw_qos               4          max(AWQOS, the port's priority register)
+que_aw_ready              1 a port   the write input of pv_que takes the line
+que_aw_done               1 a port   pulse, one per line of that port, in acceptance
+                                     order, once the line is merged or allocated
+========================  =========  ==================================================
+
+The port sends B once every line of the burst has its que_aw_done. A line with
+no byte enabled is not offered.
+
+Read insertion report, pv_que to the ports and pv_rdp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =========  ==================================================
+que_rins_valid            1          pulse, one per inserted read line
+que_rins_port, _tag       2, 6       who asked
+que_rins_slot             7          read-buffer slot that will hold the line
+que_rins_new              1          1: a new slot, equal to rdp_free_slot this cycle;
+                                     0: the read joined the slot of a coalesced entry
+que_rins_mask             8          the slot's delivered mask after this insertion
+========================  =========  ==================================================
+
+pv_que asserts que_rins_new only while rdp_free_valid is high and inserts for a
+port only while its rdp_port_room bit is high. Every report adds one reference
+of port ``que_rins_port`` to the slot. A fully forwarded read is reported like
+any other and makes no DRAM access.
+
+=====================  =====  =========================================================
+rdp_free_valid         1      a slot is free
+rdp_free_slot          7      the slot the next new insertion takes
+rdp_port_room          4      the port holds fewer than 32 slots, counting this cycle's insertion
+rdp_cfifo_ready        1      a copy requested in this cycle will find room in the copy FIFO
+=====================  =====  =========================================================
+
+Line delivery, pv_rdp and the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =========================================================
+rdp_slot_done          128    slot holds every word of its delivered mask. Set on the
+                              edge that writes the last word, cleared on the edge that
+                              allocates the slot.
+rdp_cpl_valid          1      pulse: a slot completed with one write that carried all
+                              of its words, shown here in the same cycle as that write
+rdp_cpl_slot, _data    7, 512 the slot and its whole line
+rdp_cpl_err            8      per word: uncorrectable, poisoned or lost to a PHY error
+rdp_cpl_mask           8      the slot's delivered mask
+port_lrd_valid/_slot   1, 7   a port asks to read a done slot
+rdp_lrd_ready          1      combinational grant, one port a cycle
+rdp_lrd_valid          1      data of the granted read, exactly one cycle after the grant
+rdp_lrd_data/_err/_mask       shared by the four ports, as for rdp_cpl
+port_rel_valid/_slot   1, 7   the port drops one reference to a slot
+=====================  =====  =========================================================
+
+A port takes a line either from rdp_cpl, when the completing slot is the one
+its next line waits on, or through port_lrd. It releases its reference once it
+holds the data. A slot is free again when every reference is released.
+
+Write buffer, pv_que and pv_wdp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =========================================================
+que_wm_valid           1      merge a line into entry que_wm_entry in this cycle
+que_wm_alloc           1      the entry is new, clear its byte-valid and poison bits first
+que_wm_strb/_data      64/512 bytes to write
+que_wm_poison          1      the write carries AWUSER poison
+que_cpy_valid          1      copy words que_cpy_mask of entry que_cpy_entry into slot
+                              que_cpy_slot. Never asserted in the cycle after a
+                              sch_col WR, when the drain owns the read port.
+wdp_word_full          384    per entry and word: all eight bytes valid
+wdp_word_part          384    per entry and word: some but not all bytes valid
+wdp_fill_done          1      pulse: the RMW fill of entry wdp_fill_done_entry is written
+wdp_wr_stall           1      pv_que must not merge in this cycle, so that a waiting fill
+                              can take the write port
+wdp_cpy_valid ...      .      the copy, one cycle after que_cpy_valid, to the copy FIFO
+                              of pv_rdp: slot, mask, data and per-word poison
+=====================  =====  =========================================================
+
+A merge is written in its own cycle and is seen by a copy or a drain read from
+the next cycle on. A clean write of all eight bytes of a word clears its poison
+bit, and every other merge ORs its poison in. A fill writes only bytes that are
+still invalid and poisons a word only if it supplies at least one of its bytes.
+
+RMW fill and scrub, pv_rdp to pv_wdp and pv_que
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =========================================================
+rdp_fill_valid         1      decoded data of an RMW or scrub read for entry rdp_fill_entry
+rdp_fill_mask          8      words read
+rdp_fill_data          512    corrected data
+rdp_fill_ue            8      per word: uncorrectable or poisoned
+rdp_fill_phyerr        1      the burst was lost, the data is not valid
+rdp_scrub_valid        1      pulse: ask for a scrub of rdp_scrub_mask in rdp_scrub_line
+que_scrub_drop         1      pulse: a scrub found the write queue full and was dropped
+=====================  =====  =========================================================
+
+Queue view, pv_que to pv_sch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per read-queue entry: que_rq_valid (holds an unissued read), que_rq_hold (not
+pickable this cycle), que_rq_capped (age cap reached), que_rq_both (eligible in
+both modes), que_rq_alloc (pulse on allocation, for the age order), bank
+(``{rank, bg, ba}``), row, col, mask, slot and qos.
+
+Per write-queue entry: que_wq_valid (holds a write not yet issued),
+que_wq_ready (the write may be issued), que_wq_rmw (an RMW or scrub read of
+que_wq_rmw_mask is wanted, eligible in both modes), que_wq_capped,
+que_wq_alloc, bank, row, col, mask (every word with a valid byte) and qos.
+que_wq_count counts valid write entries and que_rank_pend flags ranks with any
+queued request.
+
+que_rq_alloc and que_wq_alloc pulse in the cycle the entry is written, and in
+that cycle the view of the entry already shows its new contents, taken from
+the insertion pipeline register. pv_sch computes readiness in that same cycle,
+which keeps the idle row-hit read within six cycles. A widened entry shows
+que_rq_hold for the cycle after the widening.
+
+Issued commands, pv_sch to pv_phy and the data path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =========================================================
+sch_cmd_valid          4      per phase: a command is issued in this cycle
+sch_cmd_rank           4x2    per phase: its rank
+sch_cmd_addr           4x24   per phase: its DFI address word with the opcode
+sch_col_valid          1      one of them is a column command
+sch_col_phase          2      its phase
+sch_col_kind           2      RD, RMW (read for a write entry) or WR
+sch_col_entry          6      read-queue entry (RD) or write-queue entry (RMW, WR)
+sch_col_dest           7      slot (RD) or write-queue entry (RMW, WR)
+sch_col_mask           8      words of the burst
+sch_col_line           29     line address, for logs and scrubs
+sch_act_valid/_mask    1, 8   an ACT is issued and the sectors it opens
+sch_quiet              1      nothing issued since reg_upd_stop rose
+=====================  =====  =========================================================
+
+The bundle may be combinational from pv_sch's pick register through the phase
+assignment. pv_phy registers the bundle, so a command issued in cycle N is on the DFI in
+cycle N+1 at its phase. The device-clock time of that command is
+``T = 4(N+1) + phase``.
+
+When pwr_cmd_valid is high in cycle N, the bundle of cycle N carries pv_pwr's
+command alone, on phase 0, and pv_sch issues nothing of its own. From the
+cycle after a pwr_rank_block bit rises, pv_sch issues no ACT, PRE, RD or WR to
+that rank. pv_sch issues nothing before pwr_init_done, no RD while rdp_skip_rd
+is high, and no RD or RMW read while phy_rd_pause is high.
+
+Data beats
+~~~~~~~~~~
+
+=====================  =====  =========================================================
+wdp_wb_valid/_beats    1, 576 encoded beats of one WR, beat k in slice k, two cycles
+                              after its sch_col. pv_phy pairs them with WR commands in order.
+phy_rd_valid           1      one read burst, in command order, the cycle after its last
+                              beat was on dfi_rddata
+phy_rd_kind/_dest/_mask/_line as on sch_col
+phy_rd_beats           576    beat k in slice k
+phy_rd_err             1      beats missing or out of place, or flushed after an error
+phy_err_event          1      pulse: a missing or unexpected beat was seen
+phy_rd_pause           1      from an error until every read in flight has been flushed
+phy_idle               1      no read in flight and no write beat waiting
+=====================  =====  =========================================================
+
+Power, refresh and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =========================================================
+pwr_cmd_valid          1      pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
+pwr_rank_block         4      keep pv_sch off the rank, held until pv_pwr's own timers
+                              (tRFC, tXP, tXS, tMRD, tZQ) have run out
+pwr_init_done          1      the scheduler may issue
+pwr_quiet              1      pv_pwr issues nothing while reg_upd_stop is high
+pwr_cke, _dram_rst_n,  .      levels for dfi_cke, dfi_reset_n and dfi_init_start
+_init_start
+bnk_rank_closed        4      every bank of the rank is closed and tRP has run out
+bnk_rank_prea_ok       4      PREA to the rank is legal at phase 0 of this cycle
+bst_rank_quiet         4      no burst of the rank is pending or on the data bus
+que_rank_pend          4      the rank has queued requests
+reg_cfg                332    active register values, fields in pv_regs.vh
+reg_init_start         1      pulse: software set CTRL.INIT
+reg_upd_stop           1      hold issue, the shadow registers are copied once
+                              sch_quiet, pwr_quiet and phy_idle are all high
+=====================  =====  =========================================================
