@@ -1,8 +1,243 @@
 Pipersville-DMC microarchitecture
 =================================
 
-.. UNITS-AND-PIPELINES: the sections on units, data flow, pipelines, buffers
-   and flow control go above the interface section.
+The controller carries line requests from four AXI4 ports to one 72-bit
+channel of sectored DRAM. Each request keeps its 8-bit word mask from the port
+to the pins, and the mask decides which sectors are opened and how many beats
+the burst moves. Insertion into the queues of pv_que is the single point of
+order, and everything behind it is free to reorder by bank state. The external
+behaviour is specified in ``interface.rst``, and this note covers how the
+units produce it.
+
+Units and data flow
+-------------------
+
+::
+
+    AXI x4 <--> pv_port x4 --- read lines ---> pv_msk --+
+                 |     |                                 v
+                 |     +------- write lines --------> pv_que ------> pv_sch ------> pv_phy <--> DFI
+                 |                                 RQ 64, WQ 48      |   ^          ^   |
+                 |                                       |           v   |          |   |
+                 |                                       |     pv_bnk pv_act        |   |
+                 |                                       |     pv_bst pv_pwr        |   |
+                 |                                       v                          |   |
+                 |                                    pv_wdp ----- write beats -----+   |
+                 |                                   48 lines                           |
+                 |                                 copy |  ^ fill                       |
+                 |                                      v  |                            |
+                 +<--------------- R beats ---------- pv_rdp <------- read bursts ------+
+                                                  128 lines, ECC
+
+    APB <--> pv_reg --> configuration of every unit
+
+========  ==============================================================================
+unit      job
+========  ==============================================================================
+pv_port   AXI4 slave per port. Splits INCR and WRAP bursts into line requests, derives
+          the masks, stages one write line, returns B in AW order, and keeps the
+          response table of 64 tags linked per ID that orders R lines.
+pv_msk    4:1 read arbitration by QoS with an age cap, predictor lookup and training,
+          coalescing against unissued reads, and the hold of reads that touch a
+          partly written word.
+pv_que    read queue of 64 and write queue of 48 entries with line CAMs, 4:1 write
+          arbitration, merging, forwarding, the WAR hold, RMW and scrub entries, ages.
+pv_sch    sector-aware first-ready, first-come pick over 64 banks with read and write
+          modes, watermarks, age cap and QoS. Issues up to one column command, one ACT
+          and one PRE a cycle.
+pv_bnk    per-bank open row, open sectors and latched mask, and the intra-bank timers.
+pv_act    per-rank window of sector activations and ACT spacing by bank group.
+pv_bst    data-bus occupancy by beat, column spacing and turnarounds.
+pv_wdp    write buffer with byte valid and word poison bits, merge, RMW fill, copy-out
+          for forwarding, SECDED encode at drain.
+pv_rdp    SECDED decode per beat, line assembly by mask, the 128-line read buffer, its
+          slots and references, the copy FIFO, fill and scrub requests, error events.
+pv_pwr    init, per-rank refresh with postponement and pull-in, power-down,
+          self-refresh. Takes the row slots when it issues.
+pv_phy    packs commands into DFI phases, places write beats at WRLAT, enables and
+          checks read beats at RDLAT, drives CKE, CS and the DRAM reset.
+pv_reg    APB4 front end on pclk, register file on clk, shadowed timing registers,
+          counters, logs and interrupt.
+========  ==============================================================================
+
+We keep the per-port response table in pv_port rather than in pv_rdp. Each
+entry holds the beat information of its line (first beat, beat count, byte
+lanes, demand mask, last line of the burst), and only the port has that.
+pv_rdp owns the slots, their references and the buffer, and tells the ports
+when a slot is done.
+
+Insertion pipeline
+~~~~~~~~~~~~~~~~~~
+
+The clock is 2.5 ns, and at the slow ASAP7 corner a 32-bit add takes 1.1 ns.
+No stage holds more than a CAM compare and a priority pick, or a 64-way mux and
+a compare. An idle row-hit read runs as follows, from the AR handshake in
+cycle 0.
+
+=====  ============================================================================
+cycle  stage
+=====  ============================================================================
+1      pv_port decode, mask and line split. pv_msk picks one of the four ports
+       from registered port valids, QoS and age.
+2      predictor read, read-queue and write-queue CAM
+3      forwarding coverage check, pv_que entry write, bank state lookup for the
+       new entry
+4      pv_sch pick
+5      pv_bst phase, pv_phy command register
+6      command on the DFI
+=====  ============================================================================
+
+This meets the target of 6 cycles with no slack, so no unit may add a stage
+on this path. The queue view shows a new entry in its allocation cycle,
+straight from the pipeline register, so that readiness is computed in cycle 3.
+
+Write lines skip pv_msk. They go from the ports to the 4:1 write arbiter and
+the write-queue CAM in pv_que, and a burst's B waits until every one of its
+lines is merged or allocated.
+
+Return pipeline
+~~~~~~~~~~~~~~~
+
+When the last beat of a read is on ``dfi_rddata`` in cycle T:
+
+=====  ============================================================================
+cycle  stage
+=====  ============================================================================
+T+1    pv_phy alignment register, burst handed to pv_rdp
+T+2    SECDED decode of the eight lanes
+T+3    read buffer write, with a bypass of the whole line into the port's R
+       register
+T+4    RVALID
+=====  ============================================================================
+
+This meets the target of 4 cycles. The bypass is taken when the completing
+slot holds the line the port sends next. Otherwise the port reads the slot
+back later through its own read request.
+
+Command issue
+-------------
+
+Every timer in pv_bnk, pv_act, pv_bst and pv_pwr counts nCK from the start of
+the current controller cycle. A command is legal at phase p when its timer is
+at most p. A command issued at phase p loads its timer with t + p, and every
+cycle subtracts 4.
+
+In one cycle pv_sch may issue one column command, one ACT and one PRE, to
+three different banks and in three different phases. pv_bst places the column
+command first, then the ACT and the PRE take the earliest free legal phases.
+When pv_pwr issues, its command owns the cycle alone on phase 0.
+
+Feedback loop
+~~~~~~~~~~~~~
+
+Readiness is computed a cycle ahead and registered, together with a pairwise
+age order of the candidates. The commands of cycle N are fed back into the pick
+of cycle N+1, and that pick applies exactly the rules the timers will apply a
+cycle later. For each slot the feedback carries rank, bank group, bank, queue
+entry and phase, and for an ACT its sector cost. Pick N+1 drops:
+
+- candidates of the same bank or the same entry,
+- column candidates in the same rank and bank group where tCCD_L does not fit,
+- ACTs in the same rank and bank group where tRRD_L does not fit,
+- ACTs whose cost no longer fits the rank's window.
+
+It never blocks a whole rank, because that would cap a rank at one ACT per
+8 nCK and miss the activation-rate target. This is the only single-cycle loop
+in the command path, and its budget is about 9 gate levels. pv_sch computes
+the pick for each possible previous bank group in parallel from registered
+state and selects with the registered previous winner.
+
+Pick rules
+~~~~~~~~~~
+
+- Within a mode the order is age-capped first, then QoS class, then row hit,
+  then oldest.
+- A row hit needs the bank open in the same row and the mask inside the open
+  sectors.
+- A sector or row miss gets a PRE with its mask, widened by the masks of other
+  queued requests to the same bank and row seen in the same cycle. A PRE for a
+  row conflict waits while a queued request in the current mode hits the open
+  row, unless the conflicting request has reached the age cap.
+- A request that arrives for the row about to be opened, between its PRE and
+  its ACT, with a mask outside the latched one, gets a second PRE with the
+  union.
+- pv_act refuses an ACT that would take the rank past 32 sector activations in
+  the window. When the oldest age-capped request's ACT is refused, no other ACT
+  goes to that rank until it fits, at most one tFAW later, because cheaper ACTs
+  would otherwise starve an 8-sector one.
+
+pv_sch enters write mode at the high watermark or when a write reaches the age
+cap. It returns to read mode at the low watermark, or when no write can issue
+and reads wait. Age-capped requests, reads that hold back an aged write under
+the WAR rule, RMW reads and scrub re-reads are eligible in both modes.
+
+Buffers and RAMs
+----------------
+
+===================  ===================  ==================================================
+structure            size                 built as
+===================  ===================  ==================================================
+read queue           64 entries           flops, line CAM
+write queue          48 entries           flops, line CAM
+write buffer         48 lines             eight word lanes of fakeregfile_64x64, one read
+                                          and one write port with bit write mask, 48 rows
+                                          used. Byte valid and word poison bits in flops.
+read buffer          128 lines            eight word lanes of fakeregfile_128x64, one read
+                                          and one write port. Word error bits in flops.
+predictor            512 x 8 bits         flops, a zero mask is empty
+response tables      64 tags per port     flops in pv_port, linked per ID
+copy FIFO            4 lines              flops in pv_rdp
+RMW fill FIFO        4 lines              flops in pv_wdp
+===================  ===================  ==================================================
+
+Every RAM sits behind ``pv_ram_1r1w``, which maps arrays over 4,096 bits to
+the ASAP7 macros and keeps smaller ones in flops.
+
+Flow control
+------------
+
+Nothing on the DFI read return path can stall. Every AXI read line takes a
+read-buffer slot when it is inserted, so its data always has a place. RMW and
+scrub reads take no slot, because their data goes to the fill FIFO of pv_wdp,
+and pv_que keeps no more of them in flight than that FIFO holds.
+
+A port may hold 32 of the 128 slots. A slot shared by coalescing counts
+against every port that still has an undelivered response in it, and a port
+joins a slot only below its cap. A stalled master therefore holds at most its
+own share, and a port below its cap always finds a free slot.
+
+The copy FIFO and DRAM returns share the write port of the read buffer. DRAM
+returns win, and after a copy has waited 4 cycles pv_rdp asks pv_sch to skip
+read column commands until it is written. Write bursts win the write buffer's
+read port over copies. A read whose copy had to wait repeats its CAM lookup
+and coverage check before it copies, because the entry may have been drained
+and reused meanwhile.
+
+A port stages one write line. When the write queue has no free entry and the
+line would not merge, the line waits and WREADY falls. A read with a new ID
+waits at the port while 16 IDs are in flight, and any read waits while its
+64 tags are in use.
+
+Timing and latency registers are shadowed. On an update pv_reg raises
+``reg_upd_stop``, pv_sch and pv_pwr stop issuing, and the copy is made once
+the data path is empty. The read latency must not move under traffic, because
+read beats are matched to their bursts by time alone.
+
+Clocks and resets
+-----------------
+
+clk (400 MHz) runs the core, the AXI ports and the DFI. The device clock is
+1,600 MHz, four phases a cycle. pclk runs the APB front end only. Both resets
+are active low, asserted asynchronously and released through ``pv_rst_sync``.
+
+The APB front end passes each access to the register file through a request
+and acknowledge crossing built from ``pv_sync``. The crossing tolerates a
+reset of either side in mid-access. While the core is in reset the front end
+answers every access at once with PSLVERR. A pclk reset alone loses only the
+access in flight.
+
+``pwr_sr_req`` enters through ``pv_sync``. Every other input is synchronous to
+its own clock.
 
 Unit interfaces
 ---------------
@@ -67,31 +302,31 @@ port only while its rdp_port_room bit is high. Every report adds one reference
 of port ``que_rins_port`` to the slot. A fully forwarded read is reported like
 any other and makes no DRAM access.
 
-=====================  =====  =========================================================
-rdp_free_valid         1      a slot is free
-rdp_free_slot          7      the slot the next new insertion takes
-rdp_port_room          4      the port holds fewer than 32 slots, counting this cycle's insertion
-rdp_cfifo_ready        1      a copy requested in this cycle will find room in the copy FIFO
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+rdp_free_valid             1         a slot is free
+rdp_free_slot              7         the slot the next new insertion takes
+rdp_port_room              4         the port holds fewer than 32 slots, counting this cycle's insertion
+rdp_cfifo_ready            1         a copy requested in this cycle will find room in the copy FIFO
+=========================  ========  =========================================================
 
 Line delivery, pv_rdp and the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  =====  =========================================================
-rdp_slot_done          128    slot holds every word of its delivered mask. Set on the
-                              edge that writes the last word, cleared on the edge that
-                              allocates the slot.
-rdp_cpl_valid          1      pulse: a slot completed with one write that carried all
-                              of its words, shown here in the same cycle as that write
-rdp_cpl_slot, _data    7, 512 the slot and its whole line
-rdp_cpl_err            8      per word: uncorrectable, poisoned or lost to a PHY error
-rdp_cpl_mask           8      the slot's delivered mask
-port_lrd_valid/_slot   1, 7   a port asks to read a done slot
-rdp_lrd_ready          1      combinational grant, one port a cycle
-rdp_lrd_valid          1      data of the granted read, exactly one cycle after the grant
-rdp_lrd_data/_err/_mask       shared by the four ports, as for rdp_cpl
-port_rel_valid/_slot   1, 7   the port drops one reference to a slot
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+rdp_slot_done              128       slot holds every word of its delivered mask. Set on the
+                                     edge that writes the last word, cleared on the edge that
+                                     allocates the slot.
+rdp_cpl_valid              1         pulse: a slot completed with one write that carried all
+                                     of its words, shown here in the same cycle as that write
+rdp_cpl_slot, _data                  7, 512 the slot and its whole line
+rdp_cpl_err                8         per word: uncorrectable, poisoned or lost to a PHY error
+rdp_cpl_mask               8         the slot's delivered mask
+port_lrd_valid/_slot       1, 7      a port asks to read a done slot
+rdp_lrd_ready              1         combinational grant, one port a cycle
+rdp_lrd_valid              1         data of the granted read, exactly one cycle after the grant
+rdp_lrd_data/_err/_mask              shared by the four ports, as for rdp_cpl
+port_rel_valid/_slot       1, 7      the port drops one reference to a slot
+=========================  ========  =========================================================
 
 A port takes a line either from rdp_cpl, when the completing slot is the one
 its next line waits on, or through port_lrd. It releases its reference once it
@@ -100,22 +335,22 @@ holds the data. A slot is free again when every reference is released.
 Write buffer, pv_que and pv_wdp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  =====  =========================================================
-que_wm_valid           1      merge a line into entry que_wm_entry in this cycle
-que_wm_alloc           1      the entry is new, clear its byte-valid and poison bits first
-que_wm_strb/_data      64/512 bytes to write
-que_wm_poison          1      the write carries AWUSER poison
-que_cpy_valid          1      copy words que_cpy_mask of entry que_cpy_entry into slot
-                              que_cpy_slot. Never asserted in the cycle after a
-                              sch_col WR, when the drain owns the read port.
-wdp_word_full          384    per entry and word: all eight bytes valid
-wdp_word_part          384    per entry and word: some but not all bytes valid
-wdp_fill_done          1      pulse: the RMW fill of entry wdp_fill_done_entry is written
-wdp_wr_stall           1      pv_que must not merge in this cycle, so that a waiting fill
-                              can take the write port
-wdp_cpy_valid ...      .      the copy, one cycle after que_cpy_valid, to the copy FIFO
-                              of pv_rdp: slot, mask, data and per-word poison
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+que_wm_valid               1         merge a line into entry que_wm_entry in this cycle
+que_wm_alloc               1         the entry is new, clear its byte-valid and poison bits first
+que_wm_strb/_data                    64/512 bytes to write
+que_wm_poison              1         the write carries AWUSER poison
+que_cpy_valid              1         copy words que_cpy_mask of entry que_cpy_entry into slot
+                                     que_cpy_slot. Never asserted in the cycle after a
+                                     sch_col WR, when the drain owns the read port.
+wdp_word_full              384       per entry and word: all eight bytes valid
+wdp_word_part              384       per entry and word: some but not all bytes valid
+wdp_fill_done              1         pulse: the RMW fill of entry wdp_fill_done_entry is written
+wdp_wr_stall               1         pv_que must not merge in this cycle, so that a waiting fill
+                                     can take the write port
+wdp_cpy_valid ...          .         the copy, one cycle after que_cpy_valid, to the copy FIFO
+                                     of pv_rdp: slot, mask, data and per-word poison
+=========================  ========  =========================================================
 
 A merge is written in its own cycle and is seen by a copy or a drain read from
 the next cycle on. A clean write of all eight bytes of a word clears its poison
@@ -125,15 +360,15 @@ still invalid and poisons a word only if it supplies at least one of its bytes.
 RMW fill and scrub, pv_rdp to pv_wdp and pv_que
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  =====  =========================================================
-rdp_fill_valid         1      decoded data of an RMW or scrub read for entry rdp_fill_entry
-rdp_fill_mask          8      words read
-rdp_fill_data          512    corrected data
-rdp_fill_ue            8      per word: uncorrectable or poisoned
-rdp_fill_phyerr        1      the burst was lost, the data is not valid
-rdp_scrub_valid        1      pulse: ask for a scrub of rdp_scrub_mask in rdp_scrub_line
-que_scrub_drop         1      pulse: a scrub found the write queue full and was dropped
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+rdp_fill_valid             1         decoded data of an RMW or scrub read for entry rdp_fill_entry
+rdp_fill_mask              8         words read
+rdp_fill_data              512       corrected data
+rdp_fill_ue                8         per word: uncorrectable or poisoned
+rdp_fill_phyerr            1         the burst was lost, the data is not valid
+rdp_scrub_valid            1         pulse: ask for a scrub of rdp_scrub_mask in rdp_scrub_line
+que_scrub_drop             1         pulse: a scrub found the write queue full and was dropped
+=========================  ========  =========================================================
 
 Queue view, pv_que to pv_sch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,20 +394,20 @@ que_rq_hold for the cycle after the widening.
 Issued commands, pv_sch to pv_phy and the data path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  =====  =========================================================
-sch_cmd_valid          4      per phase: a command is issued in this cycle
-sch_cmd_rank           4x2    per phase: its rank
-sch_cmd_addr           4x24   per phase: its DFI address word with the opcode
-sch_col_valid          1      one of them is a column command
-sch_col_phase          2      its phase
-sch_col_kind           2      RD, RMW (read for a write entry) or WR
-sch_col_entry          6      read-queue entry (RD) or write-queue entry (RMW, WR)
-sch_col_dest           7      slot (RD) or write-queue entry (RMW, WR)
-sch_col_mask           8      words of the burst
-sch_col_line           29     line address, for logs and scrubs
-sch_act_valid/_mask    1, 8   an ACT is issued and the sectors it opens
-sch_quiet              1      nothing issued since reg_upd_stop rose
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+sch_cmd_valid              4         per phase: a command is issued in this cycle
+sch_cmd_rank               4x2       per phase: its rank
+sch_cmd_addr               4x24      per phase: its DFI address word with the opcode
+sch_col_valid              1         one of them is a column command
+sch_col_phase              2         its phase
+sch_col_kind               2         RD, RMW (read for a write entry) or WR
+sch_col_entry              6         read-queue entry (RD) or write-queue entry (RMW, WR)
+sch_col_dest               7         slot (RD) or write-queue entry (RMW, WR)
+sch_col_mask               8         words of the burst
+sch_col_line               29        line address, for logs and scrubs
+sch_act_valid/_mask        1, 8      an ACT is issued and the sectors it opens
+sch_quiet                  1         nothing issued since reg_upd_stop rose
+=========================  ========  =========================================================
 
 The bundle may be combinational from pv_sch's pick register through the phase
 assignment. pv_phy registers the bundle, so a command issued in cycle N is on the DFI in
@@ -188,36 +423,36 @@ is high, and no RD or RMW read while phy_rd_pause is high.
 Data beats
 ~~~~~~~~~~
 
-=====================  =====  =========================================================
-wdp_wb_valid/_beats    1, 576 encoded beats of one WR, beat k in slice k, two cycles
-                              after its sch_col. pv_phy pairs them with WR commands in order.
-phy_rd_valid           1      one read burst, in command order, the cycle after its last
-                              beat was on dfi_rddata
-phy_rd_kind/_dest/_mask/_line as on sch_col
-phy_rd_beats           576    beat k in slice k
-phy_rd_err             1      beats missing or out of place, or flushed after an error
-phy_err_event          1      pulse: a missing or unexpected beat was seen
-phy_rd_pause           1      from an error until every read in flight has been flushed
-phy_idle               1      no read in flight and no write beat waiting
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+wdp_wb_valid/_beats        1, 576    encoded beats of one WR, beat k in slice k, two cycles
+                                     after its sch_col. pv_phy pairs them with WR commands in order.
+phy_rd_valid               1         one read burst, in command order, the cycle after its last
+                                     beat was on dfi_rddata
+phy_rd_kind, _dest, _mask  .         as on sch_col, with phy_rd_line            
+phy_rd_beats               576       beat k in slice k
+phy_rd_err                 1         beats missing or out of place, or flushed after an error
+phy_err_event              1         pulse: a missing or unexpected beat was seen
+phy_rd_pause               1         from an error until every read in flight has been flushed
+phy_idle                   1         no read in flight and no write beat waiting
+=========================  ========  =========================================================
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  =====  =========================================================
-pwr_cmd_valid          1      pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
-pwr_rank_block         4      keep pv_sch off the rank, held until pv_pwr's own timers
-                              (tRFC, tXP, tXS, tMRD, tZQ) have run out
-pwr_init_done          1      the scheduler may issue
-pwr_quiet              1      pv_pwr issues nothing while reg_upd_stop is high
-pwr_cke, _dram_rst_n,  .      levels for dfi_cke, dfi_reset_n and dfi_init_start
-_init_start
-bnk_rank_closed        4      every bank of the rank is closed and tRP has run out
-bnk_rank_prea_ok       4      PREA to the rank is legal at phase 0 of this cycle
-bst_rank_quiet         4      no burst of the rank is pending or on the data bus
-que_rank_pend          4      the rank has queued requests
-reg_cfg                332    active register values, fields in pv_regs.vh
-reg_init_start         1      pulse: software set CTRL.INIT
-reg_upd_stop           1      hold issue, the shadow registers are copied once
-                              sch_quiet, pwr_quiet and phy_idle are all high
-=====================  =====  =========================================================
+=========================  ========  =========================================================
+pwr_cmd_valid              1         pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
+pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr's own timers
+                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out
+pwr_init_done              1         the scheduler may issue
+pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
+pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
+_init_start                          
+bnk_rank_closed            4         every bank of the rank is closed and tRP has run out
+bnk_rank_prea_ok           4         PREA to the rank is legal at phase 0 of this cycle
+bst_rank_quiet             4         no burst of the rank is pending or on the data bus
+que_rank_pend              4         the rank has queued requests
+reg_cfg                    332       active register values, fields in pv_regs.vh
+reg_init_start             1         pulse: software set CTRL.INIT
+reg_upd_stop               1         hold issue, the shadow registers are copied once
+                                     sch_quiet, pwr_quiet and phy_idle are all high
+=========================  ========  =========================================================

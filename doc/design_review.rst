@@ -1,0 +1,216 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and reported only faults they could show. Every finding below was accepted
+and the plan was changed. The last column names the test or run that covers
+the case, and a row stays open until that test exists.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A read joins an entry that pv_sch picks in the same or the following
+       cycle. The burst either leaves out the new words, which drops a demand
+       word, or asks for sectors that are not open and gets poison.
+     - high
+     - An entry picked in the CAM cycle or the entry-write cycle is never
+       joined, and a widened entry sits out the next pick.
+     - open
+   * - 2
+     - Writes arrive fast enough to hold the write queue at the high
+       watermark, so write mode never ends and an aged read waits forever. An
+       aged write held behind an unissued read by the WAR rule cannot issue in
+       write mode either.
+     - high
+     - Age-capped requests and reads that hold back an aged write are
+       eligible in both modes.
+     - open
+   * - 3
+     - An RMW fill comes back after its entry was completed by a merge,
+       drained and reallocated, and writes the old line's bytes into the new
+       line. A merge and a fill on one word in one cycle lose the merge.
+     - high
+     - An entry with an RMW read outstanding is neither picked for its write
+       nor freed until the fill returns. The merge wins and the fill enables
+       are taken after it.
+     - open
+   * - 4
+     - A forwarding copy delayed by DRAM returns reads its write entry after
+       a younger write merged into it, or after the entry was reused, and
+       returns data that is too new or belongs to another line.
+     - medium
+     - The forwarded words are read out of pv_wdp in the insertion pipeline
+       into a copy FIFO, and insertion stalls while it is full.
+     - open
+   * - 5
+     - Reads of port 1 coalesce into slots of port 0 while port 1 holds
+       RREADY low. The slots count only against port 0, so all 128 end up
+       waiting on port 1.
+     - medium
+     - A shared slot counts against every port with an undelivered response
+       in it, and a port coalesces only below its cap.
+     - open
+   * - 6
+     - Half-line reads keep 4-sector ACTs ready on one rank, and an 8-sector
+       ACT never finds 8 free activations in the window, so its request
+       starves.
+     - high
+     - When the oldest age-capped request's ACT is refused for budget, no
+       other ACT goes to that rank until it fits.
+     - open
+   * - 7
+     - RDLAT is lowered by one cycle under traffic. Every later read takes the
+       beats of the read before it, which are valid codewords, and returns
+       wrong data with OKAY.
+     - high
+     - Timing and latency registers are shadowed and applied only once the
+       data path has drained. A missing or unexpected beat fails every read
+       in flight and pauses read issue until the return path is empty.
+     - open
+   * - 8
+     - An RMW read loses its beat. The fill either never completes, so later
+       reads of the word wait forever, or an idle all-zero beat, which is a
+       valid codeword, fills the old bytes. A read forwarded from a poisoned
+       write returns OKAY.
+     - high
+     - A failed RMW read stores its words poisoned and a failed scrub is
+       dropped. pv_wdp keeps word poison bits that the copy carries, and the
+       read buffer keeps word error bits.
+     - open
+   * - 9
+     - With only the rank fed back, pick N+1 must block the whole rank after
+       an ACT. A rank then gets one ACT per 8 nCK, 1.06 to 1.5 times full-row
+       mode, short of the 2x target.
+     - high
+     - The feedback carries rank, bank group, bank, entry, phase and ACT cost,
+       and pick N+1 applies the exact tRRD and window rules without blocking
+       a rank.
+     - open
+   * - 10
+     - Four ports stream sequential lines and oldest-first picks two column
+       commands to one bank group in consecutive cycles. tCCD_L fails one pick
+       in five, about 80% of 25.6 GB/s against 90%.
+     - high
+     - Pick N+1 drops column candidates whose rank and bank group fail tCCD_L
+       against the column command of cycle N.
+     - open
+   * - 11
+     - At tFAW 34 nCK and tRC 74, 16 banks give at most 1.84 times the
+       full-row activation rate, so a test timing set with a short tFAW cannot
+       reach 2x whatever the scheduler does.
+     - medium
+     - The activation-rate target is measured at tFAW 48, tRRD_S 4,
+       tRRD_L 8 and tRC 74, where full-row mode is window-limited.
+     - open
+   * - 12
+     - Cycle 2 of the insertion pipeline chained the 4:1 QoS arbitration, the
+       address mux, a 112-entry CAM and the hit reduction, about 20 gate
+       levels or 3.4 ns against 2.5 ns.
+     - high
+     - Arbitration moves to cycle 1 on registered port valids, cycle 2 holds
+       the predictor read and the CAMs, and the coverage check moves to
+       cycle 3.
+     - open
+   * - 13
+     - The pick loop resolved age cap, QoS class, hit and age after the
+       feedback in about 16 gate levels, 2.8 ns.
+     - medium
+     - Age order and readiness are registered, and picks are computed per
+       previous bank group in parallel and selected by the registered previous
+       winner, about 9 levels.
+     - open
+   * - 14
+     - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
+       bits, 50,000 to 80,000 cells in one unit.
+     - medium
+     - The data sits in eight 1R1W fakeregfile_64x64 lanes with bit write
+       masks, and only byte valid and poison bits are flops.
+     - open
+   * - 15
+     - With a cap of 64 of 128 slots per port, two stalled ports hold every
+       slot and the reads of a third port wait on them.
+     - medium
+     - Each port is capped at 32 slots, and RMW and scrub reads take no slot.
+     - open
+
+Second review
+-------------
+
+A second pass over the plan and the requirements, by reading, found six more
+cases. Each held for the plan and was settled as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - An idle rank pulls in 8 refreshes and then turns busy. The credit lasts
+       8 tREFI and 8 more refreshes are postponed, so the forced refresh comes
+       at 16 tREFI, although no rule on the credit was broken.
+     - high
+     - A per-rank timer restarts at every REF and SRX and forces a refresh at
+       8 x tREFI whatever the credit, so no gap exceeds 9 x tREFI. The device
+       model checks the gap.
+     - open
+   * - 2
+     - In write mode, write bursts use the write buffer's only read port every
+       cycle. A forwarded read that waits for it may copy after its write
+       entry was drained and reused for another line, and returns that line's
+       data with OKAY.
+     - high
+     - Write bursts win the port. A read whose copy had to wait repeats its
+       CAM lookup and coverage check before copying.
+     - open
+   * - 3
+     - With no merge rule for the word poison bit, a clean partial write over
+       a poisoned word can clear the poison of bytes it did not write, and a
+       fill with an uncorrectable old word can poison a word that a newer
+       write had already filled completely.
+     - high
+     - A clean write of all eight bytes clears poison and every other merge
+       ORs it in. A fill poisons a word only when it supplies at least one of
+       its bytes.
+     - open
+   * - 4
+     - The predictor or a coalesced read widens a mask over a poisoned word
+       that shares a beat with a good demanded word. The good read gets
+       SLVERR, depending on predictor state and other ports' timing.
+     - medium
+     - Each response keeps its demand mask. SLVERR is given only for bad
+       demanded words, and bad undemanded words are cleared from that
+       response's RUSER.
+     - open
+   * - 5
+     - Three high-QoS ports keep reads waiting and always have one below its
+       slot cap, so they win every freed queue entry. The low-QoS port's read
+       is never inserted, and the scheduler's age cap cannot see it.
+     - high
+     - A read waiting at the port arbiter is aged, and once it reaches the age
+       cap it wins the 4:1 arbitration whatever the QoS. Writes follow the
+       same rule.
+     - open
+   * - 6
+     - A newer write merges into a scrub entry and gets its B. A PHY read
+       error then hits the scrub's fill, and dropping the scrub loses the
+       acknowledged write or leaves one of its words partial.
+     - high
+     - On a PHY error a scrub entry is freed only when it has no valid bytes.
+       Otherwise it is kept as a normal write and its still-partial words are
+       stored poisoned.
+     - open
