@@ -5,16 +5,19 @@ module pv_rst_sync (
     output wire rst_out_n
 );
 
-  reg [1:0] rst_stage_q;
+  reg rst_meta_q;
+  reg rst_out_q;
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
-      rst_stage_q <= 2'b00;
+      rst_meta_q <= 1'b0;
+      rst_out_q  <= 1'b0;
     end else begin
-      rst_stage_q <= {rst_stage_q[0], 1'b1};
+      rst_meta_q <= 1'b1;
+      rst_out_q  <= rst_meta_q;
     end
   end
 
-  assign rst_out_n = rst_stage_q[1];
+  assign rst_out_n = rst_out_q;
 
 endmodule
