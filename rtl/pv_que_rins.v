@@ -1,0 +1,248 @@
+// Read insertion, from the write-queue lookup to the forwarding check and entry write
+module pv_que_rins (
+    clk,
+    rst_n,
+    msk_ins_valid,
+    msk_ins_port,
+    msk_ins_line,
+    msk_ins_mask,
+    msk_ins_qos,
+    msk_ins_tag,
+    msk_ins_kill,
+    que_ri_coal_en,
+    que_rq_rd_look_hit,
+    que_rq_rd_look_entry,
+    que_rq_join_live,
+    que_rq_join_slot,
+    que_rq_join_dlv,
+    que_ri_join_entry,
+    que_ri_join_try,
+    que_ri_join_valid,
+    que_ri_dlv,
+    que_wq_rd_look_hit,
+    que_wq_rd_look_entry,
+    que_rq_free_any,
+    que_rq_free_entry,
+    que_wq_valid,
+    que_wi_last_valid,
+    que_wi_last_entry,
+    que_wi_go,
+    que_wi_go_line,
+    que_wi_go_entry,
+    wdp_word_full,
+    wdp_word_part,
+    rdp_free_valid,
+    rdp_free_slot,
+    rdp_port_room,
+    rdp_cfifo_ready,
+    sch_col_valid,
+    sch_col_kind,
+    sch_col_entry,
+    que_ins_fail,
+    que_ins_wait,
+    que_ins_wait_entry,
+    que_ri_alloc,
+    que_ri_entry,
+    que_ri_line,
+    que_ri_mask,
+    que_ri_qos,
+    que_ri_war,
+    que_ri_war_entry,
+    que_ri_resv,
+    que_rins_valid,
+    que_rins_port,
+    que_rins_tag,
+    que_rins_slot,
+    que_rins_new,
+    que_rins_mask,
+    que_cpy_valid,
+    que_cpy_entry,
+    que_cpy_slot,
+    que_cpy_mask
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire msk_ins_valid;
+  input wire [PV_PORT_W-1:0] msk_ins_port;
+  input wire [PV_LINE_W-1:0] msk_ins_line;
+  input wire [PV_MASK_W-1:0] msk_ins_mask;
+  input wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
+  input wire [PV_TAG_W-1:0] msk_ins_tag;
+  input wire msk_ins_kill;
+  input wire que_ri_coal_en;
+  input wire que_rq_rd_look_hit;
+  input wire [PV_RQ_W-1:0] que_rq_rd_look_entry;
+  input wire que_rq_join_live;
+  input wire [PV_SLOT_W-1:0] que_rq_join_slot;
+  input wire [PV_MASK_W-1:0] que_rq_join_dlv;
+  output wire [PV_RQ_W-1:0] que_ri_join_entry;
+  output wire que_ri_join_try;
+  output wire que_ri_join_valid;
+  output wire [PV_MASK_W-1:0] que_ri_dlv;
+  input wire que_wq_rd_look_hit;
+  input wire [PV_WQ_W-1:0] que_wq_rd_look_entry;
+  input wire que_rq_free_any;
+  input wire [PV_RQ_W-1:0] que_rq_free_entry;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire que_wi_last_valid;  // a write was inserted in the previous cycle
+  input wire [PV_WQ_W-1:0] que_wi_last_entry;
+  input wire que_wi_go;  // a write is inserted in this cycle
+  input wire [PV_LINE_W-1:0] que_wi_go_line;
+  input wire [PV_WQ_W-1:0] que_wi_go_entry;
+  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
+  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input wire rdp_free_valid;
+  input wire [PV_SLOT_W-1:0] rdp_free_slot;
+  input wire [PV_PORTS-1:0] rdp_port_room;
+  input wire rdp_cfifo_ready;
+  input wire sch_col_valid;
+  input wire [PV_KIND_W-1:0] sch_col_kind;
+  input wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire que_ins_fail;
+  output wire que_ins_wait;
+  output wire [PV_WQ_W-1:0] que_ins_wait_entry;
+  output wire que_ri_alloc;
+  output wire [PV_RQ_W-1:0] que_ri_entry;
+  output wire [PV_LINE_W-1:0] que_ri_line;
+  output wire [PV_MASK_W-1:0] que_ri_mask;
+  output wire [PV_AXI_QOS_W-1:0] que_ri_qos;
+  output wire que_ri_war;
+  output wire [PV_WQ_W-1:0] que_ri_war_entry;
+  output wire que_ri_resv;
+  output wire que_rins_valid;
+  output wire [PV_PORT_W-1:0] que_rins_port;
+  output wire [PV_TAG_W-1:0] que_rins_tag;
+  output wire [PV_SLOT_W-1:0] que_rins_slot;
+  output wire que_rins_new;
+  output wire [PV_MASK_W-1:0] que_rins_mask;
+  output wire que_cpy_valid;
+  output wire [PV_WQ_W-1:0] que_cpy_entry;
+  output wire [PV_SLOT_W-1:0] que_cpy_slot;
+  output wire [PV_MASK_W-1:0] que_cpy_mask;
+
+  // INSERTION STAGE REGISTER
+  reg que_ri_valid_s3;
+  reg [PV_PORT_W-1:0] que_ri_port_s3;
+  reg [PV_LINE_W-1:0] que_ri_line_s3;
+  reg [PV_MASK_W-1:0] que_ri_mask_s3;
+  reg [PV_AXI_QOS_W-1:0] que_ri_qos_s3;
+  reg [PV_TAG_W-1:0] que_ri_tag_s3;
+  reg que_ri_hit_s3;
+  reg [PV_WQ_W-1:0] que_ri_hit_entry_s3;
+  reg que_ri_free_s3;
+  reg [PV_RQ_W-1:0] que_ri_free_entry_s3;
+  reg que_ri_drain_q;  // pv_wdp read port belongs to a write drain
+  reg que_ri_last_match_s3;  // same line as the write in the insertion stage
+  reg que_ri_coal_hit_s3;
+  reg [PV_RQ_W-1:0] que_ri_coal_entry_s3;
+  reg que_ri_prev_match_s3;  // same line as the read entry written last cycle
+  reg [PV_RQ_W-1:0] que_ri_prev_entry_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_ri_valid_s3      <= 1'b0;
+      que_ri_port_s3       <= {PV_PORT_W{1'b0}};
+      que_ri_line_s3       <= {PV_LINE_W{1'b0}};
+      que_ri_mask_s3       <= {PV_MASK_W{1'b0}};
+      que_ri_qos_s3        <= {PV_AXI_QOS_W{1'b0}};
+      que_ri_tag_s3        <= {PV_TAG_W{1'b0}};
+      que_ri_hit_s3        <= 1'b0;
+      que_ri_hit_entry_s3  <= {PV_WQ_W{1'b0}};
+      que_ri_free_s3       <= 1'b0;
+      que_ri_free_entry_s3 <= {PV_RQ_W{1'b0}};
+      que_ri_drain_q       <= 1'b0;
+      que_ri_last_match_s3 <= 1'b0;
+      que_ri_coal_hit_s3   <= 1'b0;
+      que_ri_coal_entry_s3 <= {PV_RQ_W{1'b0}};
+      que_ri_prev_match_s3 <= 1'b0;
+      que_ri_prev_entry_s3 <= {PV_RQ_W{1'b0}};
+    end else begin
+      que_ri_valid_s3      <= msk_ins_valid;
+      que_ri_port_s3       <= msk_ins_port;
+      que_ri_line_s3       <= msk_ins_line;
+      que_ri_mask_s3       <= msk_ins_mask;
+      que_ri_qos_s3        <= msk_ins_qos;
+      que_ri_tag_s3        <= msk_ins_tag;
+      que_ri_hit_s3        <= que_wq_rd_look_hit;
+      que_ri_hit_entry_s3  <= que_wq_rd_look_entry;
+      que_ri_free_s3       <= que_rq_free_any;
+      que_ri_free_entry_s3 <= que_rq_free_entry;
+      que_ri_drain_q       <= sch_col_valid && (sch_col_kind == PV_KIND_WR);
+      que_ri_last_match_s3 <= (msk_ins_line == que_wi_go_line);
+      que_ri_coal_hit_s3   <= que_rq_rd_look_hit;
+      que_ri_coal_entry_s3 <= que_rq_rd_look_entry;
+      que_ri_prev_match_s3 <= que_ri_alloc && (msk_ins_line == que_ri_line_s3);
+      que_ri_prev_entry_s3 <= que_ri_free_entry_s3;
+    end
+  end
+
+  // WRITE ENTRY OF THE LINE
+  // The lookup missed a write inserted while it ran, and an entry whose
+  // write was issued since then no longer counts.
+  wire que_ri_last_hit = que_wi_last_valid && que_ri_last_match_s3;
+  wire [PV_WQ_W-1:0] que_ri_wq_entry = que_ri_last_hit ? que_wi_last_entry : que_ri_hit_entry_s3;
+  wire que_ri_wq_hit = (que_ri_last_hit || que_ri_hit_s3) && que_wq_valid[que_ri_wq_entry];
+
+  // FORWARDING CHECK
+  wire [PV_MASK_W-1:0] que_ri_full = wdp_word_full[que_ri_wq_entry*PV_WORDS+:PV_WORDS];
+  wire [PV_MASK_W-1:0] que_ri_part = wdp_word_part[que_ri_wq_entry*PV_WORDS+:PV_WORDS];
+  wire [PV_MASK_W-1:0] que_ri_cover = que_ri_mask_s3 & que_ri_full & {PV_WORDS{que_ri_wq_hit}};
+  wire [PV_MASK_W-1:0] que_ri_overlap = que_ri_mask_s3 & que_ri_part & {PV_WORDS{que_ri_wq_hit}};
+  wire [PV_MASK_W-1:0] que_ri_dram = que_ri_mask_s3 & ~que_ri_cover;
+  wire que_ri_need_copy = |que_ri_cover;
+  wire que_ri_need_dram = |que_ri_dram;
+
+  // COALESCING
+  // A read joins an unissued read of its line when no write entry holds the
+  // line. The lookup missed the entry written in the previous cycle, and an
+  // entry picked in this cycle is not joined.
+  assign que_ri_join_entry = que_ri_prev_match_s3 ? que_ri_prev_entry_s3 : que_ri_coal_entry_s3;
+  wire que_ri_join_pick = sch_col_valid && (sch_col_kind == PV_KIND_RD) &&
+      (sch_col_entry == que_ri_join_entry);
+  assign que_ri_join_try = que_ri_valid_s3 && que_ri_coal_en &&
+      (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
+  wire que_ri_join = que_ri_join_try && !que_ri_join_pick;
+
+  // INSERT OR TURN BACK
+  wire que_ri_partial = |que_ri_overlap;
+  wire que_ri_blocked_join = msk_ins_kill || !rdp_port_room[que_ri_port_s3];
+  wire que_ri_blocked = que_ri_join ? que_ri_blocked_join : (que_ri_blocked_join ||
+      que_ri_partial || !rdp_free_valid || (que_ri_need_dram && !que_ri_free_s3) ||
+      (que_ri_need_copy && (que_ri_drain_q || !rdp_cfifo_ready)));
+  wire que_ri_insert = que_ri_valid_s3 && !que_ri_blocked;
+
+  assign que_ins_fail       = que_ri_valid_s3 && que_ri_blocked;
+  assign que_ins_wait       = que_ri_valid_s3 && que_ri_partial && !msk_ins_kill;
+  assign que_ins_wait_entry = que_ri_wq_entry;
+
+  // READ QUEUE ENTRY
+  // A write to the line inserted in the same cycle is younger and waits for this read.
+  assign que_ri_alloc       = que_ri_insert && !que_ri_join && que_ri_need_dram;
+  assign que_ri_join_valid  = que_ri_insert && que_ri_join;
+  assign que_ri_entry       = que_ri_free_entry_s3;
+  assign que_ri_line        = que_ri_line_s3;
+  assign que_ri_mask        = que_ri_dram;
+  assign que_ri_dlv         = que_ri_mask_s3;
+  assign que_ri_qos         = que_ri_qos_s3;
+  assign que_ri_war         = que_wi_go && (que_wi_go_line == que_ri_line_s3);
+  assign que_ri_war_entry   = que_wi_go_entry;
+  assign que_ri_resv        = que_ri_valid_s3 && que_ri_free_s3;
+
+  // INSERTION REPORT AND COPY
+  assign que_rins_valid     = que_ri_insert;
+  assign que_rins_port      = que_ri_port_s3;
+  assign que_rins_tag       = que_ri_tag_s3;
+  assign que_rins_slot      = que_ri_join ? que_rq_join_slot : rdp_free_slot;
+  assign que_rins_new       = !que_ri_join;
+  assign que_rins_mask      = que_ri_join ? (que_rq_join_dlv | que_ri_mask_s3) : que_ri_mask_s3;
+
+  assign que_cpy_valid      = que_ri_insert && !que_ri_join && que_ri_need_copy;
+  assign que_cpy_entry      = que_ri_wq_entry;
+  assign que_cpy_slot       = rdp_free_slot;
+  assign que_cpy_mask       = que_ri_cover;
+
+endmodule

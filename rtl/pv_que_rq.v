@@ -1,0 +1,265 @@
+// Read queue entries with the write-after-read holds and the scheduler view
+module pv_que_rq (
+    clk,
+    rst_n,
+    que_rq_age_cap,
+    que_rq_ins_valid,
+    que_rq_ins_entry,
+    que_rq_ins_line,
+    que_rq_ins_mask,
+    que_rq_ins_slot,
+    que_rq_ins_qos,
+    que_rq_ins_war,
+    que_rq_ins_war_entry,
+    que_rq_ins_dlv,
+    que_rq_rd_look_line,
+    que_rq_rd_look_hit,
+    que_rq_rd_look_entry,
+    que_rq_join_entry,
+    que_rq_join_live,
+    que_rq_join_slot,
+    que_rq_join_dlv,
+    que_rq_join_try,
+    que_rq_join_valid,
+    que_rq_join_mask,
+    que_rq_resv_valid,
+    que_rq_resv_entry,
+    que_rq_free_any,
+    que_rq_free_entry,
+    que_rq_look_line,
+    que_rq_look_match,
+    que_rq_war_set,
+    que_rq_war_set_entry,
+    que_rq_war_hold,
+    que_rq_rank_busy,
+    que_wq_capped,
+    sch_col_valid,
+    sch_col_kind,
+    sch_col_entry,
+    que_rq_valid,
+    que_rq_hold,
+    que_rq_capped,
+    que_rq_both,
+    que_rq_alloc,
+    que_rq_bank,
+    que_rq_row,
+    que_rq_col,
+    que_rq_mask,
+    que_rq_slot,
+    que_rq_qos
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  localparam N = PV_RQ_DEPTH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PV_AGE_W-1:0] que_rq_age_cap;
+  input wire que_rq_ins_valid;  // insertion stage writes an entry
+  input wire [PV_RQ_W-1:0] que_rq_ins_entry;
+  input wire [PV_LINE_W-1:0] que_rq_ins_line;
+  input wire [PV_MASK_W-1:0] que_rq_ins_mask;
+  input wire [PV_SLOT_W-1:0] que_rq_ins_slot;
+  input wire [PV_AXI_QOS_W-1:0] que_rq_ins_qos;
+  input wire que_rq_ins_war;  // a write to the line is inserted in the same cycle
+  input wire [PV_WQ_W-1:0] que_rq_ins_war_entry;
+  input wire [PV_MASK_W-1:0] que_rq_ins_dlv;  // the slot's delivered mask
+  input wire [PV_LINE_W-1:0] que_rq_rd_look_line;
+  output wire que_rq_rd_look_hit;
+  output reg [PV_RQ_W-1:0] que_rq_rd_look_entry;
+  input wire [PV_RQ_W-1:0] que_rq_join_entry;  // entry a read may join
+  output wire que_rq_join_live;
+  output wire [PV_SLOT_W-1:0] que_rq_join_slot;
+  output wire [PV_MASK_W-1:0] que_rq_join_dlv;
+  input wire que_rq_join_try;  // the entry sits out the next pick
+  input wire que_rq_join_valid;  // the read joins and widens the entry
+  input wire [PV_MASK_W-1:0] que_rq_join_mask;
+  input wire que_rq_resv_valid;  // entry promised to the read in the insertion stage
+  input wire [PV_RQ_W-1:0] que_rq_resv_entry;
+  output wire que_rq_free_any;
+  output reg [PV_RQ_W-1:0] que_rq_free_entry;
+  input wire [PV_LINE_W-1:0] que_rq_look_line;
+  output reg [N-1:0] que_rq_look_match;
+  input wire [N-1:0] que_rq_war_set;  // these reads now hold a younger write
+  input wire [PV_WQ_W-1:0] que_rq_war_set_entry;
+  output reg [PV_WQ_DEPTH-1:0] que_rq_war_hold;
+  output reg [PV_RANKS-1:0] que_rq_rank_busy;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_capped;
+  input wire sch_col_valid;
+  input wire [PV_KIND_W-1:0] sch_col_kind;
+  input wire [PV_RQ_W-1:0] sch_col_entry;
+  output reg [N-1:0] que_rq_valid;
+  output wire [N-1:0] que_rq_hold;
+  output wire [N-1:0] que_rq_capped;
+  output wire [N-1:0] que_rq_both;
+  output reg [N-1:0] que_rq_alloc;
+  output reg [N*PV_BANK_W-1:0] que_rq_bank;
+  output reg [N*PV_ROW_W-1:0] que_rq_row;
+  output reg [N*PV_COL_W-1:0] que_rq_col;
+  output reg [N*PV_MASK_W-1:0] que_rq_mask;
+  output reg [N*PV_SLOT_W-1:0] que_rq_slot;
+  output reg [N*PV_AXI_QOS_W-1:0] que_rq_qos;
+
+  // ENTRY STATE
+  reg [N-1:0] que_rq_valid_q;
+  reg [N*PV_LINE_W-1:0] que_rq_line_q;
+  reg [N*PV_MASK_W-1:0] que_rq_mask_q;
+  reg [N*PV_SLOT_W-1:0] que_rq_slot_q;
+  reg [N*PV_AXI_QOS_W-1:0] que_rq_qos_q;
+  reg [N-1:0] que_rq_war_q;  // a younger write waits for this read
+  reg [N*PV_WQ_W-1:0] que_rq_war_entry_q;
+  reg [N*PV_AGE_W-1:0] que_rq_age_q;
+  reg [N-1:0] que_rq_capped_q;
+  reg [N-1:0] que_rq_both_q;
+  reg [N*PV_MASK_W-1:0] que_rq_dlv_q;
+  reg [N-1:0] que_rq_widened_q;  // widened in the previous cycle
+  reg [N-1:0] que_rq_rd_match;
+
+  wire que_rq_col_rd = sch_col_valid && (sch_col_kind == PV_KIND_RD);
+  wire [N-1:0] que_rq_ins_dec = {{(N - 1) {1'b0}}, que_rq_ins_valid} << que_rq_ins_entry;
+  wire [N-1:0] que_rq_rd_dec = {{(N - 1) {1'b0}}, que_rq_col_rd} << sch_col_entry;
+  wire [N-1:0] que_rq_resv_dec = {{(N - 1) {1'b0}}, que_rq_resv_valid} << que_rq_resv_entry;
+  wire [N-1:0] que_rq_join_dec = {{(N - 1) {1'b0}}, que_rq_join_valid} << que_rq_join_entry;
+  wire [N-1:0] que_rq_try_dec = {{(N - 1) {1'b0}}, que_rq_join_try} << que_rq_join_entry;
+  wire [PV_MASK_W-1:0] que_rq_join_old = que_rq_mask_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
+  reg [N-1:0] que_rq_taken;
+  reg [PV_LINE_W-1:0] que_rq_line;
+  integer entry;
+
+  // ENTRY UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_rq_valid_q     <= {N{1'b0}};
+      que_rq_line_q      <= {(N * PV_LINE_W) {1'b0}};
+      que_rq_mask_q      <= {(N * PV_MASK_W) {1'b0}};
+      que_rq_slot_q      <= {(N * PV_SLOT_W) {1'b0}};
+      que_rq_qos_q       <= {(N * PV_AXI_QOS_W) {1'b0}};
+      que_rq_war_q       <= {N{1'b0}};
+      que_rq_war_entry_q <= {(N * PV_WQ_W) {1'b0}};
+      que_rq_age_q       <= {(N * PV_AGE_W) {1'b0}};
+      que_rq_capped_q    <= {N{1'b0}};
+      que_rq_both_q      <= {N{1'b0}};
+      que_rq_dlv_q       <= {(N * PV_MASK_W) {1'b0}};
+      que_rq_widened_q   <= {N{1'b0}};
+    end else begin
+      que_rq_widened_q <= que_rq_join_dec;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (que_rq_ins_dec[entry]) begin
+          que_rq_valid_q[entry] <= 1'b1;
+          que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] <= que_rq_ins_line;
+          que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_ins_mask;
+          que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W] <= que_rq_ins_slot;
+          que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_rq_ins_qos;
+          que_rq_war_q[entry] <= que_rq_ins_war;
+          que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W] <= que_rq_ins_war_entry;
+          que_rq_dlv_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_ins_dlv;
+          que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= {PV_AGE_W{1'b0}};
+        end else begin
+          if (que_rq_rd_dec[entry]) begin
+            que_rq_valid_q[entry] <= 1'b0;
+          end
+          // Only words not yet delivered to the slot are added to the burst.
+          if (que_rq_join_dec[entry]) begin
+            que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_old |
+                (que_rq_join_mask & ~que_rq_join_dlv);
+            que_rq_dlv_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_dlv | que_rq_join_mask;
+          end
+          if (que_rq_war_set[entry]) begin
+            que_rq_war_q[entry] <= 1'b1;
+            que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W] <= que_rq_war_set_entry;
+          end
+          if (que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] != {PV_AGE_W{1'b1}}) begin
+            que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] + 1'b1;
+          end
+        end
+        que_rq_capped_q[entry] <= que_rq_valid_q[entry] &&
+            (que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_rq_age_cap);
+        que_rq_both_q[entry] <= que_rq_valid_q[entry] && que_rq_war_q[entry] &&
+            que_wq_capped[que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W]];
+      end
+    end
+  end
+
+  // FREE ENTRY FOR THE CAM STAGE
+  always @(*) begin
+    que_rq_free_entry = {PV_RQ_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      que_rq_taken[entry] = que_rq_valid_q[entry] || que_rq_resv_dec[entry];
+    end
+    for (entry = N - 1; entry >= 0; entry = entry - 1) begin
+      if (!que_rq_taken[entry]) begin
+        que_rq_free_entry = entry[PV_RQ_W-1:0];
+      end
+    end
+  end
+
+  assign que_rq_free_any = ~&que_rq_taken;
+
+  // LINE LOOKUPS AND WRITE HOLDS
+  always @(*) begin
+    que_rq_war_hold = {PV_WQ_DEPTH{1'b0}};
+    que_rq_rd_look_entry = {PV_RQ_W{1'b0}};
+    for (entry = N - 1; entry >= 0; entry = entry - 1) begin
+      que_rq_rd_match[entry] = que_rq_valid_q[entry] &&
+          (que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_rq_rd_look_line);
+      if (que_rq_rd_match[entry]) begin
+        que_rq_rd_look_entry = entry[PV_RQ_W-1:0];
+      end
+    end
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      que_rq_look_match[entry] = que_rq_valid_q[entry] &&
+          (que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_rq_look_line);
+      if (que_rq_valid_q[entry] && que_rq_war_q[entry]) begin
+        que_rq_war_hold[que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign que_rq_rd_look_hit = |que_rq_rd_match;
+
+  // JOIN TARGET
+  assign que_rq_join_live = que_rq_valid_q[que_rq_join_entry];
+  assign que_rq_join_slot = que_rq_slot_q[que_rq_join_entry*PV_SLOT_W+:PV_SLOT_W];
+  assign que_rq_join_dlv = que_rq_dlv_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
+
+  // SCHEDULER VIEW
+  // The entry written in this cycle is shown from the insertion stage.
+  always @(*) begin
+    que_rq_rank_busy = {PV_RANKS{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      que_rq_alloc[entry] = que_rq_ins_dec[entry];
+      que_rq_valid[entry] = que_rq_valid_q[entry] || que_rq_alloc[entry];
+      if (que_rq_alloc[entry]) begin
+        que_rq_line = que_rq_ins_line;
+        que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_mask;
+        que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_ins_slot;
+        que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] = que_rq_ins_qos;
+      end else begin
+        que_rq_line = que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W];
+        que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W];
+        que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W];
+        que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] =
+            que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W];
+      end
+      que_rq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
+        que_rq_line[PV_LA_RANK_LSB+:PV_RANK_W],
+        que_rq_line[PV_LA_BG_LSB+:PV_BG_W],
+        que_rq_line[PV_LA_BA_LSB+:PV_BA_W]
+      };
+      que_rq_row[entry*PV_ROW_W+:PV_ROW_W] = que_rq_line[PV_LA_ROW_LSB+:PV_ROW_W];
+      que_rq_col[entry*PV_COL_W+:PV_COL_W] = que_rq_line[PV_LA_COL_LSB+:PV_COL_W];
+      if (que_rq_valid_q[entry]) begin
+        que_rq_rank_busy[que_rq_line_q[entry*PV_LINE_W+PV_LA_RANK_LSB+:PV_RANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // A join candidate is held already in the cycle of the join, because the
+  // pick of the next cycle is made from this cycle's view with the old mask.
+  assign que_rq_hold   = que_rq_widened_q | que_rq_try_dec;
+  assign que_rq_capped = que_rq_capped_q & que_rq_valid_q;
+  assign que_rq_both   = que_rq_both_q & que_rq_valid_q;
+
+endmodule

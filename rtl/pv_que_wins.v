@@ -1,0 +1,257 @@
+// Write insertion, from the 4:1 arbitration to the merge into the write buffer
+module pv_que_wins (
+    clk,
+    rst_n,
+    que_wi_age_cap,
+    port_aw_valid,
+    port_aw_line,
+    port_aw_strb,
+    port_aw_data,
+    port_aw_poison,
+    port_aw_qos,
+    que_aw_ready,
+    que_aw_done,
+    wdp_wr_stall,
+    sch_col_valid,
+    sch_col_kind,
+    sch_col_entry,
+    que_wq_wr_look_line,
+    que_wq_wr_look_hit,
+    que_wq_wr_look_entry,
+    que_wq_valid,
+    que_wq_free_any,
+    que_wq_free_entry,
+    que_rq_look_line,
+    que_rq_look_match,
+    que_ri_alloc,
+    que_ri_entry,
+    que_ri_line,
+    que_wi_go,
+    que_wi_go_alloc,
+    que_wi_go_entry,
+    que_wi_go_line,
+    que_wi_go_qos,
+    que_wi_busy,
+    que_wi_busy_entry,
+    que_wi_war_set,
+    que_wi_last_valid,
+    que_wi_last_entry,
+    que_wm_valid,
+    que_wm_entry,
+    que_wm_alloc,
+    que_wm_strb,
+    que_wm_data,
+    que_wm_poison
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PV_AGE_W-1:0] que_wi_age_cap;
+  input wire [PV_PORTS-1:0] port_aw_valid;
+  input wire [PV_PORTS*PV_LINE_W-1:0] port_aw_line;
+  input wire [PV_PORTS*PV_LINE_STRB_W-1:0] port_aw_strb;
+  input wire [PV_PORTS*PV_LINE_DATA_W-1:0] port_aw_data;
+  input wire [PV_PORTS-1:0] port_aw_poison;
+  input wire [PV_PORTS*PV_AXI_QOS_W-1:0] port_aw_qos;
+  output wire [PV_PORTS-1:0] que_aw_ready;
+  output reg [PV_PORTS-1:0] que_aw_done;
+  input wire wdp_wr_stall;
+  input wire sch_col_valid;
+  input wire [PV_KIND_W-1:0] sch_col_kind;
+  input wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire [PV_LINE_W-1:0] que_wq_wr_look_line;
+  input wire que_wq_wr_look_hit;
+  input wire [PV_WQ_W-1:0] que_wq_wr_look_entry;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire que_wq_free_any;
+  input wire [PV_WQ_W-1:0] que_wq_free_entry;
+  output wire [PV_LINE_W-1:0] que_rq_look_line;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_look_match;
+  input wire que_ri_alloc;  // a read queue entry is written in this cycle
+  input wire [PV_RQ_W-1:0] que_ri_entry;
+  input wire [PV_LINE_W-1:0] que_ri_line;
+  output wire que_wi_go;
+  output wire que_wi_go_alloc;
+  output wire [PV_WQ_W-1:0] que_wi_go_entry;
+  output wire [PV_LINE_W-1:0] que_wi_go_line;
+  output wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
+  output wire que_wi_busy;
+  output wire [PV_WQ_W-1:0] que_wi_busy_entry;
+  output wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
+  output reg que_wi_last_valid;
+  output reg [PV_WQ_W-1:0] que_wi_last_entry;
+  output wire que_wm_valid;
+  output wire [PV_WQ_W-1:0] que_wm_entry;
+  output wire que_wm_alloc;
+  output wire [PV_LINE_STRB_W-1:0] que_wm_strb;
+  output wire [PV_LINE_DATA_W-1:0] que_wm_data;
+  output wire que_wm_poison;
+
+  // STAGE REGISTERS
+  reg que_wi_valid_s2;
+  reg [PV_PORT_W-1:0] que_wi_port_s2;
+  reg [PV_LINE_W-1:0] que_wi_line_s2;
+  reg [PV_LINE_STRB_W-1:0] que_wi_strb_s2;
+  reg [PV_LINE_DATA_W-1:0] que_wi_data_s2;
+  reg que_wi_poison_s2;
+  reg [PV_AXI_QOS_W-1:0] que_wi_qos_s2;
+  reg que_wi_valid_s3;
+  reg [PV_PORT_W-1:0] que_wi_port_s3;
+  reg [PV_LINE_W-1:0] que_wi_line_s3;
+  reg [PV_LINE_STRB_W-1:0] que_wi_strb_s3;
+  reg [PV_LINE_DATA_W-1:0] que_wi_data_s3;
+  reg que_wi_poison_s3;
+  reg [PV_AXI_QOS_W-1:0] que_wi_qos_s3;
+  reg que_wi_hit_s3;
+  reg [PV_WQ_W-1:0] que_wi_hit_entry_s3;
+  reg [PV_RQ_DEPTH-1:0] que_wi_reads_s3;  // older reads of the line
+  reg que_wi_last_match_s3;  // same line as the write ahead of it
+
+  wire [PV_PORTS-1:0] que_wi_grant;
+  reg [PV_PORT_W-1:0] que_wi_grant_port;
+  integer port;
+
+  // INSERTION STAGE DECISION
+  // The entry that the previous write allocated is not in this write's lookup.
+  wire que_wi_last_hit = que_wi_last_valid && que_wi_last_match_s3;
+  wire que_wi_hit = que_wi_last_hit || que_wi_hit_s3;
+  wire [PV_WQ_W-1:0] que_wi_hit_entry = que_wi_last_hit ? que_wi_last_entry : que_wi_hit_entry_s3;
+
+  // An entry whose write command is picked in this cycle takes no merge.
+  wire que_wi_picked = sch_col_valid && (sch_col_kind == PV_KIND_WR) &&
+      (sch_col_entry[PV_WQ_W-1:0] == que_wi_hit_entry);
+  wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry] && !que_wi_picked;
+  wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && (que_wi_merge || que_wq_free_any);
+
+  // The stage behind moves only on a decision that does not wait for the
+  // scheduler, which keeps sch_col off the AW ready path.
+  wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && que_wq_free_any;
+  wire que_wi_move_s2 = que_wi_valid_s2 && (!que_wi_valid_s3 || que_wi_sure_s3);
+  wire que_wi_take = !que_wi_valid_s2 || que_wi_move_s2;
+
+  // Reads written into the read queue in this cycle are older than the write.
+  wire que_wi_new_read_s2 = que_ri_alloc && (que_ri_line == que_wi_line_s2);
+  wire que_wi_new_read_s3 = que_ri_alloc && (que_ri_line == que_wi_line_s3);
+  reg [PV_RQ_DEPTH-1:0] que_wi_new_read_vec;
+  always @(*) begin
+    que_wi_new_read_vec = {PV_RQ_DEPTH{1'b0}};
+    que_wi_new_read_vec[que_ri_entry] = 1'b1;
+  end
+
+  // ARBITRATION
+  pv_msk_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arb_req    (port_aw_valid),
+      .arb_qos    (port_aw_qos),
+      .arb_age_cap(que_wi_age_cap),
+      .arb_accept (que_wi_take),
+      .arb_grant  (que_wi_grant)
+  );
+
+  assign que_aw_ready = que_wi_grant & {PV_PORTS{que_wi_take}};
+
+  always @(*) begin
+    que_wi_grant_port = {PV_PORT_W{1'b0}};
+    for (port = 0; port < PV_PORTS; port = port + 1) begin
+      if (que_wi_grant[port]) begin
+        que_wi_grant_port = port[PV_PORT_W-1:0];
+      end
+    end
+  end
+
+  // PIPELINE CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_wi_valid_s2      <= 1'b0;
+      que_wi_valid_s3      <= 1'b0;
+      que_wi_port_s2       <= {PV_PORT_W{1'b0}};
+      que_wi_port_s3       <= {PV_PORT_W{1'b0}};
+      que_wi_hit_s3        <= 1'b0;
+      que_wi_hit_entry_s3  <= {PV_WQ_W{1'b0}};
+      que_wi_reads_s3      <= {PV_RQ_DEPTH{1'b0}};
+      que_wi_last_match_s3 <= 1'b0;
+      que_wi_last_valid    <= 1'b0;
+      que_wi_last_entry    <= {PV_WQ_W{1'b0}};
+      que_aw_done          <= {PV_PORTS{1'b0}};
+    end else begin
+      if (que_wi_take) begin
+        que_wi_valid_s2 <= |que_wi_grant;
+        que_wi_port_s2  <= que_wi_grant_port;
+      end
+
+      if (que_wi_move_s2) begin
+        que_wi_valid_s3 <= 1'b1;
+        que_wi_port_s3 <= que_wi_port_s2;
+        que_wi_hit_s3 <= que_wq_wr_look_hit;
+        que_wi_hit_entry_s3 <= que_wq_wr_look_entry;
+        que_wi_last_match_s3 <= (que_wi_line_s2 == que_wi_line_s3);
+        que_wi_reads_s3     <= que_rq_look_match |
+            (que_wi_new_read_vec & {PV_RQ_DEPTH{que_wi_new_read_s2}});
+      end else if (que_wi_go_s3) begin
+        que_wi_valid_s3 <= 1'b0;
+      end else if (que_wi_valid_s3) begin
+        // Keep the lookup current while waiting
+        que_wi_hit_s3 <= que_wi_hit;
+        que_wi_hit_entry_s3 <= que_wi_hit_entry;
+        // A read entry reused for another line no longer holds the write.
+        que_wi_reads_s3     <= (que_wi_reads_s3 & ~(que_wi_new_read_vec & {PV_RQ_DEPTH{que_ri_alloc}})) |
+            (que_wi_new_read_vec & {PV_RQ_DEPTH{que_wi_new_read_s3}});
+      end
+
+      que_wi_last_valid <= que_wi_go_s3;
+      que_wi_last_entry <= que_wi_go_entry;
+
+      for (port = 0; port < PV_PORTS; port = port + 1) begin
+        que_aw_done[port] <= que_wi_go_s3 && (que_wi_port_s3 == port[PV_PORT_W-1:0]);
+      end
+    end
+  end
+
+  // PAYLOAD
+  always @(posedge clk) begin
+    if (que_wi_take) begin
+      que_wi_line_s2   <= port_aw_line[que_wi_grant_port*PV_LINE_W+:PV_LINE_W];
+      que_wi_strb_s2   <= port_aw_strb[que_wi_grant_port*PV_LINE_STRB_W+:PV_LINE_STRB_W];
+      que_wi_data_s2   <= port_aw_data[que_wi_grant_port*PV_LINE_DATA_W+:PV_LINE_DATA_W];
+      que_wi_poison_s2 <= port_aw_poison[que_wi_grant_port];
+      que_wi_qos_s2    <= port_aw_qos[que_wi_grant_port*PV_AXI_QOS_W+:PV_AXI_QOS_W];
+    end
+    if (que_wi_move_s2) begin
+      que_wi_line_s3   <= que_wi_line_s2;
+      que_wi_strb_s3   <= que_wi_strb_s2;
+      que_wi_data_s3   <= que_wi_data_s2;
+      que_wi_poison_s3 <= que_wi_poison_s2;
+      que_wi_qos_s3    <= que_wi_qos_s2;
+    end
+  end
+
+  // LOOKUPS
+  assign que_wq_wr_look_line = que_wi_line_s2;
+  assign que_rq_look_line    = que_wi_line_s2;
+
+  // MERGE OR ALLOCATE
+  assign que_wi_go           = que_wi_go_s3;
+  assign que_wi_go_alloc     = !que_wi_merge;
+  assign que_wi_go_entry     = que_wi_merge ? que_wi_hit_entry : que_wq_free_entry;
+  assign que_wi_go_line      = que_wi_line_s3;
+  assign que_wi_go_qos       = que_wi_qos_s3;
+
+  // The target entry is not issued while a write waits to merge into it.
+  assign que_wi_busy         = que_wi_valid_s3 && que_wi_hit;
+  assign que_wi_busy_entry   = que_wi_hit_entry;
+
+  // The read queue ignores the bits of reads that have issued.
+  assign que_wi_war_set      = que_wi_reads_s3 & {PV_RQ_DEPTH{que_wi_go_s3}};
+
+  assign que_wm_valid        = que_wi_go_s3;
+  assign que_wm_entry        = que_wi_go_entry;
+  assign que_wm_alloc        = !que_wi_merge;
+  assign que_wm_strb         = que_wi_strb_s3;
+  assign que_wm_data         = que_wi_data_s3;
+  assign que_wm_poison       = que_wi_poison_s3;
+
+endmodule

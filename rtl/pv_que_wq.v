@@ -1,0 +1,285 @@
+// Write queue entries with line lookups, RMW state and the scheduler view
+module pv_que_wq (
+    clk,
+    rst_n,
+    que_wq_age_cap,
+    que_wq_go,
+    que_wq_go_alloc,
+    que_wq_go_entry,
+    que_wq_go_line,
+    que_wq_go_qos,
+    que_wq_busy,
+    que_wq_busy_entry,
+    que_wq_war_hold,
+    que_wq_rd_look_line,
+    que_wq_rd_look_hit,
+    que_wq_rd_look_entry,
+    que_wq_wr_look_line,
+    que_wq_wr_look_hit,
+    que_wq_wr_look_entry,
+    que_wq_free_any,
+    que_wq_free_entry,
+    que_wq_rank_busy,
+    sch_col_valid,
+    sch_col_kind,
+    sch_col_entry,
+    wdp_word_full,
+    wdp_word_part,
+    wdp_fill_done,
+    wdp_fill_done_entry,
+    rdp_fill_valid,
+    rdp_fill_entry,
+    rdp_fill_phyerr,
+    que_wq_valid,
+    que_wq_ready,
+    que_wq_rmw,
+    que_wq_capped,
+    que_wq_alloc,
+    que_wq_bank,
+    que_wq_row,
+    que_wq_col,
+    que_wq_mask,
+    que_wq_rmw_mask,
+    que_wq_qos,
+    que_wq_count
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  localparam N = PV_WQ_DEPTH;
+  localparam [PV_WQ_W:0] RMW_LIMIT = PV_FILL_DEPTH - 1;  // one more may be picked from the old view
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PV_AGE_W-1:0] que_wq_age_cap;
+  input wire que_wq_go;  // the insertion stage merges or allocates
+  input wire que_wq_go_alloc;
+  input wire [PV_WQ_W-1:0] que_wq_go_entry;
+  input wire [PV_LINE_W-1:0] que_wq_go_line;
+  input wire [PV_AXI_QOS_W-1:0] que_wq_go_qos;
+  input wire que_wq_busy;  // a write in the insertion stage targets this entry
+  input wire [PV_WQ_W-1:0] que_wq_busy_entry;
+  input wire [N-1:0] que_wq_war_hold;
+  input wire [PV_LINE_W-1:0] que_wq_rd_look_line;
+  output wire que_wq_rd_look_hit;
+  output reg [PV_WQ_W-1:0] que_wq_rd_look_entry;
+  input wire [PV_LINE_W-1:0] que_wq_wr_look_line;
+  output wire que_wq_wr_look_hit;
+  output reg [PV_WQ_W-1:0] que_wq_wr_look_entry;
+  output wire que_wq_free_any;
+  output reg [PV_WQ_W-1:0] que_wq_free_entry;
+  output reg [PV_RANKS-1:0] que_wq_rank_busy;
+  input wire sch_col_valid;
+  input wire [PV_KIND_W-1:0] sch_col_kind;
+  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire [N*PV_WORDS-1:0] wdp_word_full;
+  input wire [N*PV_WORDS-1:0] wdp_word_part;
+  input wire wdp_fill_done;
+  input wire [PV_WQ_W-1:0] wdp_fill_done_entry;
+  input wire rdp_fill_valid;
+  input wire [PV_WQ_W-1:0] rdp_fill_entry;
+  input wire rdp_fill_phyerr;
+  output wire [N-1:0] que_wq_valid;
+  output reg [N-1:0] que_wq_ready;
+  output reg [N-1:0] que_wq_rmw;
+  output wire [N-1:0] que_wq_capped;
+  output wire [N-1:0] que_wq_alloc;
+  output reg [N*PV_BANK_W-1:0] que_wq_bank;
+  output reg [N*PV_ROW_W-1:0] que_wq_row;
+  output reg [N*PV_COL_W-1:0] que_wq_col;
+  output reg [N*PV_MASK_W-1:0] que_wq_mask;
+  output reg [N*PV_MASK_W-1:0] que_wq_rmw_mask;
+  output wire [N*PV_AXI_QOS_W-1:0] que_wq_qos;
+  output wire [PV_WQ_W:0] que_wq_count;
+
+  // ENTRY STATE
+  reg [N-1:0] que_wq_valid_q;
+  reg [N*PV_LINE_W-1:0] que_wq_line_q;
+  reg [N*PV_AXI_QOS_W-1:0] que_wq_qos_q;
+  reg [N-1:0] que_wq_pend_q;  // RMW read issued, fill not yet written
+  reg [N-1:0] que_wq_lost_q;  // RMW read lost to a PHY error
+  reg [N*PV_AGE_W-1:0] que_wq_age_q;
+  reg [N-1:0] que_wq_capped_q;
+  reg [N-1:0] que_wq_alloc_q;
+  reg [PV_WQ_W:0] que_wq_count_q;
+  reg [PV_WQ_W:0] que_wq_rmw_count_q;
+
+  wire que_wq_col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
+  wire que_wq_col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
+  wire [PV_WQ_W-1:0] que_wq_col_entry = sch_col_entry[PV_WQ_W-1:0];
+  wire que_wq_fill_lost = rdp_fill_valid && rdp_fill_phyerr;
+  wire que_wq_done_lost = que_wq_lost_q[wdp_fill_done_entry] ||
+      (que_wq_fill_lost && (rdp_fill_entry == wdp_fill_done_entry));
+  wire [PV_MASK_W-1:0] que_wq_done_bytes = wdp_word_full[wdp_fill_done_entry*PV_WORDS+:PV_WORDS] |
+      wdp_word_part[wdp_fill_done_entry*PV_WORDS+:PV_WORDS];
+
+  // A lost fill of an entry with no valid byte frees it, unless a merge
+  // arrives in the same cycle.
+  wire que_wq_drop = wdp_fill_done && que_wq_done_lost && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
+      !(que_wq_go && !que_wq_go_alloc && (que_wq_go_entry == wdp_fill_done_entry));
+  wire que_wq_alloc_now = que_wq_go && que_wq_go_alloc;
+  wire que_wq_rmw_room = (que_wq_rmw_count_q < RMW_LIMIT);
+
+  // ENTRY DECODES
+  wire [N-1:0] que_wq_go_dec = {{(N - 1) {1'b0}}, que_wq_go} << que_wq_go_entry;
+  wire [N-1:0] que_wq_wr_dec = {{(N - 1) {1'b0}}, que_wq_col_wr} << que_wq_col_entry;
+  wire [N-1:0] que_wq_rmw_dec = {{(N - 1) {1'b0}}, que_wq_col_rmw} << que_wq_col_entry;
+  wire [N-1:0] que_wq_done_dec = {{(N - 1) {1'b0}}, wdp_fill_done} << wdp_fill_done_entry;
+  wire [N-1:0] que_wq_drop_dec = {{(N - 1) {1'b0}}, que_wq_drop} << wdp_fill_done_entry;
+  wire [N-1:0] que_wq_lost_dec = {{(N - 1) {1'b0}}, que_wq_fill_lost} << rdp_fill_entry;
+  wire [N-1:0] que_wq_busy_dec = {{(N - 1) {1'b0}}, que_wq_busy} << que_wq_busy_entry;
+  wire [N-1:0] que_wq_alloc_dec = que_wq_go_dec & {N{que_wq_go_alloc}};
+
+  reg [N-1:0] que_wq_rd_match;
+  reg [N-1:0] que_wq_wr_match;
+  reg [PV_MASK_W-1:0] que_wq_part_eff;
+  reg [PV_MASK_W-1:0] que_wq_bytes;
+  reg [PV_LINE_W-1:0] que_wq_line;
+  integer entry;
+
+  // ENTRY UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_wq_valid_q  <= {N{1'b0}};
+      que_wq_line_q   <= {(N * PV_LINE_W) {1'b0}};
+      que_wq_qos_q    <= {(N * PV_AXI_QOS_W) {1'b0}};
+      que_wq_pend_q   <= {N{1'b0}};
+      que_wq_lost_q   <= {N{1'b0}};
+      que_wq_age_q    <= {(N * PV_AGE_W) {1'b0}};
+      que_wq_capped_q <= {N{1'b0}};
+      que_wq_alloc_q  <= {N{1'b0}};
+    end else begin
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        que_wq_alloc_q[entry] <= que_wq_alloc_dec[entry];
+
+        // Age
+        if (que_wq_alloc_dec[entry]) begin
+          que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= {PV_AGE_W{1'b0}};
+          que_wq_capped_q[entry] <= 1'b0;
+        end else if (que_wq_valid_q[entry]) begin
+          if (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] != {PV_AGE_W{1'b1}}) begin
+            que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] + 1'b1;
+          end
+          que_wq_capped_q[entry] <= (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_wq_age_cap);
+        end else begin
+          que_wq_capped_q[entry] <= 1'b0;
+        end
+
+        // Allocation, merge and free
+        if (que_wq_alloc_dec[entry]) begin
+          que_wq_valid_q[entry] <= 1'b1;
+          que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] <= que_wq_go_line;
+          que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_wq_go_qos;
+        end else begin
+          if (que_wq_go_dec[entry] &&
+              (que_wq_go_qos > que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W])) begin
+            que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_wq_go_qos;
+          end
+          if (que_wq_wr_dec[entry] || que_wq_drop_dec[entry]) begin
+            que_wq_valid_q[entry] <= 1'b0;
+          end
+        end
+
+        // RMW read in flight
+        if (que_wq_alloc_dec[entry]) begin
+          que_wq_pend_q[entry] <= 1'b0;
+        end else if (que_wq_rmw_dec[entry]) begin
+          que_wq_pend_q[entry] <= 1'b1;
+        end else if (que_wq_done_dec[entry]) begin
+          que_wq_pend_q[entry] <= 1'b0;
+        end
+
+        // A new merge gets its own RMW read, so the lost one is retried with it.
+        if (que_wq_go_dec[entry]) begin
+          que_wq_lost_q[entry] <= 1'b0;
+        end else if (que_wq_lost_dec[entry]) begin
+          que_wq_lost_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // COUNTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_wq_count_q     <= {(PV_WQ_W + 1) {1'b0}};
+      que_wq_rmw_count_q <= {(PV_WQ_W + 1) {1'b0}};
+    end else begin
+      que_wq_count_q <= que_wq_count_q + {{PV_WQ_W{1'b0}}, que_wq_alloc_now} -
+          {{PV_WQ_W{1'b0}}, que_wq_col_wr} - {{PV_WQ_W{1'b0}}, que_wq_drop};
+      que_wq_rmw_count_q <= que_wq_rmw_count_q + {{PV_WQ_W{1'b0}}, que_wq_col_rmw} -
+          {{PV_WQ_W{1'b0}}, wdp_fill_done};
+    end
+  end
+
+  // LINE LOOKUPS
+  always @(*) begin
+    que_wq_rd_look_entry = {PV_WQ_W{1'b0}};
+    que_wq_wr_look_entry = {PV_WQ_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      que_wq_rd_match[entry] = que_wq_valid_q[entry] &&
+          (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_rd_look_line);
+      que_wq_wr_match[entry] = que_wq_valid_q[entry] &&
+          (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_wr_look_line);
+      // At most one valid entry holds a line, so the OR is the encoder.
+      if (que_wq_rd_match[entry]) begin
+        que_wq_rd_look_entry = que_wq_rd_look_entry | entry[PV_WQ_W-1:0];
+      end
+      if (que_wq_wr_match[entry]) begin
+        que_wq_wr_look_entry = que_wq_wr_look_entry | entry[PV_WQ_W-1:0];
+      end
+    end
+  end
+
+  assign que_wq_rd_look_hit = |que_wq_rd_match;
+  assign que_wq_wr_look_hit = |que_wq_wr_match;
+
+  // FREE ENTRY
+  always @(*) begin
+    que_wq_free_entry = {PV_WQ_W{1'b0}};
+    for (entry = N - 1; entry >= 0; entry = entry - 1) begin
+      if (!que_wq_valid_q[entry]) begin
+        que_wq_free_entry = entry[PV_WQ_W-1:0];
+      end
+    end
+  end
+
+  assign que_wq_free_any = ~&que_wq_valid_q;
+
+  // SCHEDULER VIEW
+  always @(*) begin
+    que_wq_rank_busy = {PV_RANKS{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      que_wq_line = que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W];
+      que_wq_bytes = wdp_word_full[entry*PV_WORDS+:PV_WORDS] |
+          wdp_word_part[entry*PV_WORDS+:PV_WORDS];
+      // After a lost RMW read the partial words are written poisoned.
+      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{!que_wq_lost_q[entry]}};
+      que_wq_ready[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
+          (que_wq_part_eff == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
+          !que_wq_war_hold[entry] && !que_wq_busy_dec[entry];
+      que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
+          (que_wq_part_eff != {PV_MASK_W{1'b0}}) && que_wq_rmw_room;
+      que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_part_eff;
+      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
+      que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
+        que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
+        que_wq_line[PV_LA_BG_LSB+:PV_BG_W],
+        que_wq_line[PV_LA_BA_LSB+:PV_BA_W]
+      };
+      que_wq_row[entry*PV_ROW_W+:PV_ROW_W] = que_wq_line[PV_LA_ROW_LSB+:PV_ROW_W];
+      que_wq_col[entry*PV_COL_W+:PV_COL_W] = que_wq_line[PV_LA_COL_LSB+:PV_COL_W];
+      if (que_wq_valid_q[entry]) begin
+        que_wq_rank_busy[que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign que_wq_valid  = que_wq_valid_q;
+  assign que_wq_capped = que_wq_capped_q;
+  assign que_wq_alloc  = que_wq_alloc_q;
+  assign que_wq_qos    = que_wq_qos_q;
+  assign que_wq_count  = que_wq_count_q;
+
+endmodule
