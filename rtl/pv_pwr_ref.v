@@ -1,0 +1,453 @@
+// Refresh, power-down and self-refresh sequencer with per-rank refresh credit
+module pv_pwr_ref (
+    clk,
+    rst_n,
+    reg_cfg,
+    reg_upd_stop,
+    pwr_init_done,
+    pwr_sr_want,
+    bnk_rank_closed,
+    bnk_rank_prea_ok,
+    bst_rank_quiet,
+    que_rank_pend,
+    pwr_ref_cmd_valid,
+    pwr_ref_cmd_rank,
+    pwr_ref_cmd_addr,
+    pwr_rank_block,
+    pwr_cke_off,
+    pwr_pd_rank,
+    pwr_sr_active,
+    pwr_sr_ack
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // Each unit reads only its own fields of the configuration bus.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_CFG_W-1:0] reg_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire reg_upd_stop;
+  input wire pwr_init_done;
+  input wire pwr_sr_want;  // synchronized request of the SoC
+  input wire [PV_RANKS-1:0] bnk_rank_closed;
+  input wire [PV_RANKS-1:0] bnk_rank_prea_ok;
+  input wire [PV_RANKS-1:0] bst_rank_quiet;
+  input wire [PV_RANKS-1:0] que_rank_pend;
+  output reg pwr_ref_cmd_valid;
+  output reg [PV_RANK_W-1:0] pwr_ref_cmd_rank;
+  output reg [PV_DFI_ADDR_W-1:0] pwr_ref_cmd_addr;
+  output wire [PV_RANKS-1:0] pwr_rank_block;
+  output reg [PV_RANKS-1:0] pwr_cke_off;  // rank is in self-refresh or power-down
+  output wire [PV_RANKS-1:0] pwr_pd_rank;
+  output reg pwr_sr_active;
+  output reg pwr_sr_ack;
+
+  localparam TIMER_W = 13;
+  localparam SINCE_W = 20;  // nCK since the last REF or SRX, up to 8 x 65535
+  localparam DEBT_W = 5;  // signed, owed refreshes, -8 to +9
+  localparam signed [DEBT_W-1:0] DEBT_POSTPONE = PV_REF_POSTPONE;
+  localparam signed [DEBT_W-1:0] DEBT_PULLIN = -PV_REF_PULLIN;
+  localparam [1:0] SETTLE_CYCLES = 2'd3;
+
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_SETTLE = 4'd1;
+  localparam [STATE_W-1:0] ST_CLOSE = 4'd2;
+  localparam [STATE_W-1:0] ST_PRE_WAIT = 4'd3;
+  localparam [STATE_W-1:0] ST_REF = 4'd4;
+  localparam [STATE_W-1:0] ST_SRE = 4'd5;
+  localparam [STATE_W-1:0] ST_SR_HOLD = 4'd6;
+  localparam [STATE_W-1:0] ST_SRX = 4'd7;
+  localparam [STATE_W-1:0] ST_SR_XS = 4'd8;
+  localparam [STATE_W-1:0] ST_PDE = 4'd9;
+  localparam [STATE_W-1:0] ST_PDX = 4'd10;
+
+  localparam SEQ_W = 2;
+  localparam [SEQ_W-1:0] SEQ_REF = 2'd0;
+  localparam [SEQ_W-1:0] SEQ_SRE = 2'd1;
+  localparam [SEQ_W-1:0] SEQ_PDE = 2'd2;
+  localparam [SEQ_W-1:0] SEQ_PDX = 2'd3;
+
+  integer                rank;
+
+  // TIMING FIELDS
+  wire    [PV_T16_W-1:0] t_refi = reg_cfg[PV_CFG_TREFI+:PV_T16_W];
+  wire    [ TIMER_W-1:0] t_rfc = {1'b0, reg_cfg[PV_CFG_TRFC+:PV_T12_W]};
+  wire    [ TIMER_W-1:0] t_xs = {1'b0, reg_cfg[PV_CFG_TXS+:PV_T12_W]};
+  wire    [ TIMER_W-1:0] t_xp = {5'd0, reg_cfg[PV_CFG_TXP+:PV_T_W]};
+  wire    [ TIMER_W-1:0] t_cke = {5'd0, reg_cfg[PV_CFG_TCKE+:PV_T_W]};
+  wire    [PV_T16_W-1:0] pd_idle = reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W];
+  wire                   pd_on = reg_cfg[PV_CFG_PD_EN] && pwr_init_done;
+  wire    [ SINCE_W-1:0] t_force = {1'b0, t_refi, 3'b000};
+  wire                   ref_on = reg_cfg[PV_CFG_REF_EN] && pwr_init_done;
+
+  // REFRESH INTERVAL TICK
+  reg     [PV_T16_W-1:0] refi_acc_q;
+  wire    [  PV_T16_W:0] refi_acc_next = {1'b0, refi_acc_q} + 17'd4;
+  wire                   refi_tick = ref_on && (refi_acc_next >= {1'b0, t_refi});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refi_acc_q <= {PV_T16_W{1'b0}};
+    end else if (!ref_on) begin
+      refi_acc_q <= {PV_T16_W{1'b0}};
+    end else if (refi_tick) begin
+      refi_acc_q <= refi_acc_next[PV_T16_W-1:0] - t_refi;
+    end else begin
+      refi_acc_q <= refi_acc_next[PV_T16_W-1:0];
+    end
+  end
+
+  // RANK STATE
+  reg        [  STATE_W-1:0] state_q;
+  reg        [PV_RANK_W-1:0] rank_q;
+  reg        [    SEQ_W-1:0] seq_kind_q;  // command that ends the sequence
+  reg        [          1:0] settle_q;
+  reg                        sr_entry_q;  // self-refresh requested and not yet left
+  reg        [ PV_RANKS-1:0] in_sr_q;
+  reg        [ PV_RANKS-1:0] in_pd_q;
+  reg        [ PV_T16_W-1:0] idle_q                                                 [0:PV_RANKS-1];
+  reg        [ PV_RANKS-1:0] rank_pd_wanted;
+  reg        [ PV_RANKS-1:0] rank_wake;
+  reg signed [   DEBT_W-1:0] debt_q                                                 [0:PV_RANKS-1];
+  reg        [  SINCE_W-1:0] since_q                                                [0:PV_RANKS-1];
+  reg        [  TIMER_W-1:0] timer_q                                                [0:PV_RANKS-1];
+  reg        [ PV_RANKS-1:0] seq_block_q;
+  reg        [ PV_RANKS-1:0] rank_forced;
+  reg        [ PV_RANKS-1:0] rank_wanted;
+  reg        [ PV_RANKS-1:0] rank_owed;
+  reg        [ PV_RANKS-1:0] rank_timer_busy;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      rank_timer_busy[rank] = (timer_q[rank] != {TIMER_W{1'b0}});
+      rank_forced[rank] = ref_on && !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
+          ((debt_q[rank] >= DEBT_POSTPONE) || (since_q[rank] >= t_force));
+      rank_wanted[rank] = ref_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
+          !que_rank_pend[rank] && (debt_q[rank] > DEBT_PULLIN);
+      rank_owed[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
+          (debt_q[rank] > 0);
+      rank_pd_wanted[rank] = pd_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
+          !que_rank_pend[rank] && (idle_q[rank] >= pd_idle);
+      // Power-down is left for traffic, for a refresh that falls due and for self-refresh.
+      rank_wake[rank] = in_pd_q[rank] && !rank_timer_busy[rank] && (que_rank_pend[rank] ||
+          sr_entry_q || (ref_on && ((debt_q[rank] > 0) || (since_q[rank] >= t_force))));
+    end
+  end
+
+  assign pwr_rank_block = seq_block_q | rank_timer_busy | in_sr_q | in_pd_q |
+      {PV_RANKS{sr_entry_q}};
+  assign pwr_pd_rank = in_pd_q;
+
+  // RANK PICK
+  // Waking a rank from power-down goes first, then forced refreshes. Otherwise idle
+  // ranks pull in and then power down, or during self-refresh entry owed refreshes
+  // are paid and then each remaining rank enters, lowest rank first.
+  reg                 pick_valid;
+  reg [    SEQ_W-1:0] pick_kind;
+  reg [PV_RANK_W-1:0] pick_rank;
+
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_kind  = SEQ_REF;
+    pick_rank  = {PV_RANK_W{1'b0}};
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (rank_pd_wanted[rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_PDE;
+        pick_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (sr_entry_q && !in_sr_q[rank] && !in_pd_q[rank] && !rank_timer_busy[rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_SRE;
+        pick_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (sr_entry_q ? rank_owed[rank] : rank_wanted[rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_REF;
+        pick_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (rank_forced[rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_REF;
+        pick_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (rank_wake[rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_PDX;
+        pick_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+  end
+
+  // COMMAND ISSUE
+  wire                 issue_ok = !reg_upd_stop;
+  wire                 cur_closed = bnk_rank_closed[rank_q];
+  wire                 cur_prea_ok = bnk_rank_prea_ok[rank_q];
+  wire                 cur_quiet = bst_rank_quiet[rank_q];
+  wire                 last_rank = (rank_q == {PV_RANK_W{1'b1}});
+  reg                  issue;
+  reg  [  PV_OP_W-1:0] issue_op;
+  reg  [  STATE_W-1:0] state_next;
+  reg  [PV_RANK_W-1:0] rank_next;
+
+  always @(*) begin
+    issue      = 1'b0;
+    issue_op   = PV_OP_NOP;
+    state_next = state_q;
+    rank_next  = rank_q;
+
+    case (state_q)
+      ST_IDLE: begin
+        if (sr_entry_q && !pwr_sr_want) begin
+          state_next = ST_SRX;
+          rank_next  = {PV_RANK_W{1'b0}};
+        end else if (sr_entry_q && (in_sr_q == {PV_RANKS{1'b1}})) begin
+          state_next = ST_SR_HOLD;
+        end else if (pick_valid) begin
+          state_next = (pick_kind == SEQ_PDX) ? ST_PDX : ST_SETTLE;
+          rank_next  = pick_rank;
+        end
+      end
+
+      // Commands that pv_sch picked before the block still reach pv_bnk.
+      ST_SETTLE: begin
+        if (settle_q == 2'd0) begin
+          state_next = ST_CLOSE;
+        end
+      end
+
+      ST_CLOSE: begin
+        if (cur_closed) begin
+          state_next = (seq_kind_q == SEQ_SRE) ? ST_SRE : (seq_kind_q == SEQ_PDE) ? ST_PDE : ST_REF;
+        end else if (cur_prea_ok && issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_PREA;
+          state_next = ST_PRE_WAIT;
+        end
+      end
+
+      ST_PRE_WAIT: begin
+        if (settle_q == 2'd0) begin
+          state_next = ST_CLOSE;
+        end
+      end
+
+      ST_REF: begin
+        if (cur_closed && issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_REF;
+          state_next = ST_IDLE;
+        end
+      end
+
+      ST_SRE: begin
+        if (cur_closed && cur_quiet && issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_SRE;
+          state_next = ST_IDLE;
+        end
+      end
+
+      ST_PDE: begin
+        if (cur_closed && cur_quiet && issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_PDE;
+          state_next = ST_IDLE;
+        end
+      end
+
+      ST_PDX: begin
+        if (issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_PDX;
+          state_next = ST_IDLE;
+        end
+      end
+
+      ST_SR_HOLD: begin
+        if (!pwr_sr_want) begin
+          state_next = ST_SRX;
+          rank_next  = {PV_RANK_W{1'b0}};
+        end
+      end
+
+      // Ranks that never entered are skipped, which covers a request dropped during entry.
+      ST_SRX: begin
+        if (!in_sr_q[rank_q] || issue_ok) begin
+          issue      = in_sr_q[rank_q];
+          issue_op   = PV_OP_SRX;
+          rank_next  = rank_q + 1'b1;
+          state_next = last_rank ? ST_SR_XS : ST_SRX;
+        end
+      end
+
+      ST_SR_XS: begin
+        if (rank_timer_busy == {PV_RANKS{1'b0}}) begin
+          state_next = ST_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  // SEQUENCER STATE
+  wire entering_settle = ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) ||
+      (state_next == ST_PRE_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= ST_IDLE;
+      rank_q            <= {PV_RANK_W{1'b0}};
+      seq_kind_q        <= SEQ_REF;
+      settle_q          <= 2'd0;
+      sr_entry_q        <= 1'b0;
+      in_sr_q           <= {PV_RANKS{1'b0}};
+      in_pd_q           <= {PV_RANKS{1'b0}};
+      seq_block_q       <= {PV_RANKS{1'b0}};
+      pwr_ref_cmd_valid <= 1'b0;
+      pwr_ref_cmd_rank  <= {PV_RANK_W{1'b0}};
+      pwr_ref_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
+      pwr_cke_off       <= {PV_RANKS{1'b0}};
+      pwr_sr_active     <= 1'b0;
+      pwr_sr_ack        <= 1'b0;
+    end else begin
+      state_q           <= state_next;
+      rank_q            <= rank_next;
+      pwr_ref_cmd_valid <= issue;
+      if (issue) begin
+        pwr_ref_cmd_rank <= rank_q;
+        pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, issue_op};
+      end
+
+      if (entering_settle && (state_q != ST_PRE_WAIT)) begin
+        settle_q <= SETTLE_CYCLES;
+      end else if (settle_q != 2'd0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+
+      // A refreshed rank stays blocked by its own tRFC timer after the REF.
+      if ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) begin
+        seq_block_q[pick_rank] <= 1'b1;
+        seq_kind_q             <= pick_kind;
+      end else if (issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||
+                             (issue_op == PV_OP_PDE))) begin
+        seq_block_q <= {PV_RANKS{1'b0}};
+      end
+
+      if ((state_q == ST_IDLE) && !sr_entry_q && pwr_sr_want && pwr_init_done) begin
+        sr_entry_q <= 1'b1;
+      end else if ((state_q == ST_SR_XS) && (state_next == ST_IDLE)) begin
+        sr_entry_q <= 1'b0;
+      end
+
+      // CKE falls the cycle after SRE or PDE and rises with SRX or PDX.
+      if (issue && (issue_op == PV_OP_SRE)) begin
+        in_sr_q[rank_q] <= 1'b1;
+      end
+      if (issue && (issue_op == PV_OP_PDE)) begin
+        in_pd_q[rank_q] <= 1'b1;
+      end
+      if (pwr_ref_cmd_valid && ((pwr_ref_cmd_addr[PV_OP_W-1:0] == PV_OP_SRE) ||
+                                (pwr_ref_cmd_addr[PV_OP_W-1:0] == PV_OP_PDE))) begin
+        pwr_cke_off[pwr_ref_cmd_rank] <= 1'b1;
+      end
+      if (issue && (issue_op == PV_OP_SRX)) begin
+        in_sr_q[rank_q]     <= 1'b0;
+        pwr_cke_off[rank_q] <= 1'b0;
+      end
+      if (issue && (issue_op == PV_OP_PDX)) begin
+        in_pd_q[rank_q]     <= 1'b0;
+        pwr_cke_off[rank_q] <= 1'b0;
+      end
+
+      pwr_sr_active <= (state_next == ST_SR_HOLD);
+      if (state_next == ST_SR_HOLD) begin
+        pwr_sr_ack <= 1'b1;
+      end else if (state_next == ST_IDLE) begin
+        pwr_sr_ack <= 1'b0;
+      end
+    end
+  end
+
+  // IDLE TIMERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        idle_q[rank] <= {PV_T16_W{1'b0}};
+      end
+    end else begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (que_rank_pend[rank] || !bst_rank_quiet[rank] || pwr_rank_block[rank]) begin
+          idle_q[rank] <= {PV_T16_W{1'b0}};
+        end else if (idle_q[rank] != {PV_T16_W{1'b1}}) begin
+          idle_q[rank] <= idle_q[rank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PER-RANK TIMERS AND CREDIT
+  // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
+  // the credit is cleared on SRX.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        debt_q[rank]  <= {DEBT_W{1'b0}};
+        since_q[rank] <= {SINCE_W{1'b0}};
+        timer_q[rank] <= {TIMER_W{1'b0}};
+      end
+    end else begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
+          timer_q[rank] <= t_rfc;
+        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_SRX)) begin
+          timer_q[rank] <= t_xs;
+        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDE)) begin
+          timer_q[rank] <= t_cke;
+        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDX)) begin
+          timer_q[rank] <= t_xp;
+        end else if (timer_q[rank] > 13'd4) begin
+          timer_q[rank] <= timer_q[rank] - 13'd4;
+        end else begin
+          timer_q[rank] <= {TIMER_W{1'b0}};
+        end
+
+        if (!ref_on || in_sr_q[rank]) begin
+          debt_q[rank]  <= {DEBT_W{1'b0}};
+          since_q[rank] <= {SINCE_W{1'b0}};
+        end else begin
+          if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
+            since_q[rank] <= {SINCE_W{1'b0}};
+            if (!refi_tick) begin
+              debt_q[rank] <= debt_q[rank] - 1'b1;
+            end
+          end else begin
+            if (!since_q[rank][SINCE_W-1]) begin
+              since_q[rank] <= since_q[rank] + 20'd4;
+            end
+            if (refi_tick && (debt_q[rank] <= DEBT_POSTPONE)) begin
+              debt_q[rank] <= debt_q[rank] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
