@@ -239,6 +239,60 @@ access in flight.
 ``pwr_sr_req`` enters through ``pv_sync``. Every other input is synchronous to
 its own clock.
 
+Ordering models
+---------------
+
+Two Murphi models in ``model/`` check the ordering rules before and alongside
+the queue RTL. ``make model`` installs rumur, compiles each model with
+``-O2 -mcx16`` and runs it with a limit of five minutes. Neither model is part
+of CI.
+
+- ``pv_order.m`` treats the units as message handlers at one line of two words,
+  two ports, two read and two write entries, two buffer slots and at most two
+  reads and two writes a run. It covers merging, forwarding through the copy
+  FIFO, WAR, RMW fills, poison merging, scrubs, PHY errors on fills and
+  coalescing. Any message that a state does not expect is an error. It leaves
+  out timing, PHY errors on normal reads, the predictor's training, QoS and
+  the response order. A run at three reads and three writes passed 69 million
+  states before the limit cut it, so the model stays at two.
+- ``pv_insert.m`` follows the pv_msk and pv_que insertion pipeline cycle by
+  cycle with all its tables, and only the stalls and bypasses stated here. It
+  leaves out poison, scrubs, PHY errors, port arbitration and bank state
+  (readiness is modelled as the mask it was computed from).
+
+================  ===========  ==========  ======
+model             states       time        result
+================  ===========  ==========  ======
+pv_order          3,091,672    100 s       pass
+pv_insert         233,721      39 s        pass
+================  ===========  ==========  ======
+
+Times are for two threads, measured with ``make model``. Every rule was also
+run in a weakened form (a copy without the repeated lookup, a merge into a
+picked entry, a fill over valid bytes, poison that follows the newest write, a
+scrub dropped on a PHY error, a join into a picked entry, and more), and each
+weakened form fails within a minute. The constants that select them are false
+in the committed models.
+
+The pipeline model found two rules that the plan lacked, and both are now part
+of the design:
+
+- The write-queue CAM of either insertion path also matches the entry that
+  the write path allocates in the same cycle, and a request that waits in its
+  entry-write stage repeats its lookup every cycle. Without this, two writes
+  to one line in consecutive cycles open two entries, and a read that looks up
+  in the cycle of an allocation misses the write it is ordered after.
+- A read that has to wait at its port for an RMW fill takes the younger reads
+  of its port that are already in the pipeline back with it. The port replays
+  them oldest first and offers no new read meanwhile, which keeps reads in AR
+  order.
+
+The models also fixed two details. A WAR hold covers every read that was
+unissued when the entry was allocated or when any later merge landed, because
+a merge carries data newer than every read already inserted. A join widens the
+read entry only by words that the slot does not already hold, so that no word
+is written into a slot twice.
+
 Unit interfaces
 ---------------
 
@@ -385,11 +439,25 @@ que_wq_alloc, bank, row, col, mask (every word with a valid byte) and qos.
 que_wq_count counts valid write entries and que_rank_pend flags ranks with any
 queued request.
 
-que_rq_alloc and que_wq_alloc pulse in the cycle the entry is written, and in
-that cycle the view of the entry already shows its new contents, taken from
-the insertion pipeline register. pv_sch computes readiness in that same cycle,
-which keeps the idle row-hit read within six cycles. A widened entry shows
-que_rq_hold for the cycle after the widening.
+que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
+the view of the entry already shows its new contents, taken from the insertion
+pipeline register. pv_sch computes readiness in that same cycle, which keeps
+the idle row-hit read within six cycles. The write-queue view is built from
+flops alone, so que_wq_alloc pulses in the cycle after the merge that allocated
+the entry, the first cycle in which que_wq_valid shows it. A widened entry
+shows que_rq_hold in the cycle of the join and in the cycle after, because a
+pick made from the old mask would leave out the new words.
+
+The read report (que_rins_*), the copy request (que_cpy_*) and the merge
+(que_wm_*) come out of the entry-write stage combinationally. que_rins_slot
+passes rdp_free_slot through, so two insertions in consecutive cycles never
+take the same slot, and que_wm_* looks at sch_col_* of the same cycle so that
+no merge reaches an entry picked in that cycle. que_rq_both, que_rq_capped,
+que_wq_capped and que_rank_pend are registered and trail by one cycle.
+pv_sch never picks in cycle N+1 the entry it picked in cycle N, and
+que_wq_rmw drops once PV_FILL_DEPTH-1 RMW reads are in flight because one more
+can still be picked from the previous view. Coalescing is done in pv_que at
+the entry-write stage.
 
 Issued commands, pv_sch to pv_phy and the data path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,9 +493,12 @@ Data beats
 
 =========================  ========  =========================================================
 wdp_wb_valid/_beats        1, 576    encoded beats of one WR, beat k in slice k, two cycles
-                                     after its sch_col. pv_phy pairs them with WR commands in order.
+                                     after its sch_col. The valid is a flop and the beats are
+                                     the RAM output through the encoder, so pv_phy registers
+                                     them. pv_phy pairs them with WR commands in order.
 phy_rd_valid               1         one read burst, in command order, the cycle after its last
-                                     beat was on dfi_rddata
+                                     beat was on dfi_rddata. When two or three bursts end
+                                     in one DFI cycle the later ones follow one a cycle.
 phy_rd_kind, _dest, _mask  .         as on sch_col, with phy_rd_line            
 phy_rd_beats               576       beat k in slice k
 phy_rd_err                 1         beats missing or out of place, or flushed after an error
@@ -442,7 +513,8 @@ Power, refresh and registers
 =========================  ========  =========================================================
 pwr_cmd_valid              1         pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
 pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr's own timers
-                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out
+                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out, and for a rank
+                                     in power-down or self-refresh
 pwr_init_done              1         the scheduler may issue
 pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start

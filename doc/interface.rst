@@ -490,8 +490,12 @@ anything else             uncorrectable, bad, data returned raw
 
 A poisoned word is written with its check bits XORed with 0xFF. Note that a
 poisoned word with one more flipped data bit can decode as a corrected error,
-because 0xFF XOR a column is sometimes another column. Tests must not inject
-errors into poisoned words.
+because 0xFF XOR a column is sometimes another column. This happens for a
+flip of data bit 0, 5, 20, 21, 36, 46, 52 or 55 to 63, and no choice of poison
+code avoids it in a (72,64) code. Such a word is returned corrected with OKAY
+and loses its poison. A double-bit error whose syndrome is 0xFF is likewise
+reported as poison in UE_INFO. Tests must not inject errors into poisoned
+words.
 
 DFI timeline
 ~~~~~~~~~~~~
