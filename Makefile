@@ -1,0 +1,67 @@
+# Pipersville-DMC build and check targets
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= 4
+export TMPDIR ?= /tmp
+
+TOP_F  := rtl/pv_top.f
+RESULTS := $(BUILD)/results
+
+.PHONY: all ci lint test elab model mutants mutants-ci synth pnr clean summary
+
+all: lint test elab
+
+# CI: every step leaves a log that ends in PASS or FAIL, then one summary line
+ci:
+	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	$(call step,lint,$(MAKE) lint)
+	$(call step,elab,$(MAKE) elab)
+	-$(MAKE) test-unit test-top
+	-$(MAKE) mutants-ci
+	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+
+step = ( $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log || echo FAIL >> $(RESULTS)/$(1).log
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module pv_top
+	$(SLANG) -f $(TOP_F) --top pv_top -Weverything -Wno-unused-param -Wno-implicit-net-port -q
+
+# ELABORATION CHECKS
+elab:
+	mkdir -p $(BUILD)
+	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# TESTS
+include dv/tests.mk
+include dv/unit/unit.mk
+
+test: test-unit test-top
+	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+
+summary:
+	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+
+# ORDERING MODELS, OUTSIDE CI
+model:
+	$(MAKE) -C model
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)
+
+mutants-ci:
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) --ci
+
+# SYNTHESIS AND LAYOUT, OUTSIDE CI
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+
+clean:
+	rm -rf $(BUILD)
