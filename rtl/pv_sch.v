@@ -1,0 +1,469 @@
+// Sector-aware FR-FCFS command scheduler
+module pv_sch (
+    clk,
+    rst_n,
+    reg_cfg,
+    reg_upd_stop,
+    que_rq_valid,
+    que_rq_hold,
+    que_rq_capped,
+    que_rq_both,
+    que_rq_alloc,
+    que_rq_bank,
+    que_rq_row,
+    que_rq_col,
+    que_rq_mask,
+    que_rq_slot,
+    que_rq_qos,
+    que_wq_valid,
+    que_wq_ready,
+    que_wq_rmw,
+    que_wq_capped,
+    que_wq_alloc,
+    que_wq_bank,
+    que_wq_row,
+    que_wq_col,
+    que_wq_mask,
+    que_wq_rmw_mask,
+    que_wq_qos,
+    que_wq_count,
+    pwr_cmd_valid,
+    pwr_cmd_rank,
+    pwr_cmd_addr,
+    pwr_rank_block,
+    pwr_init_done,
+    rdp_skip_rd,
+    phy_rd_pause,
+    bnk_open,
+    bnk_row,
+    bnk_open_mask,
+    bnk_lat_valid,
+    bnk_lat_mask,
+    bnk_lat_row,
+    bnk_col_ahead,
+    bnk_act_ahead,
+    bnk_pre_ahead,
+    bnk_col_now,
+    bnk_act_now,
+    bnk_pre_now,
+    bst_col_ahead,
+    bst_col_now,
+    act_rrd_ahead,
+    act_rrd_now,
+    act_fit_ahead,
+    act_fit_now,
+    act_hold,
+    sch_starve_valid,
+    sch_starve_rank,
+    sch_cmd_valid,
+    sch_cmd_rank,
+    sch_cmd_addr,
+    sch_col_valid,
+    sch_col_phase,
+    sch_col_kind,
+    sch_col_entry,
+    sch_col_dest,
+    sch_col_mask,
+    sch_col_line,
+    sch_act_valid,
+    sch_act_mask,
+    sch_pre_row,
+    sch_quiet
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+  `include "pv_timer.vh"
+  `include "pv_sch_cand.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION
+  // Each unit reads only its own fields of the configuration bus.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_CFG_W-1:0] reg_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire reg_upd_stop;
+
+  // QUEUE VIEW
+  input wire [PV_RQ_DEPTH-1:0] que_rq_valid;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_hold;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_capped;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_both;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_alloc;
+  input wire [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
+  input wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
+  input wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
+  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_ready;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_capped;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_alloc;
+  input wire [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
+  input wire [PV_WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
+  input wire [PV_WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
+  input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input wire [PV_WQ_W:0] que_wq_count;
+  // QoS classes are not ordered yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
+  input wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // POWER, REFRESH AND THE RETURN PATH
+  input wire pwr_cmd_valid;
+  input wire [PV_RANK_W-1:0] pwr_cmd_rank;
+  input wire [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  input wire [PV_RANKS-1:0] pwr_rank_block;
+  input wire pwr_init_done;
+  input wire rdp_skip_rd;
+  input wire phy_rd_pause;
+
+  // BANK, WINDOW AND BUS STATE
+  input wire [PV_BANKS-1:0] bnk_open;
+  input wire [PV_BANKS*PV_ROW_W-1:0] bnk_row;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
+  input wire [PV_BANKS-1:0] bnk_lat_valid;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+  input wire [PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_col_ahead;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_act_ahead;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_pre_ahead;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_col_now;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_act_now;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_pre_now;
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_now;
+  input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;
+  input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
+  input wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
+  input wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
+  input wire [PV_RANKS-1:0] act_hold;
+  output wire sch_starve_valid;
+  output wire [PV_RANK_W-1:0] sch_starve_rank;
+
+  // ISSUED COMMANDS
+  output wire [PV_PHASES-1:0] sch_cmd_valid;
+  output wire [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
+  output wire [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
+  output wire sch_col_valid;
+  output wire [PV_PHASE_W-1:0] sch_col_phase;
+  output wire [PV_KIND_W-1:0] sch_col_kind;
+  output wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire [PV_DEST_W-1:0] sch_col_dest;
+  output wire [PV_MASK_W-1:0] sch_col_mask;
+  output wire [PV_LINE_W-1:0] sch_col_line;
+  output wire sch_act_valid;
+  output wire [PV_MASK_W-1:0] sch_act_mask;
+  output wire [PV_ROW_W-1:0] sch_pre_row;  // to pv_bnk with the PRE of the bundle
+  output reg sch_quiet;
+
+  wire [PV_WQ_W:0] cfg_wm_high = {1'b0, reg_cfg[PV_CFG_WM_HIGH+:PV_WQ_W]};
+  wire [PV_WQ_W:0] cfg_wm_low = {1'b0, reg_cfg[PV_CFG_WM_LOW+:PV_WQ_W]};
+  wire cfg_fullrow = reg_cfg[PV_CFG_FULLROW];
+
+  // READ AND WRITE MODE
+  reg write_mode_q;
+  wire reads_waiting = (que_rq_valid != {PV_RQ_DEPTH{1'b0}});
+  wire writes_issuable = ((que_wq_valid & que_wq_ready & ~que_wq_rmw) != {PV_WQ_DEPTH{1'b0}});
+  wire writes_capped = ((que_wq_valid & que_wq_capped) != {PV_WQ_DEPTH{1'b0}});
+  wire write_enter = writes_issuable &&
+      ((que_wq_count >= cfg_wm_high) || writes_capped || !reads_waiting);
+  wire write_leave = reads_waiting &&
+      (((que_wq_count <= cfg_wm_low) && !writes_capped) || !writes_issuable);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_mode_q <= 1'b0;
+    end else if (write_mode_q) begin
+      write_mode_q <= !write_leave;
+    end else begin
+      write_mode_q <= write_enter;
+    end
+  end
+
+  // CANDIDATES
+  // A write-queue entry is one request, its RMW read while one is wanted and its write after.
+  reg [PV_CANDS-1:0] cand_valid;
+  reg [PV_CANDS-1:0] cand_present;
+  reg [PV_CANDS-1:0] cand_elig;
+  reg [PV_CANDS-1:0] cand_capped;
+  reg [PV_CANDS-1:0] cand_write;
+  reg [PV_CANDS-1:0] cand_alloc;
+  reg [PV_CANDS-1:0] read_open;
+  reg [PV_CANDS*PV_BANK_W-1:0] cand_bank;
+  reg [PV_CANDS*PV_ROW_W-1:0] cand_row;
+  reg [PV_CANDS*PV_COL_W-1:0] cand_col;
+  reg [PV_CANDS*PV_MASK_W-1:0] cand_mask;
+  reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < PV_RQ_DEPTH; entry = entry + 1) begin
+      cand_valid[entry] = que_rq_valid[entry];
+      cand_present[entry] = que_rq_valid[entry] && !que_rq_hold[entry];
+      cand_elig[entry] = cand_present[entry] &&
+          (!write_mode_q || que_rq_capped[entry] || que_rq_both[entry]);
+      cand_capped[entry] = que_rq_capped[entry];
+      cand_write[entry] = 1'b0;
+      cand_alloc[entry] = que_rq_alloc[entry];
+      read_open[entry] = !rdp_skip_rd && !phy_rd_pause;
+      cand_bank[entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[entry*PV_BANK_W+:PV_BANK_W];
+      cand_row[entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[entry*PV_COL_W+:PV_COL_W] = que_rq_col[entry*PV_COL_W+:PV_COL_W];
+      cand_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[entry*PV_MASK_W+:PV_MASK_W];
+      cand_wide_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[entry*PV_MASK_W+:PV_MASK_W];
+    end
+    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
+      cand_valid[PV_WQ_FIRST+entry] = que_wq_valid[entry];
+      cand_present[PV_WQ_FIRST+entry] = que_wq_valid[entry] &&
+          (que_wq_rmw[entry] || que_wq_ready[entry]);
+      cand_elig[PV_WQ_FIRST+entry] = cand_present[PV_WQ_FIRST+entry] &&
+          (que_wq_rmw[entry] || write_mode_q || que_wq_capped[entry]);
+      cand_capped[PV_WQ_FIRST+entry] = que_wq_capped[entry];
+      cand_write[PV_WQ_FIRST+entry] = !que_wq_rmw[entry];
+      cand_alloc[PV_WQ_FIRST+entry] = que_wq_alloc[entry];
+      read_open[PV_WQ_FIRST+entry] = 1'b1;
+      cand_bank[(PV_WQ_FIRST+entry)*PV_BANK_W+:PV_BANK_W] = que_wq_bank[entry*PV_BANK_W+:PV_BANK_W];
+      cand_row[(PV_WQ_FIRST+entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[(PV_WQ_FIRST+entry)*PV_COL_W+:PV_COL_W] = que_wq_col[entry*PV_COL_W+:PV_COL_W];
+      cand_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[entry] ?
+          que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] : que_wq_mask[entry*PV_MASK_W+:PV_MASK_W];
+      cand_wide_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] =
+          que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] | que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W];
+    end
+  end
+
+  // READINESS STAGE
+  wire [PV_CANDS-1:0] rdy_col;
+  wire [PV_CANDS-1:0] rdy_act;
+  wire [PV_CANDS-1:0] rdy_pre;
+  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_col_phase;
+  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_act_phase;
+  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_pre_phase;
+  wire [PV_CANDS-1:0] rdy_pre_closed;
+  wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
+  wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+  wire out_col_valid;
+  wire [PV_CAND_W-1:0] out_col_index;
+  wire [PV_BANK_W-1:0] out_col_bank;
+  wire out_act_valid;
+  wire [PV_BANK_W-1:0] out_act_bank;
+  wire out_pre_valid;
+  wire [PV_BANK_W-1:0] out_pre_bank;
+
+  pv_sch_rdy u_rdy (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cand_elig     (cand_elig),
+      .cand_capped   (cand_capped),
+      .cand_bank     (cand_bank),
+      .cand_row      (cand_row),
+      .cand_mask     (cand_mask),
+      .bnk_open      (bnk_open),
+      .bnk_row       (bnk_row),
+      .bnk_open_mask (bnk_open_mask),
+      .bnk_lat_valid (bnk_lat_valid),
+      .bnk_lat_mask  (bnk_lat_mask),
+      .bnk_lat_row   (bnk_lat_row),
+      .bnk_col_ahead (bnk_col_ahead),
+      .bnk_act_ahead (bnk_act_ahead),
+      .bnk_pre_ahead (bnk_pre_ahead),
+      .out_col_valid (out_col_valid),
+      .out_col_index (out_col_index),
+      .out_col_bank  (out_col_bank),
+      .out_act_valid (out_act_valid),
+      .out_act_bank  (out_act_bank),
+      .out_pre_valid (out_pre_valid),
+      .out_pre_bank  (out_pre_bank),
+      .rdy_col       (rdy_col),
+      .rdy_act       (rdy_act),
+      .rdy_pre       (rdy_pre),
+      .rdy_col_phase (rdy_col_phase),
+      .rdy_act_phase (rdy_act_phase),
+      .rdy_pre_phase (rdy_pre_phase),
+      .rdy_pre_closed(rdy_pre_closed),
+      .rdy_cost      (rdy_cost),
+      .rdy_mask      (rdy_mask)
+  );
+
+  // The pick drops a request whose kind or mask changed after its readiness was computed,
+  // which covers coalescing, merges and an entry freed and written again.
+  reg [PV_CANDS-1:0] rdy_write_q;
+  reg [PV_CANDS-1:0] cand_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdy_write_q <= {PV_CANDS{1'b0}};
+    end else begin
+      rdy_write_q <= cand_write;
+    end
+  end
+
+  always @(*) begin
+    for (entry = 0; entry < PV_CANDS; entry = entry + 1) begin
+      cand_live[entry] = cand_present[entry] && !cand_alloc[entry] &&
+          (cand_write[entry] == rdy_write_q[entry]) &&
+          (cand_mask[entry*PV_MASK_W+:PV_MASK_W] == rdy_mask[entry*PV_MASK_W+:PV_MASK_W]);
+    end
+  end
+
+  // AGE ORDER
+  wire [PV_CANDS*PV_CANDS-1:0] age_older;
+
+  pv_sch_age u_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cand_alloc(cand_alloc),
+      .age_older (age_older)
+  );
+
+  // PICK STAGE
+  wire issue_open = pwr_init_done && !reg_upd_stop;
+  wire pick_col_valid;
+  wire [PV_CAND_W-1:0] pick_col_index;
+  wire [PV_PHASE_W-1:0] pick_col_phase;
+  wire [PV_BANK_W-1:0] pick_col_bank;
+  wire [PV_MASK_W-1:0] pick_col_mask;
+  wire pick_col_write;
+  wire pick_act_valid;
+  wire [PV_CAND_W-1:0] pick_act_index;
+  wire [PV_PHASE_W-1:0] pick_act_phase;
+  wire [PV_BANK_W-1:0] pick_act_bank;
+  wire pick_pre_valid;
+  wire [PV_CAND_W-1:0] pick_pre_index;
+  wire [PV_PHASE_W-1:0] pick_pre_phase;
+  wire [PV_BANK_W-1:0] pick_pre_bank;
+  wire pick_pre_closed;
+
+  pv_sch_pick u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand_live(cand_live),
+      .cand_capped(cand_capped),
+      .cand_write(cand_write),
+      .cand_bank(cand_bank),
+      .age_older(age_older),
+      .rdy_col(rdy_col),
+      .rdy_act(rdy_act),
+      .rdy_pre(rdy_pre),
+      .rdy_col_phase(rdy_col_phase),
+      .rdy_act_phase(rdy_act_phase),
+      .rdy_pre_phase(rdy_pre_phase),
+      .rdy_pre_closed(rdy_pre_closed),
+      .rdy_cost(rdy_cost),
+      .rdy_mask(rdy_mask),
+      .bst_col_ahead(bst_col_ahead),
+      .act_rrd_ahead(act_rrd_ahead),
+      .act_fit_ahead(act_fit_ahead),
+      .cfg_spacing({
+        reg_cfg[PV_CFG_TRRD_L+:PV_T_W],
+        reg_cfg[PV_CFG_TRRD_S+:PV_T_W],
+        reg_cfg[PV_CFG_TCCD_L+:PV_T_W],
+        reg_cfg[PV_CFG_TCCD_S+:PV_T_W]
+      }),
+      .act_hold(act_hold),
+      .issue_open(issue_open),
+      .rank_open(~pwr_rank_block),
+      .read_open(read_open),
+      .rmw_open(!phy_rd_pause),
+      .pick_col_valid(pick_col_valid),
+      .pick_col_index(pick_col_index),
+      .pick_col_phase(pick_col_phase),
+      .pick_col_bank(pick_col_bank),
+      .pick_col_mask(pick_col_mask),
+      .pick_col_write(pick_col_write),
+      .pick_act_valid(pick_act_valid),
+      .pick_act_index(pick_act_index),
+      .pick_act_phase(pick_act_phase),
+      .pick_act_bank(pick_act_bank),
+      .pick_pre_valid(pick_pre_valid),
+      .pick_pre_index(pick_pre_index),
+      .pick_pre_phase(pick_pre_phase),
+      .pick_pre_bank(pick_pre_bank),
+      .pick_pre_closed(pick_pre_closed),
+      .sch_starve_valid(sch_starve_valid),
+      .sch_starve_rank(sch_starve_rank)
+  );
+
+  // BUNDLE STAGE
+  pv_sch_out u_out (
+      .pick_col_valid (pick_col_valid),
+      .pick_col_index (pick_col_index),
+      .pick_col_phase (pick_col_phase),
+      .pick_col_bank  (pick_col_bank),
+      .pick_col_mask  (pick_col_mask),
+      .pick_col_write (pick_col_write),
+      .pick_act_valid (pick_act_valid),
+      .pick_act_index (pick_act_index),
+      .pick_act_phase (pick_act_phase),
+      .pick_act_bank  (pick_act_bank),
+      .pick_pre_valid (pick_pre_valid),
+      .pick_pre_index (pick_pre_index),
+      .pick_pre_phase (pick_pre_phase),
+      .pick_pre_bank  (pick_pre_bank),
+      .pick_pre_closed(pick_pre_closed),
+      .cand_valid     (cand_valid),
+      .cand_present   (cand_present),
+      .cand_write     (cand_write),
+      .cand_mask      (cand_mask),
+      .cand_bank      (cand_bank),
+      .cand_row       (cand_row),
+      .cand_col       (cand_col),
+      .cand_wide_mask (cand_wide_mask),
+      .que_rq_slot    (que_rq_slot),
+      .bnk_open       (bnk_open),
+      .bnk_lat_valid  (bnk_lat_valid),
+      .bnk_lat_mask   (bnk_lat_mask),
+      .bnk_col_now    (bnk_col_now),
+      .bnk_act_now    (bnk_act_now),
+      .bnk_pre_now    (bnk_pre_now),
+      .bst_col_now    (bst_col_now),
+      .act_rrd_now    (act_rrd_now),
+      .act_fit_now    (act_fit_now),
+      .cfg_fullrow    (cfg_fullrow),
+      .issue_open     (issue_open && !pwr_cmd_valid),
+      .rank_open      (~pwr_rank_block),
+      .rdp_skip_rd    (rdp_skip_rd),
+      .phy_rd_pause   (phy_rd_pause),
+      .pwr_cmd_valid  (pwr_cmd_valid),
+      .pwr_cmd_rank   (pwr_cmd_rank),
+      .pwr_cmd_addr   (pwr_cmd_addr),
+      .sch_cmd_valid  (sch_cmd_valid),
+      .sch_cmd_rank   (sch_cmd_rank),
+      .sch_cmd_addr   (sch_cmd_addr),
+      .sch_col_valid  (sch_col_valid),
+      .sch_col_phase  (sch_col_phase),
+      .sch_col_kind   (sch_col_kind),
+      .sch_col_entry  (sch_col_entry),
+      .sch_col_dest   (sch_col_dest),
+      .sch_col_mask   (sch_col_mask),
+      .sch_col_line   (sch_col_line),
+      .sch_act_valid  (sch_act_valid),
+      .sch_act_mask   (sch_act_mask),
+      .sch_pre_row    (sch_pre_row),
+      .out_col_valid  (out_col_valid),
+      .out_col_index  (out_col_index),
+      .out_col_bank   (out_col_bank),
+      .out_act_valid  (out_act_valid),
+      .out_act_bank   (out_act_bank),
+      .out_pre_valid  (out_pre_valid),
+      .out_pre_bank   (out_pre_bank)
+  );
+
+  // UPDATE HANDSHAKE
+  // The bundle stage issues nothing while the stop is high, so quiet follows it by a cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_quiet <= 1'b0;
+    end else begin
+      sch_quiet <= reg_upd_stop;
+    end
+  end
+
+endmodule

@@ -1,0 +1,345 @@
+// Phase assignment, gating and DFI encoding of the picked commands
+module pv_sch_out (
+    pick_col_valid,
+    pick_col_index,
+    pick_col_phase,
+    pick_col_bank,
+    pick_col_mask,
+    pick_col_write,
+    pick_act_valid,
+    pick_act_index,
+    pick_act_phase,
+    pick_act_bank,
+    pick_pre_valid,
+    pick_pre_index,
+    pick_pre_phase,
+    pick_pre_bank,
+    pick_pre_closed,
+    cand_valid,
+    cand_present,
+    cand_write,
+    cand_mask,
+    cand_bank,
+    cand_row,
+    cand_col,
+    cand_wide_mask,
+    que_rq_slot,
+    bnk_open,
+    bnk_lat_valid,
+    bnk_lat_mask,
+    bnk_col_now,
+    bnk_act_now,
+    bnk_pre_now,
+    bst_col_now,
+    act_rrd_now,
+    act_fit_now,
+    cfg_fullrow,
+    issue_open,
+    rank_open,
+    rdp_skip_rd,
+    phy_rd_pause,
+    pwr_cmd_valid,
+    pwr_cmd_rank,
+    pwr_cmd_addr,
+    sch_cmd_valid,
+    sch_cmd_rank,
+    sch_cmd_addr,
+    sch_col_valid,
+    sch_col_phase,
+    sch_col_kind,
+    sch_col_entry,
+    sch_col_dest,
+    sch_col_mask,
+    sch_col_line,
+    sch_act_valid,
+    sch_act_mask,
+    sch_pre_row,
+    out_col_valid,
+    out_col_index,
+    out_col_bank,
+    out_act_valid,
+    out_act_bank,
+    out_pre_valid,
+    out_pre_bank
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_timer.vh"
+  `include "pv_sch_cand.vh"
+
+  // PICK REGISTER
+  input wire pick_col_valid;
+  input wire [PV_CAND_W-1:0] pick_col_index;
+  input wire [PV_PHASE_W-1:0] pick_col_phase;
+  input wire [PV_BANK_W-1:0] pick_col_bank;
+  input wire [PV_MASK_W-1:0] pick_col_mask;
+  input wire pick_col_write;
+  input wire pick_act_valid;
+  input wire [PV_CAND_W-1:0] pick_act_index;
+  input wire [PV_PHASE_W-1:0] pick_act_phase;
+  input wire [PV_BANK_W-1:0] pick_act_bank;
+  input wire pick_pre_valid;
+  input wire [PV_CAND_W-1:0] pick_pre_index;
+  input wire [PV_PHASE_W-1:0] pick_pre_phase;
+  input wire [PV_BANK_W-1:0] pick_pre_bank;
+  input wire pick_pre_closed;
+
+  // CANDIDATE PAYLOAD
+  input wire [PV_CANDS-1:0] cand_valid;
+  input wire [PV_CANDS-1:0] cand_present;
+  input wire [PV_CANDS-1:0] cand_write;
+  input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;
+  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
+  input wire [PV_CANDS*PV_COL_W-1:0] cand_col;
+  input wire [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;  // every word the request will move
+  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input wire [PV_BANKS-1:0] bnk_open;
+  input wire [PV_BANKS-1:0] bnk_lat_valid;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+  input wire cfg_fullrow;
+
+  // RULES OF THIS CYCLE
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_col_now;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_act_now;
+  input wire [PV_BANKS*PV_CODE_W-1:0] bnk_pre_now;
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_now;
+  input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
+  input wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
+
+  // GATES
+  input wire issue_open;
+  input wire [PV_RANKS-1:0] rank_open;
+  input wire rdp_skip_rd;
+  input wire phy_rd_pause;
+
+  // PV_PWR COMMAND
+  input wire pwr_cmd_valid;
+  input wire [PV_RANK_W-1:0] pwr_cmd_rank;
+  input wire [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+
+  // BUNDLE
+  output reg [PV_PHASES-1:0] sch_cmd_valid;
+  output reg [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
+  output reg [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
+  output wire sch_col_valid;
+  output wire [PV_PHASE_W-1:0] sch_col_phase;
+  output wire [PV_KIND_W-1:0] sch_col_kind;
+  output wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire [PV_DEST_W-1:0] sch_col_dest;
+  output wire [PV_MASK_W-1:0] sch_col_mask;
+  output wire [PV_LINE_W-1:0] sch_col_line;
+  output wire sch_act_valid;
+  output wire [PV_MASK_W-1:0] sch_act_mask;
+  output wire [PV_ROW_W-1:0] sch_pre_row;
+
+  // ISSUED BANKS FOR THE READINESS STAGE
+  output wire out_col_valid;
+  output wire [PV_CAND_W-1:0] out_col_index;
+  output wire [PV_BANK_W-1:0] out_col_bank;
+  output wire out_act_valid;
+  output wire [PV_BANK_W-1:0] out_act_bank;
+  output wire out_pre_valid;
+  output wire [PV_BANK_W-1:0] out_pre_bank;
+
+  // COLUMN COMMAND
+  wire col_from_wq = (pick_col_index >= PV_WQ_FIRST);
+  // The read queue has a power-of-two depth, so the low bits name the write-queue entry.
+  wire [PV_WQ_W-1:0] col_wq_index = pick_col_index[PV_WQ_W-1:0];
+  wire col_read = !pick_col_write;
+  // A merge or a coalesced read can change the entry up to the cycle before the bundle,
+  // so the column command is dropped when the entry no longer matches its pick.
+  wire col_same = cand_present[pick_col_index] && (cand_write[pick_col_index] == pick_col_write) &&
+      (cand_mask[pick_col_index*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
+  // The pick saw the rank and bus rules without the previous bundle, so every command is
+  // checked against this cycle's timers and dropped if it does not fit.
+  wire [PV_CODE_W-1:0] col_code = code_join(
+      code_join(
+          {1'b1, pick_col_phase}, bnk_col_now[pick_col_bank*PV_CODE_W+:PV_CODE_W]
+      ),
+      bst_col_now[{pick_col_write, pick_col_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
+  );
+  wire [PV_PHASE_W-1:0] col_phase = col_code[PV_PHASE_W-1:0];
+  wire col_go = pick_col_valid && col_code[PV_CODE_OK] && col_same && issue_open &&
+      rank_open[pick_col_bank[PV_BANK_W-1-:PV_RANK_W]] && !(col_read && phy_rd_pause) &&
+      !(col_read && !col_from_wq && rdp_skip_rd);
+  wire [PV_KIND_W-1:0] col_kind = pick_col_write ? PV_KIND_WR :
+      (col_from_wq ? PV_KIND_RMW : PV_KIND_RD);
+  wire [PV_ROW_W-1:0] col_row = cand_row[pick_col_index*PV_ROW_W+:PV_ROW_W];
+  wire [PV_COL_W-1:0] col_column = cand_col[pick_col_index*PV_COL_W+:PV_COL_W];
+  wire [PV_SLOT_W-1:0] col_slot = que_rq_slot[pick_col_index[PV_RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
+
+  // ACT SECTORS
+  wire [PV_MASK_W-1:0] act_mask = bnk_lat_valid[pick_act_bank] ?
+      bnk_lat_mask[pick_act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+  wire [PV_ROW_W-1:0] act_row = cand_row[pick_act_index*PV_ROW_W+:PV_ROW_W];
+  reg [PV_COST_W:0] act_sectors;
+  integer bit_idx;
+
+  always @(*) begin
+    act_sectors = {(PV_COST_W + 1) {1'b0}};
+    for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
+      act_sectors = act_sectors + {{PV_COST_W{1'b0}}, act_mask[bit_idx]};
+    end
+  end
+
+  wire [PV_COST_W-1:0] act_cost = act_sectors[PV_COST_W-1:0] - 1'b1;
+  wire [PV_CODE_W-1:0] act_code = code_join(
+      code_join(
+          code_join(
+              {1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]
+          ),
+          act_rrd_now[pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]
+      ),
+      act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], act_cost}*PV_CODE_W+:PV_CODE_W]
+  );
+
+  // A PRE to a closed bank has no timing of its own
+  wire [PV_CODE_W-1:0] pre_code = bnk_open[pick_pre_bank] ? code_join(
+      {1'b1, pick_pre_phase}, bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W]
+  ) : {1'b1, pick_pre_phase};
+
+  // ACT AND PRE AROUND THE COLUMN COMMAND
+  reg act_go;
+  reg [PV_PHASE_W-1:0] act_phase;
+  reg pre_go;
+  reg [PV_PHASE_W-1:0] pre_phase;
+  reg act_placed;
+  reg pre_placed;
+  integer ph;
+
+  always @(*) begin
+    act_placed = 1'b0;
+    act_phase  = act_code[PV_PHASE_W-1:0];
+    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
+      if ((ph[PV_PHASE_W-1:0] >= act_code[PV_PHASE_W-1:0]) &&
+          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
+        act_placed = 1'b1;
+        act_phase  = ph[PV_PHASE_W-1:0];
+      end
+    end
+    act_go = pick_act_valid && act_code[PV_CODE_OK] && act_placed && issue_open &&
+        rank_open[pick_act_bank[PV_BANK_W-1-:PV_RANK_W]] &&
+        !(col_go && (pick_act_bank == pick_col_bank));
+
+    pre_placed = 1'b0;
+    pre_phase = pre_code[PV_PHASE_W-1:0];
+    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
+      if ((ph[PV_PHASE_W-1:0] >= pre_code[PV_PHASE_W-1:0]) &&
+          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase)) &&
+          !(act_go && (ph[PV_PHASE_W-1:0] == act_phase))) begin
+        pre_placed = 1'b1;
+        pre_phase  = ph[PV_PHASE_W-1:0];
+      end
+    end
+    pre_go = pick_pre_valid && pre_code[PV_CODE_OK] && pre_placed && issue_open &&
+        rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]] &&
+        !(col_go && (pick_pre_bank == pick_col_bank)) &&
+        !(act_go && (pick_pre_bank == pick_act_bank));
+  end
+
+  // PRE MASK
+  // The mask covers every queued request to the bank and row, so the ACT opens all of them.
+  wire [PV_ROW_W-1:0] pre_row = cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W];
+  reg [PV_MASK_W-1:0] pre_union;
+  reg [PV_MASK_W-1:0] pre_mask;
+  integer cand;
+
+  always @(*) begin
+    pre_union = {PV_MASK_W{1'b0}};
+    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+      if (cand_valid[cand] && (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
+          (cand_row[cand*PV_ROW_W+:PV_ROW_W] == pre_row)) begin
+        pre_union = pre_union | cand_wide_mask[cand*PV_MASK_W+:PV_MASK_W];
+      end
+    end
+    if (pick_pre_closed) begin
+      pre_union = pre_union | bnk_lat_mask[pick_pre_bank*PV_MASK_W+:PV_MASK_W];
+    end
+    pre_mask = cfg_fullrow ? {PV_MASK_W{1'b1}} : pre_union;
+  end
+
+  // DFI ADDRESS WORDS
+  reg [PV_DFI_ADDR_W-1:0] col_addr;
+  reg [PV_DFI_ADDR_W-1:0] act_addr;
+  reg [PV_DFI_ADDR_W-1:0] pre_addr;
+
+  always @(*) begin
+    col_addr = {PV_DFI_ADDR_W{1'b0}};
+    col_addr[PV_DA_OP_LSB+:PV_OP_W] = pick_col_write ? PV_OP_WR : PV_OP_RD;
+    col_addr[PV_DA_BG_LSB+:PV_BG_W] = pick_col_bank[PV_BA_W+:PV_BG_W];
+    col_addr[PV_DA_BA_LSB+:PV_BA_W] = pick_col_bank[0+:PV_BA_W];
+    col_addr[PV_DA_COL_LSB+:PV_COL_W] = col_column;
+    col_addr[PV_DA_CMASK_LSB+:PV_MASK_W] = pick_col_mask;
+
+    act_addr = {PV_DFI_ADDR_W{1'b0}};
+    act_addr[PV_DA_OP_LSB+:PV_OP_W] = PV_OP_ACT;
+    act_addr[PV_DA_BG_LSB+:PV_BG_W] = pick_act_bank[PV_BA_W+:PV_BG_W];
+    act_addr[PV_DA_BA_LSB+:PV_BA_W] = pick_act_bank[0+:PV_BA_W];
+    act_addr[PV_DA_ROW_LSB+:PV_ROW_W] = act_row;
+
+    pre_addr = {PV_DFI_ADDR_W{1'b0}};
+    pre_addr[PV_DA_OP_LSB+:PV_OP_W] = PV_OP_PRE;
+    pre_addr[PV_DA_BG_LSB+:PV_BG_W] = pick_pre_bank[PV_BA_W+:PV_BG_W];
+    pre_addr[PV_DA_BA_LSB+:PV_BA_W] = pick_pre_bank[0+:PV_BA_W];
+    pre_addr[PV_DA_PMASK_LSB+:PV_MASK_W] = pre_mask;
+  end
+
+  // BUNDLE
+  // A cycle with a pv_pwr command carries that command alone, on phase 0.
+  always @(*) begin
+    sch_cmd_valid = {PV_PHASES{1'b0}};
+    sch_cmd_rank  = {(PV_PHASES * PV_RANK_W) {1'b0}};
+    sch_cmd_addr  = {(PV_PHASES * PV_DFI_ADDR_W) {1'b0}};
+    if (pwr_cmd_valid) begin
+      sch_cmd_valid[0] = 1'b1;
+      sch_cmd_rank[0+:PV_RANK_W] = pwr_cmd_rank;
+      sch_cmd_addr[0+:PV_DFI_ADDR_W] = pwr_cmd_addr;
+    end else begin
+      if (col_go) begin
+        sch_cmd_valid[col_phase] = 1'b1;
+        sch_cmd_rank[col_phase*PV_RANK_W+:PV_RANK_W] = pick_col_bank[PV_BANK_W-1-:PV_RANK_W];
+        sch_cmd_addr[col_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = col_addr;
+      end
+      if (act_go) begin
+        sch_cmd_valid[act_phase] = 1'b1;
+        sch_cmd_rank[act_phase*PV_RANK_W+:PV_RANK_W] = pick_act_bank[PV_BANK_W-1-:PV_RANK_W];
+        sch_cmd_addr[act_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = act_addr;
+      end
+      if (pre_go) begin
+        sch_cmd_valid[pre_phase] = 1'b1;
+        sch_cmd_rank[pre_phase*PV_RANK_W+:PV_RANK_W] = pick_pre_bank[PV_BANK_W-1-:PV_RANK_W];
+        sch_cmd_addr[pre_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = pre_addr;
+      end
+    end
+  end
+
+  // COLUMN SIDE BAND
+  // issue_open is low in a cycle with a pv_pwr command, so col_go already excludes it.
+  assign sch_col_valid = col_go;
+  assign sch_col_phase = col_phase;
+  assign sch_col_kind = col_kind;
+  assign sch_col_entry = col_from_wq ? col_wq_index : pick_col_index[PV_RQ_W-1:0];
+  assign sch_col_dest = col_from_wq ? {1'b0, col_wq_index} : col_slot;
+  assign sch_col_mask = pick_col_mask;
+  assign sch_col_line = {
+    pick_col_bank[PV_BANK_W-1-:PV_RANK_W],
+    col_row,
+    pick_col_bank[0+:PV_BA_W],
+    col_column,
+    pick_col_bank[PV_BA_W+:PV_BG_W]
+  };
+  assign sch_act_valid = act_go;
+  assign sch_act_mask = act_mask;
+  assign sch_pre_row = pre_row;
+
+  assign out_col_valid = col_go;
+  assign out_col_index = pick_col_index;
+  assign out_col_bank = pick_col_bank;
+  assign out_act_valid = act_go;
+  assign out_act_bank = pick_act_bank;
+  assign out_pre_valid = pre_go;
+  assign out_pre_bank = pick_pre_bank;
+
+endmodule

@@ -1,0 +1,367 @@
+// Column, ACT and PRE picks with the rank and data bus rules of the next cycle
+module pv_sch_pick (
+    clk,
+    rst_n,
+    cand_live,
+    cand_capped,
+    cand_write,
+    cand_bank,
+    age_older,
+    rdy_col,
+    rdy_act,
+    rdy_pre,
+    rdy_col_phase,
+    rdy_act_phase,
+    rdy_pre_phase,
+    rdy_pre_closed,
+    rdy_cost,
+    rdy_mask,
+    bst_col_ahead,
+    act_rrd_ahead,
+    act_fit_ahead,
+    cfg_spacing,
+    act_hold,
+    issue_open,
+    rank_open,
+    read_open,
+    rmw_open,
+    pick_col_valid,
+    pick_col_index,
+    pick_col_phase,
+    pick_col_bank,
+    pick_col_mask,
+    pick_col_write,
+    pick_act_valid,
+    pick_act_index,
+    pick_act_phase,
+    pick_act_bank,
+    pick_pre_valid,
+    pick_pre_index,
+    pick_pre_phase,
+    pick_pre_bank,
+    pick_pre_closed,
+    sch_starve_valid,
+    sch_starve_rank
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_regs.vh"
+  `include "pv_timer.vh"
+  `include "pv_sch_cand.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // CANDIDATES
+  input wire [PV_CANDS-1:0] cand_live;  // still queued as its readiness saw it
+  input wire [PV_CANDS-1:0] cand_capped;
+  input wire [PV_CANDS-1:0] cand_write;
+  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [PV_CANDS*PV_CANDS-1:0] age_older;  // bit i*PV_CANDS+j: j is older than i
+
+  // REGISTERED READINESS
+  input wire [PV_CANDS-1:0] rdy_col;
+  input wire [PV_CANDS-1:0] rdy_act;
+  input wire [PV_CANDS-1:0] rdy_pre;
+  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_col_phase;
+  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_act_phase;
+  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_pre_phase;
+  input wire [PV_CANDS-1:0] rdy_pre_closed;
+  input wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
+  input wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+
+  // RANK AND BUS RULES TWO CYCLES ON, WITHOUT THE BUNDLE IN BETWEEN
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
+  input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;
+  input wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
+  input wire [4*PV_T_W-1:0] cfg_spacing;  // {tRRD_L, tRRD_S, tCCD_L, tCCD_S}
+  input wire [PV_RANKS-1:0] act_hold;
+
+  // ISSUE GATES
+  input wire issue_open;  // init done and no update stop
+  input wire [PV_RANKS-1:0] rank_open;  // not blocked by pv_pwr
+  input wire [PV_CANDS-1:0] read_open;  // AXI reads may issue
+  input wire rmw_open;  // RMW and scrub reads may issue
+
+  // PICK REGISTER, THE COMMANDS OF THE NEXT CYCLE
+  output reg pick_col_valid;
+  output reg [PV_CAND_W-1:0] pick_col_index;
+  output reg [PV_PHASE_W-1:0] pick_col_phase;
+  output reg [PV_BANK_W-1:0] pick_col_bank;
+  output reg [PV_MASK_W-1:0] pick_col_mask;
+  output reg pick_col_write;
+  output reg pick_act_valid;
+  output reg [PV_CAND_W-1:0] pick_act_index;
+  output reg [PV_PHASE_W-1:0] pick_act_phase;  // earliest legal phase
+  output reg [PV_BANK_W-1:0] pick_act_bank;
+  output reg pick_pre_valid;
+  output reg [PV_CAND_W-1:0] pick_pre_index;
+  output reg [PV_PHASE_W-1:0] pick_pre_phase;  // earliest legal phase
+  output reg [PV_BANK_W-1:0] pick_pre_bank;
+  output reg pick_pre_closed;
+
+  // STARVATION GUARD TO PV_ACT
+  // Combinational, so that pv_act holds the rank in the cycle the guard register names the request.
+  output wire sch_starve_valid;
+  output wire [PV_RANK_W-1:0] sch_starve_rank;
+
+  // Oldest of a set, capped requests ahead of the rest
+  function automatic [PV_CANDS-1:0] oldest;
+    input [PV_CANDS-1:0] set;
+    input [PV_CANDS-1:0] capped;
+    input [PV_CANDS*PV_CANDS-1:0] older;
+    reg [PV_CANDS-1:0] level;
+    integer cand;
+    begin
+      level = ((set & capped) != {PV_CANDS{1'b0}}) ? (set & capped) : set;
+      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+        oldest[cand] = level[cand] &&
+            ((level & older[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
+      end
+    end
+  endfunction
+
+  function automatic [PV_CAND_W-1:0] encode;
+    input [PV_CANDS-1:0] onehot;
+    integer cand;
+    begin
+      encode = {PV_CAND_W{1'b0}};
+      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+        if (onehot[cand]) begin
+          encode = encode | cand[PV_CAND_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // CANDIDATE CODES
+  reg [PV_CANDS-1:0] guard_q;  // the request the guard waits for
+  reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle, minus one
+  reg [PV_CANDS-1:0] col_set;
+  reg [PV_CANDS-1:0] act_set;
+  reg [PV_CANDS-1:0] pre_set;
+  reg [PV_CANDS-1:0] guard_set;
+  reg [PV_CANDS-1:0] act_fits;
+  reg [PV_CANDS*PV_PHASE_W-1:0] col_phase;
+  reg [PV_CANDS*PV_PHASE_W-1:0] act_phase;
+  reg [PV_BANK_W-1:0] bank;
+  reg [PV_RANK_W-1:0] rank;
+  reg [PV_CODE_W-1:0] col_code;
+  reg [PV_CODE_W-1:0] act_code;
+  reg [PV_CODE_W-1:0] fit_code;
+  reg [PV_CODE_W-1:0] rrd_code;
+  reg shared_bank;
+  reg usable;
+  reg col_rank_shared;
+  reg act_rank_shared;
+  reg [PV_COST_W:0] fit_index;
+  integer cand;
+
+  // FEEDBACK OF THE BUNDLE IN BETWEEN
+  // Only the spacing rules are applied here, and the bundle stage checks the rest exactly.
+  // The codes per phase of the earlier command are tabled a cycle early to keep the adders
+  // out of the pick loop. The spacing registers change only while issue is stopped.
+  reg [PV_CODE_W-1:0] ccd_s_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] ccd_l_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] rrd_s_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] rrd_l_table_q[PV_PHASES];
+  integer ph;
+
+  reg [PV_CODE_W-1:0] ccd_s_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] ccd_l_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] rrd_s_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] rrd_l_table_d[PV_PHASES];
+
+  always @(*) begin
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      ccd_s_table_d[ph] =
+          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[0+:PV_T_W]}));
+      ccd_l_table_d[ph] =
+          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[PV_T_W+:PV_T_W]}));
+      rrd_s_table_d[ph] =
+          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[2*PV_T_W+:PV_T_W]}));
+      rrd_l_table_d[ph] =
+          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[3*PV_T_W+:PV_T_W]}));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        ccd_s_table_q[ph] <= {PV_CODE_W{1'b0}};
+        ccd_l_table_q[ph] <= {PV_CODE_W{1'b0}};
+        rrd_s_table_q[ph] <= {PV_CODE_W{1'b0}};
+        rrd_l_table_q[ph] <= {PV_CODE_W{1'b0}};
+      end
+    end else begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        ccd_s_table_q[ph] <= ccd_s_table_d[ph];
+        ccd_l_table_q[ph] <= ccd_l_table_d[ph];
+        rrd_s_table_q[ph] <= rrd_s_table_d[ph];
+        rrd_l_table_q[ph] <= rrd_l_table_d[ph];
+      end
+    end
+  end
+
+  wire [PV_CODE_W-1:0] ccd_s_code = ccd_s_table_q[pick_col_phase];
+  wire [PV_CODE_W-1:0] ccd_l_code = ccd_l_table_q[pick_col_phase];
+  wire [PV_CODE_W-1:0] rrd_s_code = rrd_s_table_q[pick_act_phase];
+  wire [PV_CODE_W-1:0] rrd_l_code = rrd_l_table_q[pick_act_phase];
+
+  always @(*) begin
+    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+      bank = cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+      rank = bank[PV_BANK_W-1-:PV_RANK_W];
+
+      // The commands now on the bundle own their banks for one more pick
+      shared_bank = (pick_col_valid && (pick_col_bank == bank)) ||
+          (pick_act_valid && (pick_act_bank == bank)) ||
+          (pick_pre_valid && (pick_pre_bank == bank));
+      usable = cand_live[cand] && !shared_bank && issue_open && rank_open[rank];
+
+      // Column rules by class
+      col_rank_shared = pick_col_valid && (pick_col_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
+      col_code = code_join(
+        {
+          1'b1, rdy_col_phase[cand*PV_PHASE_W+:PV_PHASE_W]
+        },
+        bst_col_ahead[{cand_write[cand], bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
+      );
+      if (col_rank_shared) begin
+        col_code = code_join(
+          col_code,
+          (pick_col_bank[PV_BA_W+:PV_BG_W] == bank[PV_BA_W+:PV_BG_W]) ? ccd_l_code : ccd_s_code
+        );
+      end
+      col_set[cand] = usable && rdy_col[cand] && col_code[PV_CODE_OK] && read_open[cand] &&
+          (cand_write[cand] || (cand < PV_WQ_FIRST) || rmw_open);
+      col_phase[cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
+
+      // ACT rules by rank, bank group and cost, counting the ACT in between
+      act_rank_shared = pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
+      rrd_code = act_rrd_ahead[bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W];
+      if (act_rank_shared) begin
+        rrd_code = code_join(
+          rrd_code,
+          (pick_act_bank[PV_BA_W+:PV_BG_W] == bank[PV_BA_W+:PV_BG_W]) ? rrd_l_code : rrd_s_code
+        );
+      end
+      fit_index = {1'b0, rdy_cost[cand*PV_COST_W+:PV_COST_W]};
+      if (act_rank_shared) begin
+        fit_index = fit_index + {1'b0, pick_act_cost} + 1'b1;
+      end
+      fit_code = act_fit_ahead[{rank, fit_index}*PV_CODE_W+:PV_CODE_W];
+      act_code = code_join(code_join({1'b1, rdy_act_phase[cand*PV_PHASE_W+:PV_PHASE_W]}, rrd_code),
+                           fit_code);
+      act_fits[cand] = fit_code[PV_CODE_OK];
+      guard_set[cand] = usable && rdy_act[cand] && cand_capped[cand];
+      act_set[cand] = usable && rdy_act[cand] && act_code[PV_CODE_OK] &&
+          (!act_hold[rank] || guard_q[cand]);
+      act_phase[cand*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
+
+      pre_set[cand] = usable && rdy_pre[cand];
+    end
+  end
+
+  // PICKS
+  // QoS classes are not ordered yet, so the order is age cap, then age.
+  wire [PV_CANDS-1:0] col_win = oldest(col_set, cand_capped, age_older);
+  wire [PV_CANDS-1:0] act_win = oldest(act_set, cand_capped, age_older);
+  wire [PV_CANDS-1:0] pre_win = oldest(pre_set, cand_capped, age_older);
+  wire [PV_CANDS-1:0] guard_win = oldest(guard_set, cand_capped, age_older);
+
+  // WINNER FIELDS
+  reg [PV_PHASE_W-1:0] col_phase_win;
+  reg [PV_BANK_W-1:0] col_bank_win;
+  reg [PV_MASK_W-1:0] col_mask_win;
+  reg col_write_win;
+  reg [PV_PHASE_W-1:0] act_phase_win;
+  reg [PV_BANK_W-1:0] act_bank_win;
+  reg [PV_COST_W-1:0] act_cost_win;
+  reg [PV_PHASE_W-1:0] pre_phase_win;
+  reg [PV_BANK_W-1:0] pre_bank_win;
+  reg pre_closed_win;
+  reg starve;
+  reg [PV_RANK_W-1:0] starve_rank;
+
+  always @(*) begin
+    col_phase_win  = {PV_PHASE_W{1'b0}};
+    col_bank_win   = {PV_BANK_W{1'b0}};
+    col_mask_win   = {PV_MASK_W{1'b0}};
+    col_write_win  = 1'b0;
+    act_phase_win  = {PV_PHASE_W{1'b0}};
+    act_bank_win   = {PV_BANK_W{1'b0}};
+    act_cost_win   = {PV_COST_W{1'b0}};
+    pre_phase_win  = {PV_PHASE_W{1'b0}};
+    pre_bank_win   = {PV_BANK_W{1'b0}};
+    pre_closed_win = 1'b0;
+    starve         = 1'b0;
+    starve_rank    = {PV_RANK_W{1'b0}};
+    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+      if (col_win[cand]) begin
+        col_phase_win = col_phase_win | col_phase[cand*PV_PHASE_W+:PV_PHASE_W];
+        col_bank_win  = col_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        col_mask_win  = col_mask_win | rdy_mask[cand*PV_MASK_W+:PV_MASK_W];
+        col_write_win = col_write_win | cand_write[cand];
+      end
+      if (act_win[cand]) begin
+        act_phase_win = act_phase_win | act_phase[cand*PV_PHASE_W+:PV_PHASE_W];
+        act_bank_win  = act_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        act_cost_win  = act_cost_win | rdy_cost[cand*PV_COST_W+:PV_COST_W];
+      end
+      if (pre_win[cand]) begin
+        pre_phase_win  = pre_phase_win | rdy_pre_phase[cand*PV_PHASE_W+:PV_PHASE_W];
+        pre_bank_win   = pre_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        pre_closed_win = pre_closed_win | rdy_pre_closed[cand];
+      end
+      if (guard_win[cand] && !act_fits[cand]) begin
+        starve      = 1'b1;
+        starve_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
+      end
+    end
+  end
+
+  assign sch_starve_valid = starve;
+  assign sch_starve_rank  = starve_rank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_col_valid  <= 1'b0;
+      pick_col_index  <= {PV_CAND_W{1'b0}};
+      pick_col_phase  <= {PV_PHASE_W{1'b0}};
+      pick_col_bank   <= {PV_BANK_W{1'b0}};
+      pick_col_mask   <= {PV_MASK_W{1'b0}};
+      pick_col_write  <= 1'b0;
+      pick_act_valid  <= 1'b0;
+      pick_act_index  <= {PV_CAND_W{1'b0}};
+      pick_act_phase  <= {PV_PHASE_W{1'b0}};
+      pick_act_bank   <= {PV_BANK_W{1'b0}};
+      pick_act_cost   <= {PV_COST_W{1'b0}};
+      pick_pre_valid  <= 1'b0;
+      pick_pre_index  <= {PV_CAND_W{1'b0}};
+      pick_pre_phase  <= {PV_PHASE_W{1'b0}};
+      pick_pre_bank   <= {PV_BANK_W{1'b0}};
+      pick_pre_closed <= 1'b0;
+      guard_q         <= {PV_CANDS{1'b0}};
+    end else begin
+      pick_col_valid  <= (col_set != {PV_CANDS{1'b0}});
+      pick_col_index  <= encode(col_win);
+      pick_col_phase  <= col_phase_win;
+      pick_col_bank   <= col_bank_win;
+      pick_col_mask   <= col_mask_win;
+      pick_col_write  <= col_write_win;
+      pick_act_valid  <= (act_set != {PV_CANDS{1'b0}});
+      pick_act_index  <= encode(act_win);
+      pick_act_phase  <= act_phase_win;
+      pick_act_bank   <= act_bank_win;
+      pick_act_cost   <= act_cost_win;
+      pick_pre_valid  <= (pre_set != {PV_CANDS{1'b0}});
+      pick_pre_index  <= encode(pre_win);
+      pick_pre_phase  <= pre_phase_win;
+      pick_pre_bank   <= pre_bank_win;
+      pick_pre_closed <= pre_closed_win;
+      guard_q         <= guard_win;
+    end
+  end
+
+endmodule
