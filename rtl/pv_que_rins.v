@@ -198,31 +198,34 @@ module pv_que_rins (
 
   // COALESCING
   // A read joins an unissued read of its line when no write entry holds the
-  // line. The lookup missed the entry written in the previous cycle, and an
-  // entry picked in this cycle is not joined.
+  // line. The lookup missed the entry written in the previous cycle.
   assign que_ri_join_entry = que_ri_prev_match_s3 ? que_ri_prev_entry_s3 : que_ri_coal_entry_s3;
   wire que_ri_join_pick = sch_col_valid && (sch_col_kind == PV_KIND_RD) &&
       (sch_col_entry == que_ri_join_entry);
   assign que_ri_join_try = que_ri_valid_s3 && que_ri_coal_en &&
       (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
-  wire que_ri_join = que_ri_join_try && !que_ri_join_pick;
 
   // INSERT OR TURN BACK
+  // A read whose join target is picked in this cycle is turned back rather
+  // than given an entry of its own. The entry write then does not depend on
+  // sch_col, which pv_sch derives from the same cycle's read queue view.
   wire que_ri_partial = |que_ri_overlap;
   wire que_ri_blocked_join = msk_ins_kill || !rdp_port_room[que_ri_port_s3];
-  wire que_ri_blocked = que_ri_join ? que_ri_blocked_join : (que_ri_blocked_join ||
-      que_ri_partial || !rdp_free_valid || (que_ri_need_dram && !que_ri_free_s3) ||
-      (que_ri_need_copy && (que_ri_drain_q || !rdp_cfifo_ready)));
-  wire que_ri_insert = que_ri_valid_s3 && !que_ri_blocked;
+  wire que_ri_blocked_new = que_ri_blocked_join || que_ri_partial || !rdp_free_valid ||
+      (que_ri_need_dram && !que_ri_free_s3) ||
+      (que_ri_need_copy && (que_ri_drain_q || !rdp_cfifo_ready));
+  wire que_ri_join_go = que_ri_join_try && !que_ri_join_pick && !que_ri_blocked_join;
+  wire que_ri_new_go = que_ri_valid_s3 && !que_ri_join_try && !que_ri_blocked_new;
+  wire que_ri_insert = que_ri_join_go || que_ri_new_go;
 
-  assign que_ins_fail       = que_ri_valid_s3 && que_ri_blocked;
+  assign que_ins_fail       = que_ri_valid_s3 && !que_ri_insert;
   assign que_ins_wait       = que_ri_valid_s3 && que_ri_partial && !msk_ins_kill;
   assign que_ins_wait_entry = que_ri_wq_entry;
 
   // READ QUEUE ENTRY
   // A write to the line inserted in the same cycle is younger and waits for this read.
-  assign que_ri_alloc       = que_ri_insert && !que_ri_join && que_ri_need_dram;
-  assign que_ri_join_valid  = que_ri_insert && que_ri_join;
+  assign que_ri_alloc       = que_ri_new_go && que_ri_need_dram;
+  assign que_ri_join_valid  = que_ri_join_go;
   assign que_ri_entry       = que_ri_free_entry_s3;
   assign que_ri_line        = que_ri_line_s3;
   assign que_ri_mask        = que_ri_dram;
@@ -236,11 +239,11 @@ module pv_que_rins (
   assign que_rins_valid     = que_ri_insert;
   assign que_rins_port      = que_ri_port_s3;
   assign que_rins_tag       = que_ri_tag_s3;
-  assign que_rins_slot      = que_ri_join ? que_rq_join_slot : rdp_free_slot;
-  assign que_rins_new       = !que_ri_join;
-  assign que_rins_mask      = que_ri_join ? (que_rq_join_dlv | que_ri_mask_s3) : que_ri_mask_s3;
+  assign que_rins_slot      = que_ri_join_try ? que_rq_join_slot : rdp_free_slot;
+  assign que_rins_new       = !que_ri_join_try;
+  assign que_rins_mask      = que_ri_join_try ? (que_rq_join_dlv | que_ri_mask_s3) : que_ri_mask_s3;
 
-  assign que_cpy_valid      = que_ri_insert && !que_ri_join && que_ri_need_copy;
+  assign que_cpy_valid      = que_ri_new_go && que_ri_need_copy;
   assign que_cpy_entry      = que_ri_wq_entry;
   assign que_cpy_slot       = rdp_free_slot;
   assign que_cpy_mask       = que_ri_cover;
