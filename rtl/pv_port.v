@@ -308,6 +308,10 @@ module pv_port #(
     end
   endfunction
 
+  // The offered tag is held until pv_msk takes the line.
+  wire [PV_TAG_W-1:0] tag_pick_d = first_tag(tag_free_d);
+  wire tag_hold = port_ar_valid & ~msk_ar_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_free_q <= {PV_TAGS{1'b1}};
@@ -315,8 +319,10 @@ module pv_port #(
       tag_ok_q   <= 1'b1;
     end else begin
       tag_free_q <= tag_free_d;
-      tag_pick_q <= first_tag(tag_free_d);
-      tag_ok_q   <= |tag_free_d;
+      if (!tag_hold) begin
+        tag_pick_q <= tag_pick_d;
+        tag_ok_q   <= |tag_free_d;
+      end
     end
   end
 
