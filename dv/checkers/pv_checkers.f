@@ -1,0 +1,9 @@
++incdir+rtl/include
+dv/checkers/pv_port_chk.sv
+dv/checkers/pv_msk_chk.sv
+dv/checkers/pv_que_chk.sv
+dv/checkers/pv_wdp_chk.sv
+dv/checkers/pv_rdp_chk.sv
+dv/checkers/pv_phy_chk.sv
+dv/checkers/pv_pwr_chk.sv
+dv/checkers/pv_reg_chk.sv

@@ -1,0 +1,77 @@
+// Assertions on the DFI interface unit
+module pv_phy_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire sch_col_valid,
+    input wire [1:0] sch_col_kind,
+    input wire [7:0] sch_col_mask,
+    input wire wdp_wb_valid,
+    input wire [3:0] sch_cmd_valid,
+    input wire [15:0] dfi_cs_n,
+    input wire phy_rd_valid,
+    input wire phy_rd_pause,
+    input wire phy_err_event,
+    input wire [6:0] wr_cmdq_count,
+    input wire [6:0] rd_desc_count,
+    input wire wr_fill_valid,
+    input wire wr_cmdq_valid
+);
+
+  // Checks start at the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // COMMANDS
+  // At most one rank selected per phase
+  genvar p;
+  generate
+    for (p = 0; p < 4; p = p + 1) begin : g_phase
+      a_one_cs :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(~dfi_cs_n[p*4+:4]) <= 1);
+    end
+  endgenerate
+
+  a_col_mask :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sch_col_valid |-> sch_col_mask != 8'h00);
+
+  // WRITE BEATS
+  // Every beat group pairs with a WR, and the pairing FIFO never overflows.
+  a_wb_paired :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wdp_wb_valid |-> wr_cmdq_valid);
+  a_wr_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_cmdq_count <= 7'd4);
+
+  // READ RETURN
+  a_rd_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_desc_count <= 7'd64);
+  a_event_pauses :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_err_event |-> phy_rd_pause);
+
+  c_pause : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(phy_rd_pause));
+
+endmodule
+
+bind pv_phy pv_phy_chk u_phy_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sch_col_valid(sch_col_valid),
+    .sch_col_kind (sch_col_kind),
+    .sch_col_mask (sch_col_mask),
+    .wdp_wb_valid (wdp_wb_valid),
+    .sch_cmd_valid(sch_cmd_valid),
+    .dfi_cs_n     (dfi_cs_n),
+    .phy_rd_valid (phy_rd_valid),
+    .phy_rd_pause (phy_rd_pause),
+    .phy_err_event(phy_err_event),
+    .wr_cmdq_count({4'd0, u_wr.cmdq_count}),
+    .rd_desc_count(u_rd.desc_count),
+    .wr_fill_valid(u_wr.fill_valid),
+    .wr_cmdq_valid(u_wr.cmdq_out_valid)
+);

@@ -1,0 +1,189 @@
+// Queue and insertion checks of pv_que, bound into the unit
+module pv_que_chk (
+    clk,
+    rst_n,
+    que_rins_valid,
+    que_rins_port,
+    que_rins_new,
+    rdp_free_valid,
+    rdp_port_room,
+    rdp_cfifo_ready,
+    que_wm_valid,
+    que_wm_entry,
+    que_wm_alloc,
+    que_wm_line,
+    que_cpy_valid,
+    que_cpy_entry,
+    que_cpy_mask,
+    wdp_word_full,
+    wdp_word_part,
+    wdp_fill_done,
+    wdp_fill_done_entry,
+    wdp_wr_stall,
+    sch_col_valid,
+    sch_col_kind,
+    sch_col_entry,
+    que_wq_valid,
+    que_wq_line,
+    que_wq_lost
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic que_rins_valid;
+  input logic [PV_PORT_W-1:0] que_rins_port;
+  input logic que_rins_new;
+  input logic rdp_free_valid;
+  input logic [PV_PORTS-1:0] rdp_port_room;
+  input logic rdp_cfifo_ready;
+  input logic que_wm_valid;
+  input logic [PV_WQ_W-1:0] que_wm_entry;
+  input logic que_wm_alloc;
+  input logic [PV_LINE_W-1:0] que_wm_line;
+  input logic que_cpy_valid;
+  input logic [PV_WQ_W-1:0] que_cpy_entry;
+  input logic [PV_MASK_W-1:0] que_cpy_mask;
+  input logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
+  input logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input logic wdp_fill_done;
+  input logic [PV_WQ_W-1:0] wdp_fill_done_entry;
+  input logic wdp_wr_stall;
+  input logic sch_col_valid;
+  input logic [PV_KIND_W-1:0] sch_col_kind;
+  input logic [PV_RQ_W-1:0] sch_col_entry;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
+
+  // Checks start at the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  logic col_wr;
+  logic col_rmw;
+  logic [PV_WQ_W-1:0] col_entry;
+  logic [PV_WQ_DEPTH-1:0] rmw_open_q;
+  logic [PV_WQ_W+1:0] rmw_count_q;
+  logic line_twice;
+
+  assign col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
+  assign col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
+  assign col_entry = sch_col_entry[PV_WQ_W-1:0];
+
+  // RMW READS IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_open_q  <= '0;
+      rmw_count_q <= '0;
+    end else begin
+      if (wdp_fill_done) begin
+        rmw_open_q[wdp_fill_done_entry] <= 1'b0;
+      end
+      if (col_rmw) begin
+        rmw_open_q[col_entry] <= 1'b1;
+      end
+      rmw_count_q <= rmw_count_q + col_rmw - wdp_fill_done;
+    end
+  end
+
+  // OPEN ENTRIES BY LINE
+  always_comb begin
+    line_twice = 1'b0;
+    for (int first = 0; first < PV_WQ_DEPTH; first++) begin
+      for (int second = first + 1; second < PV_WQ_DEPTH; second++) begin
+        if (que_wq_valid[first] && que_wq_valid[second] &&
+            (que_wq_line[first*PV_LINE_W+:PV_LINE_W] == que_wq_line[second*PV_LINE_W+:PV_LINE_W])) begin
+          line_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_entry_per_line :
+  assert property (!line_twice);
+
+  // READ INSERTION
+  a_new_slot_free :
+  assert property (que_rins_valid && que_rins_new |-> rdp_free_valid);
+  a_port_room :
+  assert property (que_rins_valid |-> rdp_port_room[que_rins_port]);
+
+  // MERGE AND ALLOCATION
+  a_alloc_free_entry :
+  assert property (que_wm_valid && que_wm_alloc |-> !que_wq_valid[que_wm_entry]);
+  a_merge_open_entry :
+  assert property (que_wm_valid && !que_wm_alloc |->
+      que_wq_valid[que_wm_entry] &&
+      (que_wq_line[que_wm_entry*PV_LINE_W+:PV_LINE_W] == que_wm_line));
+  a_merge_not_picked :
+  assert property (que_wm_valid && !que_wm_alloc |-> !(col_wr && (col_entry == que_wm_entry)));
+  a_merge_not_stalled :
+  assert property (wdp_wr_stall |-> !que_wm_valid);
+
+  // COPIES
+  a_copy_not_after_wr :
+  assert property (col_wr |=> !que_cpy_valid);
+  a_copy_room :
+  assert property (que_cpy_valid |-> rdp_cfifo_ready);
+  a_copy_full_words :
+  assert property (que_cpy_valid |->
+      que_wq_valid[que_cpy_entry] &&
+      ((que_cpy_mask & ~wdp_word_full[que_cpy_entry*PV_WORDS+:PV_WORDS]) == '0));
+
+  // COLUMN COMMANDS ON WRITE ENTRIES
+  a_rmw_depth :
+  assert property (rmw_count_q <= PV_FILL_DEPTH);
+  a_rmw_single :
+  assert property (col_rmw |-> que_wq_valid[col_entry] && !rmw_open_q[col_entry]);
+  a_fill_expected :
+  assert property (wdp_fill_done |-> rmw_open_q[wdp_fill_done_entry]);
+  a_wr_no_rmw :
+  assert property (col_wr |-> que_wq_valid[col_entry] && !rmw_open_q[col_entry]);
+  a_wr_full_words :
+  assert property (col_wr |->
+      que_wq_lost[col_entry] || (wdp_word_part[col_entry*PV_WORDS+:PV_WORDS] == '0));
+
+endmodule
+
+bind pv_que pv_que_chk u_que_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .que_rins_valid     (que_rins_valid),
+    .que_rins_port      (que_rins_port),
+    .que_rins_new       (que_rins_new),
+    .rdp_free_valid     (rdp_free_valid),
+    .rdp_port_room      (rdp_port_room),
+    .rdp_cfifo_ready    (rdp_cfifo_ready),
+    .que_wm_valid       (que_wm_valid),
+    .que_wm_entry       (que_wm_entry),
+    .que_wm_alloc       (que_wm_alloc),
+    .que_wm_line        (que_wi_go_line),
+    .que_cpy_valid      (que_cpy_valid),
+    .que_cpy_entry      (que_cpy_entry),
+    .que_cpy_mask       (que_cpy_mask),
+    .wdp_word_full      (wdp_word_full),
+    .wdp_word_part      (wdp_word_part),
+    .wdp_fill_done      (wdp_fill_done),
+    .wdp_fill_done_entry(wdp_fill_done_entry),
+    .wdp_wr_stall       (wdp_wr_stall),
+    .sch_col_valid      (sch_col_valid),
+    .sch_col_kind       (sch_col_kind),
+    .sch_col_entry      (sch_col_entry),
+    .que_wq_valid       (que_wq_valid),
+    .que_wq_line        (u_wq.que_wq_line_q),
+    .que_wq_lost        (u_wq.que_wq_lost_q)
+);

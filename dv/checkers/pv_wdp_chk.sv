@@ -1,0 +1,76 @@
+// Interface checks of pv_wdp, bound into the unit
+module pv_wdp_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic que_wm_valid,
+    input logic [5:0] que_wm_entry,
+    input logic que_cpy_valid,
+    input logic [5:0] que_cpy_entry,
+    input logic rdp_fill_valid,
+    input logic [5:0] rdp_fill_entry,
+    input logic sch_col_valid,
+    input logic [1:0] sch_col_kind,
+    input logic [5:0] sch_col_entry,
+    input logic [7:0] sch_col_mask,
+    input logic [383:0] wdp_word_full,
+    input logic wdp_wr_stall,
+    input logic drain_rd_q,
+    input logic fill_head_valid,
+    input logic [2:0] fill_count
+);
+
+  // Checks start at the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  localparam int WQ_DEPTH = 48;
+  localparam int FILL_DEPTH = 4;
+  localparam logic [1:0] KIND_WR = 2'd2;
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  // ENTRY RANGE
+  a_merge_entry: assert property (que_wm_valid |-> que_wm_entry < WQ_DEPTH);
+  a_copy_entry: assert property (que_cpy_valid |-> que_cpy_entry < WQ_DEPTH);
+  a_fill_entry: assert property (rdp_fill_valid |-> rdp_fill_entry < WQ_DEPTH);
+  a_drain_entry: assert property (sch_col_valid && sch_col_kind == KIND_WR |-> sch_col_entry < WQ_DEPTH);
+
+  // READ PORT OWNERSHIP
+  a_copy_not_in_drain: assert property (drain_rd_q |-> !que_cpy_valid);
+
+  // FILL FIFO
+  a_fill_room: assert property (rdp_fill_valid |-> fill_count < FILL_DEPTH);
+  a_stall_honoured: assert property (wdp_wr_stall |-> !que_wm_valid);
+  a_fill_progress: assert property (fill_head_valid |-> ##[0:2] !que_wm_valid);
+
+  // DRAIN OF FULL WORDS ONLY
+  a_drain_full: assert property (sch_col_valid && sch_col_kind == KIND_WR |->
+      (sch_col_mask & ~wdp_word_full[sch_col_entry*8+:8]) == 8'd0);
+endmodule
+
+bind pv_wdp pv_wdp_chk u_chk (
+    .clk,
+    .rst_n,
+    .que_wm_valid,
+    .que_wm_entry,
+    .que_cpy_valid,
+    .que_cpy_entry,
+    .rdp_fill_valid,
+    .rdp_fill_entry,
+    .sch_col_valid,
+    .sch_col_kind,
+    .sch_col_entry,
+    .sch_col_mask,
+    .wdp_word_full,
+    .wdp_wr_stall,
+    .drain_rd_q,
+    .fill_head_valid,
+    .fill_count(u_fill_fifo.fifo_count)
+);

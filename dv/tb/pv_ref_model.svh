@@ -1,0 +1,357 @@
+class pv_wrec;
+  longint    t_aw;
+  longint    t_b = 64'h7FFF_FFFF_FFFF_FFFF;
+  int        port;                  // -1 for a fault injected into the device
+  int        seq;
+  bit        poison;
+  bit [63:0] data[bit [31:0]];      // word key {line, word}
+  bit [7:0]  enables[bit [31:0]];
+endclass
+
+class pv_word_hist;
+  pv_wrec recs[$];
+endclass
+
+class pv_ref_model;
+  pv_word_hist hist[bit [31:0]];
+  int          write_seq[4];
+
+  function void clear();
+    hist.delete();
+  endfunction
+
+  // ORDER
+  // w1 is inserted before w2 when both came through one port in AW order, or w1's B preceded w2's AW.
+  function bit ordered(pv_wrec w1, pv_wrec w2);
+    if (w1.port >= 0 && w1.port == w2.port && w1.seq < w2.seq) return 1;
+    return w1.t_b < w2.t_aw;
+  endfunction
+
+  function void add_record(pv_wrec rec);
+    foreach (rec.enables[key]) begin
+      if (!hist.exists(key)) hist[key] = new();
+      hist[key].recs.push_back(rec);
+    end
+  endfunction
+
+  // A write burst turns into one record at its AW handshake
+  function pv_wrec write_accepted(pv_axi_txn txn, longint t);
+    pv_wrec rec = new();
+    rec.t_aw = t;
+    rec.port = txn.port;
+    rec.seq = write_seq[txn.port]++;
+    rec.poison = txn.user[PV_AWUSER_POISON];
+    if (txn.burst == PV_BURST_FIXED) return rec;
+    foreach (txn.beat_addr[i])
+      for (int lane = 0; lane < 32; lane++) begin
+        bit [28:0] line;
+        int offset;
+        bit [31:0] key;
+        if (!txn.byte_written(i, lane, line, offset)) continue;
+        key = {line, 3'(offset / 8)};
+        if (!rec.enables.exists(key)) begin
+          rec.enables[key] = 0;
+          rec.data[key] = 0;
+        end
+        rec.enables[key][offset % 8] = 1'b1;
+        rec.data[key][8*(offset%8)+:8] = txn.wdata[i][8*lane+:8];
+      end
+    add_record(rec);
+    return rec;
+  endfunction
+
+  // A double-bit fault in the device reads back as its raw bits, uncorrectable
+  function void inject_ue(bit [28:0] line, int word, bit [63:0] data_flips, longint t);
+    pv_wrec rec = new();
+    bit [31:0] key = {line, 3'(word)};
+    rec.t_aw = t;
+    rec.t_b = t;
+    rec.port = -1;
+    rec.poison = 1;
+    rec.enables[key] = 8'hFF;
+    rec.data[key] = expect_settled_data(key) ^ data_flips;
+    add_record(rec);
+  endfunction
+
+  function bit [63:0] expect_settled_data(bit [31:0] key);
+    bit [63:0] value = background_word(key[31:3], key[2:0]);
+    if (hist.exists(key))
+      foreach (hist[key].recs[i])
+        for (int b = 0; b < 8; b++)
+          if (hist[key].recs[i].enables[key][b]) value[8*b+:8] = hist[key].recs[i].data[key][8*b+:8];
+    return value;
+  endfunction
+
+  // CANDIDATES
+  // Values byte b of a word may hold for a read accepted at t_ar whose line was inserted before t_now.
+  // A read never sees a write older than the newest one its port has already seen (floor).
+  function void byte_candidates(bit [31:0] key, int b, longint t_ar, longint t_now, ref bit [7:0] values[$],
+                                ref pv_wrec sources[$], input pv_wrec floor = null);
+    pv_wrec seen[$];
+    bit initial_ok = floor == null;
+    values.delete();
+    sources.delete();
+    if (hist.exists(key))
+      foreach (hist[key].recs[i]) begin
+        pv_wrec rec = hist[key].recs[i];
+        if (rec.t_aw < t_now && rec.enables[key][b]) seen.push_back(rec);
+      end
+    foreach (seen[i]) begin
+      bit hidden = floor != null && seen[i] != floor && ordered(seen[i], floor);
+      if (seen[i].t_b < t_ar) initial_ok = 0;
+      foreach (seen[j])
+        if (i != j && seen[j].t_b < t_ar && ordered(seen[i], seen[j])) hidden = 1;
+      if (!hidden) begin
+        values.push_back(seen[i].data[key][8*b+:8]);
+        sources.push_back(seen[i]);
+      end
+    end
+    if (initial_ok) begin
+      values.push_back(background_word(key[31:3], key[2:0]) >> (8 * b));
+      sources.push_back(null);
+    end
+  endfunction
+
+  // 0 good, 1 bad, 2 either, for the word as a read at t_ar and t_now sees it
+  function int word_bad(bit [31:0] key, longint t_ar, longint t_now);
+    pv_wrec seen[$];
+    bit bad = 0;
+    bit settled = 1;
+    bit any_poison = 0;
+    if (!hist.exists(key)) return 0;
+    foreach (hist[key].recs[i]) begin
+      pv_wrec rec = hist[key].recs[i];
+      if (rec.t_aw < t_now) begin
+        seen.push_back(rec);
+        if (rec.poison) any_poison = 1;
+        if (rec.t_b >= t_ar) settled = 0;
+      end
+    end
+    if (!any_poison) return 0;
+    foreach (seen[i])
+      foreach (seen[j])
+        if (i < j && !ordered(seen[i], seen[j]) && !ordered(seen[j], seen[i])) settled = 0;
+    if (!settled) return 2;
+    seen.sort() with (item.t_aw);
+    foreach (seen[i])
+      bad = seen[i].poison | (bad & (seen[i].enables[key] != 8'hFF));
+    return bad;
+  endfunction
+endclass
+
+class pv_scoreboard;
+  pv_ref_model model;
+  pv_axi_txn   reads[4][int][$];     // per port and ID, in AR order
+  pv_axi_txn   writes[4][$];         // per port, in AW order
+  pv_wrec      write_rec[pv_axi_txn];
+  pv_axi_txn   line_owner[4];         // a line whose beats are still leaving
+  pv_wrec      floor[4][bit [34:0]];  // newest write each port has seen, per byte
+  longint      floor_ar[4][bit [34:0]];
+  int          line_left[4];
+  int          open_reads;
+  int          open_writes;
+  longint      last_progress;
+  longint      phy_window_lo = -1;
+  longint      phy_window_hi = -1;
+
+  // STATISTICS
+  int     read_beats;
+  int     read_bursts;
+  int     write_bursts;
+  int     slverr_beats;
+  int     checked_bytes;
+  longint beat_bytes;
+
+  function new();
+    model = new();
+  endfunction
+
+  function void flush();
+    for (int p = 0; p < 4; p++) begin
+      reads[p].delete();
+      writes[p].delete();
+      line_owner[p] = null;
+      floor[p].delete();
+      floor_ar[p].delete();
+    end
+    write_rec.delete();
+    open_reads = 0;
+    open_writes = 0;
+    model.clear();
+  endfunction
+
+  function int open_reads_of(int port);
+    int count = 0;
+    foreach (reads[port][id]) count += reads[port][id].size();
+    return count;
+  endfunction
+
+  function int outstanding();
+    return open_reads + open_writes;
+  endfunction
+
+  // Reads that saw a PHY fault may fail in any word
+  function void phy_fault_window(longint lo, longint hi);
+    phy_window_lo = lo;
+    phy_window_hi = hi;
+  endfunction
+
+  // ADDRESS CHANNELS
+  function void ar_accepted(pv_axi_txn txn, longint t);
+    txn.t_addr = t;
+    txn.compute();
+    reads[txn.port][txn.id].push_back(txn);
+    open_reads++;
+    read_bursts++;
+    last_progress = t;
+  endfunction
+
+  function void aw_accepted(pv_axi_txn txn, longint t);
+    txn.t_addr = t;
+    txn.compute();
+    write_rec[txn] = model.write_accepted(txn, t);
+    writes[txn.port].push_back(txn);
+    open_writes++;
+    write_bursts++;
+    last_progress = t;
+  endfunction
+
+  // B CHANNEL
+  function void b_beat(int port, bit [7:0] id, bit [1:0] resp, longint t);
+    pv_axi_txn txn;
+    bit [1:0] want;
+    last_progress = t;
+    if (writes[port].size() == 0) begin
+      tb_fail("scoreboard", $sformatf("port %0d B id %02x with no write outstanding", port, id));
+      return;
+    end
+    txn = writes[port].pop_front();
+    open_writes--;
+    want = (txn.burst == PV_BURST_FIXED) ? PV_RESP_SLVERR : PV_RESP_OKAY;
+    if (id != txn.id) tb_fail("scoreboard", $sformatf("port %0d B id %02x, AW order expects %02x", port, id, txn.id));
+    if (resp != want) tb_fail("scoreboard", $sformatf("port %0d B resp %0d, expected %0d for %s", port, resp, want, txn.describe()));
+    write_rec[txn].t_b = t;
+    write_rec.delete(txn);
+    txn.t_done = t;
+  endfunction
+
+  // R CHANNEL
+  function void r_beat(int port, bit [7:0] id, bit [255:0] data, bit [1:0] resp, bit last, bit [7:0] ruser, longint t);
+    pv_axi_txn txn;
+    int beat;
+    int group;
+    bit in_window;
+    bit want_err = 0;
+    bit maybe_err = 0;
+    last_progress = t;
+    read_beats++;
+    if (!reads[port].exists(id) || reads[port][id].size() == 0) begin
+      tb_fail("scoreboard", $sformatf("port %0d R id %02x with no read outstanding", port, id));
+      return;
+    end
+    txn = reads[port][id][0];
+    beat = txn.beats_seen++;
+    if (line_owner[port] != null && line_owner[port] != txn)
+      tb_fail("scoreboard", $sformatf("port %0d R id %02x interleaved into a line of id %02x", port, id, line_owner[port].id));
+    if (last != (beat == int'(txn.len)))
+      tb_fail("scoreboard", $sformatf("port %0d RLAST %0d on beat %0d of %s", port, last, beat, txn.describe()));
+    if (resp == PV_RESP_EXOKAY || resp == 2'b11)
+      tb_fail("scoreboard", $sformatf("port %0d RRESP %0d", port, resp));
+    if (resp == PV_RESP_SLVERR) slverr_beats++;
+    beat_bytes += txn.beat_hi[beat] - txn.beat_lo[beat] + 1;
+
+    if (txn.burst == PV_BURST_FIXED) begin
+      if (resp != PV_RESP_SLVERR) tb_fail("scoreboard", $sformatf("port %0d FIXED read beat with resp %0d", port, resp));
+      if (data != 0) tb_fail("scoreboard", $sformatf("port %0d FIXED read beat with nonzero data", port));
+      if (ruser != 0) tb_fail("scoreboard", $sformatf("port %0d FIXED read beat with RUSER %02x", port, ruser));
+      finish_beat(port, id, txn, beat, t);
+      return;
+    end
+
+    group = txn.beat_group[beat];
+    in_window = phy_window_lo >= 0 && t >= phy_window_lo && txn.t_addr <= phy_window_hi;
+    if (txn.group_seen[group] == 0) begin
+      txn.group_first[group] = t;
+      txn.group_ruser[group] = ruser;
+      line_owner[port] = txn;
+      line_left[port] = txn.group_beats[group];
+      if ((ruser & txn.group_demand[group]) != txn.group_demand[group])
+        tb_fail("scoreboard", $sformatf("port %0d RUSER %02x misses demand %02x, %s", port, ruser, txn.group_demand[group], txn.describe()));
+    end else if (ruser != txn.group_ruser[group]) begin
+      tb_fail("scoreboard", $sformatf("port %0d RUSER changed within a line, %02x then %02x", port, txn.group_ruser[group], ruser));
+    end
+    txn.group_seen[group]++;
+    if (--line_left[port] == 0) line_owner[port] = null;
+
+    // Bad words decide RRESP and must leave RUSER when nobody asked for them
+    for (int word = 0; word < 8; word++) begin
+      bit [31:0] key = {txn.group_line[group], 3'(word)};
+      int bad = model.word_bad(key, txn.t_addr, txn.group_first[group]);
+      bit covered = word * 8 + 7 >= txn.beat_lo[beat] && word * 8 <= txn.beat_hi[beat];
+      if (bad == 1 && ruser[word] && !txn.group_demand[group][word] && !in_window)
+        tb_fail("scoreboard", $sformatf("port %0d RUSER %02x keeps bad undemanded word %0d", port, ruser, word));
+      if (covered && txn.group_demand[group][word]) begin
+        if (bad == 1) want_err = 1;
+        if (bad == 2) maybe_err = 1;
+      end
+    end
+    if (in_window) maybe_err = 1;
+    if (resp == PV_RESP_OKAY && want_err)
+      tb_fail("scoreboard", $sformatf("port %0d OKAY on a beat with a bad demanded word, %s beat %0d", port, txn.describe(), beat));
+    if (resp == PV_RESP_SLVERR && !want_err && !maybe_err)
+      tb_fail("scoreboard", $sformatf("port %0d SLVERR on a good beat, %s beat %0d", port, txn.describe(), beat));
+
+    // Every active byte
+    if (!(in_window && resp == PV_RESP_SLVERR))
+      for (int offset = txn.beat_lo[beat]; offset <= txn.beat_hi[beat]; offset++) begin
+        int word = offset / 8;
+        bit [31:0] key = {txn.group_line[group], 3'(word)};
+        bit [7:0] got = data[8*(offset%32)+:8];
+        bit [7:0] values[$];
+        pv_wrec sources[$];
+        pv_wrec source = null;
+        bit [34:0] byte_key = {txn.group_line[group], 6'(offset)};
+        int hits = 0;
+        bit match = 0;
+        if (!ruser[word]) begin
+          if (got != 0)
+            tb_fail("scoreboard", $sformatf("port %0d byte %0d outside RUSER %02x reads %02x", port, offset, ruser, got));
+          continue;
+        end
+        // Only reads accepted after the one that set the floor are inserted after it
+        model.byte_candidates(key, offset % 8, txn.t_addr, txn.group_first[group], values, sources,
+                              (floor[port].exists(byte_key) && txn.t_addr > floor_ar[port][byte_key]) ? floor[port][byte_key] : null);
+        foreach (values[i])
+          if (values[i] == got) begin
+            match = 1;
+            hits++;
+            source = sources[i];
+          end
+        if (hits == 1 && source != null &&
+            (!floor[port].exists(byte_key) || model.ordered(floor[port][byte_key], source))) begin
+          floor[port][byte_key] = source;
+          floor_ar[port][byte_key] = txn.t_addr;
+        end
+        checked_bytes++;
+        if (!match) begin
+          tb_fail("scoreboard", $sformatf("port %0d line %07x byte %0d read %02x, expected %s, %s beat %0d",
+                                          port, txn.group_line[group], offset, got, show(values), txn.describe(), beat));
+        end
+      end
+    finish_beat(port, id, txn, beat, t);
+  endfunction
+
+  function void finish_beat(int port, bit [7:0] id, pv_axi_txn txn, int beat, longint t);
+    if (beat == int'(txn.len)) begin
+      void'(reads[port][id].pop_front());
+      open_reads--;
+      txn.t_done = t;
+    end
+  endfunction
+
+  function string show(bit [7:0] values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, $sformatf("%s%02x", i ? "/" : "", values[i])};
+    return text;
+  endfunction
+endclass

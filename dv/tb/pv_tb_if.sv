@@ -1,0 +1,17 @@
+interface pv_tb_if (
+    input logic clk,
+    input logic pclk
+);
+  logic        rst_n;
+  logic        presetn;
+  logic        apb_psel;
+  logic        apb_penable;
+  logic        apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic        apb_pready;
+  logic [31:0] apb_prdata;
+  logic        apb_pslverr;
+  logic        irq;
+  logic [3:0]  axi_arvalid;
+endinterface

@@ -1,0 +1,54 @@
+# TOP-LEVEL TESTBENCH
+BUILD     ?= build
+RESULTS   ?= $(BUILD)/results
+VERILATOR ?= verilator
+JOBS      ?= 4
+
+TB_BUILD   ?= $(BUILD)/tb
+TB_RTL_F   ?= rtl/pv_top.f
+TB_LIST    ?= dv/tests/top.list
+TB_CHK_F   ?= dv/checkers/pv_checkers.f
+TB_TIMEOUT ?= 900
+TB_SRC     := dv/tb/pv_tb_if.sv dv/tb/pv_tb_pkg.sv dv/tb/pv_top_checker.sv dv/tb/tb_top.sv
+TB_INC     := $(wildcard dv/tb/*.svh)
+TB_RTL     := $(shell sed -n '/^[^+]/p' $(TB_RTL_F) 2>/dev/null)
+TB_CHK     := $(if $(wildcard $(TB_CHK_F)),-f $(TB_CHK_F))
+TB_BIN     := $(TB_BUILD)/obj/Vtb_top
+
+# Waivers: the harness unpacks DUT buses into narrower fields on purpose (WIDTH), and
+# the bench includes the whole configuration set, most of which it does not use (UNUSED*).
+# UNOPTFLAT only slows the simulation; combinational loops are the elab target's to find.
+TB_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNOPTFLAT
+
+TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
+            $(TB_WAIVERS) +incdir+dv/tb --top-module tb_top -Mdir $(TB_BUILD)/obj -o Vtb_top
+
+.PHONY: tb-build tb-run test-top
+
+tb-build: $(TB_BIN)
+
+# The units' own bound checkers run in every top-level test as well
+$(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_RTL_F) $(TB_RTL) $(wildcard $(TB_CHK_F) dv/checkers/*.sv)
+	mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(TB_FLAGS) -f $(TB_RTL_F) $(TB_CHK) $(TB_SRC)
+
+# One test: make tb-run TEST=smoke SEED=1
+TEST ?= smoke
+SEED ?= 1
+tb-run: $(TB_BIN)
+	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Every test of the list; each log ends in PASS or FAIL for the summary
+test-top: $(TB_BIN)
+	@mkdir -p $(RESULTS); pass=0; fail=0; \
+	while read -r name seed; do \
+	  [ -z "$$name" ] && continue; \
+	  tag=top_$${name}_s$${seed}; log=$(RESULTS)/$$tag.log; \
+	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
+	       +verilator+rand+reset+2 > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    echo "PASS $$tag"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL $$tag" | tee -a $$log; fail=$$((fail + 1)); \
+	  fi; \
+	done < $(TB_LIST); \
+	echo "$$pass passed, $$fail failed"
