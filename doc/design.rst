@@ -507,6 +507,53 @@ phy_rd_pause               1         from an error until every read in flight ha
 phy_idle                   1         no read in flight and no write beat waiting
 =========================  ========  =========================================================
 
+Inside the insertion path
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ========  =========================================================
+msk_ins_valid ... _tag     .         the granted read in the CAM stage: port, line, mask, QoS
+                                     and tag, all flops
+msk_ins_kill               1         an older read of the same port waits to be replayed, so
+                                     this one is turned back too (combinational)
+que_ins_fail               1         the read in the entry-write stage was turned back
+que_ins_wait               1         it waits on the RMW fill of entry que_ins_wait_entry
+=========================  ========  =========================================================
+
+A read that is turned back goes into a replay FIFO of three entries at its
+port in pv_msk. While that FIFO holds a read, the port is offered no new read
+and younger reads of the port that reach the entry-write stage are turned back
+behind it. Replays go one at a time, oldest first, and a read that waits on a
+fill stays parked until the fill completes or its entry is freed. A read whose
+join target is picked in its entry-write cycle is also turned back, which
+keeps the join decision off the scheduler's same-cycle pick.
+
+Inside the command group
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ========  =========================================================
+bnk_open, _row,            .         per bank: open, open row, open sectors, latched mask,
+_open_mask, _lat_valid,              the row the mask was latched for
+_lat_mask, _lat_row
+bnk_col/act/pre_ahead      64x3      earliest phase two cycles on, code {legal, phase}
+bnk_col/act/pre_now        64x3      earliest phase in this cycle (combinational from flops)
+bst_col_ahead, _now        32x3      per {kind, rank, bank group}
+act_rrd_ahead, _now        16x3      tRRD per {rank, bank group}
+act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}
+act_hold                   4         rank held by the starvation guard
+sch_starve_valid, _rank    1, 2      the oldest age-capped request's ACT was refused for
+                                     budget on this rank (combinational)
+sch_pre_row                16        row the issued PRE latched its mask for
+=========================  ========  =========================================================
+
+The readiness stage (cycle 3) classifies every candidate as hit, sector miss,
+row conflict, widening PRE or ACT against the ``_ahead`` codes, and the pick
+stage (cycle 4) chooses one column command, one ACT and one PRE, age-capped
+first and then oldest. The bundle stage (cycle 5) checks every picked command
+against the ``_now`` codes and drops one that no longer fits, which keeps the
+issued stream exact whatever the pick loop assumed. A widening PRE to a closed
+bank is issued only for the row the mask was latched for, or for an age-capped
+request.
+
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

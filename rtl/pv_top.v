@@ -82,6 +82,8 @@ module pv_top (
 `include "pv_cfg.vh"
 `include "pv_cmd.vh"
 `include "pv_regs.vh"
+`include "pv_sch_cand.vh"
+`include "pv_timer.vh"
 
   // RESETS
   wire core_rst_n;
@@ -363,6 +365,491 @@ module pv_top (
     end
   endgenerate
 
-  // INTEGRATION NOTE: the instances below are completed unit by unit.
+  // READ INSERTION, MSK TO QUE
+  wire                    msk_ins_valid;
+  wire [   PV_PORT_W-1:0] msk_ins_port;
+  wire [   PV_LINE_W-1:0] msk_ins_line;
+  wire [   PV_MASK_W-1:0] msk_ins_mask;
+  wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
+  wire [    PV_TAG_W-1:0] msk_ins_tag;
+  wire                    msk_ins_kill;
+  wire                    que_ins_fail;
+  wire                    que_ins_wait;
+  wire [     PV_WQ_W-1:0] que_ins_wait_entry;
+
+  // READ ARBITRATION AND PREDICTOR
+  pv_msk u_msk (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .reg_cfg            (reg_cfg),
+      .port_ar_valid      (port_ar_valid),
+      .port_ar_line       (port_ar_line),
+      .port_ar_mask       (port_ar_mask),
+      .port_ar_sig        (port_ar_sig),
+      .port_ar_qos        (port_ar_qos),
+      .port_ar_tag        (port_ar_tag),
+      .msk_ar_ready       (msk_ar_ready),
+      .msk_ins_valid      (msk_ins_valid),
+      .msk_ins_port       (msk_ins_port),
+      .msk_ins_line       (msk_ins_line),
+      .msk_ins_mask       (msk_ins_mask),
+      .msk_ins_qos        (msk_ins_qos),
+      .msk_ins_tag        (msk_ins_tag),
+      .msk_ins_kill       (msk_ins_kill),
+      .que_ins_fail       (que_ins_fail),
+      .que_ins_wait       (que_ins_wait),
+      .que_ins_wait_entry (que_ins_wait_entry),
+      .que_wq_valid       (que_wq_valid),
+      .wdp_fill_done      (wdp_fill_done),
+      .wdp_fill_done_entry(wdp_fill_done_entry),
+      .rdp_port_room      (rdp_port_room),
+      .rdp_free_valid     (rdp_free_valid)
+  );
+
+  // READ AND WRITE QUEUES
+  pv_que u_que (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .reg_cfg            (reg_cfg),
+      .port_aw_valid      (port_aw_valid),
+      .port_aw_line       (port_aw_line),
+      .port_aw_strb       (port_aw_strb),
+      .port_aw_data       (port_aw_data),
+      .port_aw_poison     (port_aw_poison),
+      .port_aw_qos        (port_aw_qos),
+      .que_aw_ready       (que_aw_ready),
+      .que_aw_done        (que_aw_done),
+      .msk_ins_valid      (msk_ins_valid),
+      .msk_ins_port       (msk_ins_port),
+      .msk_ins_line       (msk_ins_line),
+      .msk_ins_mask       (msk_ins_mask),
+      .msk_ins_qos        (msk_ins_qos),
+      .msk_ins_tag        (msk_ins_tag),
+      .msk_ins_kill       (msk_ins_kill),
+      .que_ins_fail       (que_ins_fail),
+      .que_ins_wait       (que_ins_wait),
+      .que_ins_wait_entry (que_ins_wait_entry),
+      .que_rins_valid     (que_rins_valid),
+      .que_rins_port      (que_rins_port),
+      .que_rins_tag       (que_rins_tag),
+      .que_rins_slot      (que_rins_slot),
+      .que_rins_new       (que_rins_new),
+      .que_rins_mask      (que_rins_mask),
+      .rdp_free_valid     (rdp_free_valid),
+      .rdp_free_slot      (rdp_free_slot),
+      .rdp_port_room      (rdp_port_room),
+      .rdp_cfifo_ready    (rdp_cfifo_ready),
+      .que_wm_valid       (que_wm_valid),
+      .que_wm_entry       (que_wm_entry),
+      .que_wm_alloc       (que_wm_alloc),
+      .que_wm_strb        (que_wm_strb),
+      .que_wm_data        (que_wm_data),
+      .que_wm_poison      (que_wm_poison),
+      .que_cpy_valid      (que_cpy_valid),
+      .que_cpy_entry      (que_cpy_entry),
+      .que_cpy_slot       (que_cpy_slot),
+      .que_cpy_mask       (que_cpy_mask),
+      .wdp_word_full      (wdp_word_full),
+      .wdp_word_part      (wdp_word_part),
+      .wdp_fill_done      (wdp_fill_done),
+      .wdp_fill_done_entry(wdp_fill_done_entry),
+      .wdp_wr_stall       (wdp_wr_stall),
+      .rdp_fill_valid     (rdp_fill_valid),
+      .rdp_fill_entry     (rdp_fill_entry),
+      .rdp_fill_phyerr    (rdp_fill_phyerr),
+      .rdp_scrub_valid    (rdp_scrub_valid),
+      .rdp_scrub_line     (rdp_scrub_line),
+      .rdp_scrub_mask     (rdp_scrub_mask),
+      .que_scrub_drop     (que_scrub_drop),
+      .sch_col_valid      (sch_col_valid),
+      .sch_col_kind       (sch_col_kind),
+      .sch_col_entry      (sch_col_entry),
+      .que_rq_valid       (que_rq_valid),
+      .que_rq_hold        (que_rq_hold),
+      .que_rq_capped      (que_rq_capped),
+      .que_rq_both        (que_rq_both),
+      .que_rq_alloc       (que_rq_alloc),
+      .que_rq_bank        (que_rq_bank),
+      .que_rq_row         (que_rq_row),
+      .que_rq_col         (que_rq_col),
+      .que_rq_mask        (que_rq_mask),
+      .que_rq_slot        (que_rq_slot),
+      .que_rq_qos         (que_rq_qos),
+      .que_wq_valid       (que_wq_valid),
+      .que_wq_ready       (que_wq_ready),
+      .que_wq_rmw         (que_wq_rmw),
+      .que_wq_capped      (que_wq_capped),
+      .que_wq_alloc       (que_wq_alloc),
+      .que_wq_bank        (que_wq_bank),
+      .que_wq_row         (que_wq_row),
+      .que_wq_col         (que_wq_col),
+      .que_wq_mask        (que_wq_mask),
+      .que_wq_rmw_mask    (que_wq_rmw_mask),
+      .que_wq_qos         (que_wq_qos),
+      .que_wq_count       (que_wq_count),
+      .que_rank_pend      (que_rank_pend)
+  );
+
+  // WRITE DATA PATH
+  pv_wdp u_wdp (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .que_wm_valid       (que_wm_valid),
+      .que_wm_entry       (que_wm_entry),
+      .que_wm_alloc       (que_wm_alloc),
+      .que_wm_strb        (que_wm_strb),
+      .que_wm_data        (que_wm_data),
+      .que_wm_poison      (que_wm_poison),
+      .que_cpy_valid      (que_cpy_valid),
+      .que_cpy_entry      (que_cpy_entry),
+      .que_cpy_slot       (que_cpy_slot),
+      .que_cpy_mask       (que_cpy_mask),
+      .rdp_fill_valid     (rdp_fill_valid),
+      .rdp_fill_entry     (rdp_fill_entry),
+      .rdp_fill_mask      (rdp_fill_mask),
+      .rdp_fill_data      (rdp_fill_data),
+      .rdp_fill_ue        (rdp_fill_ue),
+      .rdp_fill_phyerr    (rdp_fill_phyerr),
+      .sch_col_valid      (sch_col_valid),
+      .sch_col_kind       (sch_col_kind),
+      .sch_col_entry      (sch_col_entry),
+      .sch_col_mask       (sch_col_mask),
+      .wdp_word_full      (wdp_word_full),
+      .wdp_word_part      (wdp_word_part),
+      .wdp_fill_done      (wdp_fill_done),
+      .wdp_fill_done_entry(wdp_fill_done_entry),
+      .wdp_wr_stall       (wdp_wr_stall),
+      .wdp_cpy_valid      (wdp_cpy_valid),
+      .wdp_cpy_slot       (wdp_cpy_slot),
+      .wdp_cpy_mask       (wdp_cpy_mask),
+      .wdp_cpy_data       (wdp_cpy_data),
+      .wdp_cpy_poison     (wdp_cpy_poison),
+      .wdp_wb_valid       (wdp_wb_valid),
+      .wdp_wb_beats       (wdp_wb_beats)
+  );
+
+  // READ DATA PATH
+  pv_rdp u_rdp (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .que_rins_valid (que_rins_valid),
+      .que_rins_port  (que_rins_port),
+      .que_rins_slot  (que_rins_slot),
+      .que_rins_new   (que_rins_new),
+      .que_rins_mask  (que_rins_mask),
+      .rdp_free_valid (rdp_free_valid),
+      .rdp_free_slot  (rdp_free_slot),
+      .rdp_port_room  (rdp_port_room),
+      .rdp_cfifo_ready(rdp_cfifo_ready),
+      .wdp_cpy_valid  (wdp_cpy_valid),
+      .wdp_cpy_slot   (wdp_cpy_slot),
+      .wdp_cpy_mask   (wdp_cpy_mask),
+      .wdp_cpy_data   (wdp_cpy_data),
+      .wdp_cpy_poison (wdp_cpy_poison),
+      .rdp_skip_rd    (rdp_skip_rd),
+      .phy_rd_valid   (phy_rd_valid),
+      .phy_rd_kind    (phy_rd_kind),
+      .phy_rd_dest    (phy_rd_dest),
+      .phy_rd_mask    (phy_rd_mask),
+      .phy_rd_line    (phy_rd_line),
+      .phy_rd_beats   (phy_rd_beats),
+      .phy_rd_err     (phy_rd_err),
+      .rdp_slot_done  (rdp_slot_done),
+      .rdp_cpl_valid  (rdp_cpl_valid),
+      .rdp_cpl_slot   (rdp_cpl_slot),
+      .rdp_cpl_data   (rdp_cpl_data),
+      .rdp_cpl_err    (rdp_cpl_err),
+      .rdp_cpl_mask   (rdp_cpl_mask),
+      .port_lrd_valid (port_lrd_valid),
+      .port_lrd_slot  (port_lrd_slot),
+      .rdp_lrd_ready  (rdp_lrd_ready),
+      .rdp_lrd_valid  (rdp_lrd_valid),
+      .rdp_lrd_data   (rdp_lrd_data),
+      .rdp_lrd_err    (rdp_lrd_err),
+      .rdp_lrd_mask   (rdp_lrd_mask),
+      .port_rel_valid (port_rel_valid),
+      .port_rel_slot  (port_rel_slot),
+      .rdp_fill_valid (rdp_fill_valid),
+      .rdp_fill_entry (rdp_fill_entry),
+      .rdp_fill_mask  (rdp_fill_mask),
+      .rdp_fill_data  (rdp_fill_data),
+      .rdp_fill_ue    (rdp_fill_ue),
+      .rdp_fill_phyerr(rdp_fill_phyerr),
+      .rdp_scrub_valid(rdp_scrub_valid),
+      .rdp_scrub_line (rdp_scrub_line),
+      .rdp_scrub_mask (rdp_scrub_mask),
+      .rdp_ce_valid   (rdp_ce_valid),
+      .rdp_ce_line    (rdp_ce_line),
+      .rdp_ce_info    (rdp_ce_info),
+      .rdp_ue_valid   (rdp_ue_valid),
+      .rdp_ue_line    (rdp_ue_line),
+      .rdp_ue_info    (rdp_ue_info)
+  );
+
+  // SCHEDULER STATE, BNK, ACT AND BST TO SCH
+  wire [                      PV_BANKS-1:0] bnk_open;
+  wire [             PV_BANKS*PV_ROW_W-1:0] bnk_row;
+  wire [            PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
+  wire [                      PV_BANKS-1:0] bnk_lat_valid;
+  wire [            PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+  wire [             PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_col_ahead;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_act_ahead;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_pre_ahead;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_col_now;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_act_now;
+  wire [            PV_BANKS*PV_CODE_W-1:0] bnk_pre_now;
+  wire [      PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
+  wire [      PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_now;
+  wire [       PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;
+  wire [       PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
+  wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
+  wire [  PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
+  wire [                      PV_RANKS-1:0] act_hold;
+  wire                                      sch_starve_valid;
+  wire [                     PV_RANK_W-1:0] sch_starve_rank;
+  wire [                      PV_ROW_W-1:0] sch_pre_row;
+
+  // SCHEDULER
+  pv_sch u_sch (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .reg_cfg         (reg_cfg),
+      .reg_upd_stop    (reg_upd_stop),
+      .que_rq_valid    (que_rq_valid),
+      .que_rq_hold     (que_rq_hold),
+      .que_rq_capped   (que_rq_capped),
+      .que_rq_both     (que_rq_both),
+      .que_rq_alloc    (que_rq_alloc),
+      .que_rq_bank     (que_rq_bank),
+      .que_rq_row      (que_rq_row),
+      .que_rq_col      (que_rq_col),
+      .que_rq_mask     (que_rq_mask),
+      .que_rq_slot     (que_rq_slot),
+      .que_rq_qos      (que_rq_qos),
+      .que_wq_valid    (que_wq_valid),
+      .que_wq_ready    (que_wq_ready),
+      .que_wq_rmw      (que_wq_rmw),
+      .que_wq_capped   (que_wq_capped),
+      .que_wq_alloc    (que_wq_alloc),
+      .que_wq_bank     (que_wq_bank),
+      .que_wq_row      (que_wq_row),
+      .que_wq_col      (que_wq_col),
+      .que_wq_mask     (que_wq_mask),
+      .que_wq_rmw_mask (que_wq_rmw_mask),
+      .que_wq_qos      (que_wq_qos),
+      .que_wq_count    (que_wq_count),
+      .pwr_cmd_valid   (pwr_cmd_valid),
+      .pwr_cmd_rank    (pwr_cmd_rank),
+      .pwr_cmd_addr    (pwr_cmd_addr),
+      .pwr_rank_block  (pwr_rank_block),
+      .pwr_init_done   (pwr_init_done),
+      .rdp_skip_rd     (rdp_skip_rd),
+      .phy_rd_pause    (phy_rd_pause),
+      .bnk_open        (bnk_open),
+      .bnk_row         (bnk_row),
+      .bnk_open_mask   (bnk_open_mask),
+      .bnk_lat_valid   (bnk_lat_valid),
+      .bnk_lat_mask    (bnk_lat_mask),
+      .bnk_lat_row     (bnk_lat_row),
+      .bnk_col_ahead   (bnk_col_ahead),
+      .bnk_act_ahead   (bnk_act_ahead),
+      .bnk_pre_ahead   (bnk_pre_ahead),
+      .bnk_col_now     (bnk_col_now),
+      .bnk_act_now     (bnk_act_now),
+      .bnk_pre_now     (bnk_pre_now),
+      .bst_col_ahead   (bst_col_ahead),
+      .bst_col_now     (bst_col_now),
+      .act_rrd_ahead   (act_rrd_ahead),
+      .act_rrd_now     (act_rrd_now),
+      .act_fit_ahead   (act_fit_ahead),
+      .act_fit_now     (act_fit_now),
+      .act_hold        (act_hold),
+      .sch_starve_valid(sch_starve_valid),
+      .sch_starve_rank (sch_starve_rank),
+      .sch_cmd_valid   (sch_cmd_valid),
+      .sch_cmd_rank    (sch_cmd_rank),
+      .sch_cmd_addr    (sch_cmd_addr),
+      .sch_col_valid   (sch_col_valid),
+      .sch_col_phase   (sch_col_phase),
+      .sch_col_kind    (sch_col_kind),
+      .sch_col_entry   (sch_col_entry),
+      .sch_col_dest    (sch_col_dest),
+      .sch_col_mask    (sch_col_mask),
+      .sch_col_line    (sch_col_line),
+      .sch_act_valid   (sch_act_valid),
+      .sch_act_mask    (sch_act_mask),
+      .sch_pre_row     (sch_pre_row),
+      .sch_quiet       (sch_quiet)
+  );
+
+  // BANK STATE
+  pv_bnk u_bnk (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .reg_cfg         (reg_cfg),
+      .sch_cmd_valid   (sch_cmd_valid),
+      .sch_cmd_rank    (sch_cmd_rank),
+      .sch_cmd_addr    (sch_cmd_addr),
+      .sch_pre_row     (sch_pre_row),
+      .bnk_open        (bnk_open),
+      .bnk_row         (bnk_row),
+      .bnk_open_mask   (bnk_open_mask),
+      .bnk_lat_valid   (bnk_lat_valid),
+      .bnk_lat_mask    (bnk_lat_mask),
+      .bnk_lat_row     (bnk_lat_row),
+      .bnk_col_ahead   (bnk_col_ahead),
+      .bnk_act_ahead   (bnk_act_ahead),
+      .bnk_pre_ahead   (bnk_pre_ahead),
+      .bnk_col_now     (bnk_col_now),
+      .bnk_act_now     (bnk_act_now),
+      .bnk_pre_now     (bnk_pre_now),
+      .bnk_rank_closed (bnk_rank_closed),
+      .bnk_rank_prea_ok(bnk_rank_prea_ok)
+  );
+
+  // ACTIVATION WINDOW
+  pv_act u_act (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .reg_cfg         (reg_cfg),
+      .sch_cmd_valid   (sch_cmd_valid),
+      .sch_cmd_rank    (sch_cmd_rank),
+      .sch_cmd_addr    (sch_cmd_addr),
+      .sch_act_valid   (sch_act_valid),
+      .sch_act_mask    (sch_act_mask),
+      .sch_starve_valid(sch_starve_valid),
+      .sch_starve_rank (sch_starve_rank),
+      .act_rrd_ahead   (act_rrd_ahead),
+      .act_rrd_now     (act_rrd_now),
+      .act_fit_ahead   (act_fit_ahead),
+      .act_fit_now     (act_fit_now),
+      .act_hold        (act_hold)
+  );
+
+  // DATA BUS
+  pv_bst u_bst (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .reg_cfg       (reg_cfg),
+      .sch_cmd_valid (sch_cmd_valid),
+      .sch_cmd_rank  (sch_cmd_rank),
+      .sch_cmd_addr  (sch_cmd_addr),
+      .bst_col_ahead (bst_col_ahead),
+      .bst_col_now   (bst_col_now),
+      .bst_rank_quiet(bst_rank_quiet)
+  );
+
+  // DFI INTERFACE
+  pv_phy u_phy (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .reg_cfg          (reg_cfg),
+      .sch_cmd_valid    (sch_cmd_valid),
+      .sch_cmd_rank     (sch_cmd_rank),
+      .sch_cmd_addr     (sch_cmd_addr),
+      .sch_col_valid    (sch_col_valid),
+      .sch_col_phase    (sch_col_phase),
+      .sch_col_kind     (sch_col_kind),
+      .sch_col_dest     (sch_col_dest),
+      .sch_col_mask     (sch_col_mask),
+      .sch_col_line     (sch_col_line),
+      .wdp_wb_valid     (wdp_wb_valid),
+      .wdp_wb_beats     (wdp_wb_beats),
+      .pwr_cke          (pwr_cke),
+      .pwr_dram_rst_n   (pwr_dram_rst_n),
+      .pwr_init_start   (pwr_init_start),
+      .dfi_reset_n      (dfi_reset_n),
+      .dfi_cke          (dfi_cke),
+      .dfi_cs_n         (dfi_cs_n),
+      .dfi_address      (dfi_address),
+      .dfi_wrdata       (dfi_wrdata),
+      .dfi_wrdata_en    (dfi_wrdata_en),
+      .dfi_rddata_en    (dfi_rddata_en),
+      .dfi_rddata       (dfi_rddata),
+      .dfi_rddata_valid (dfi_rddata_valid),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .phy_rd_valid     (phy_rd_valid),
+      .phy_rd_kind      (phy_rd_kind),
+      .phy_rd_dest      (phy_rd_dest),
+      .phy_rd_mask      (phy_rd_mask),
+      .phy_rd_line      (phy_rd_line),
+      .phy_rd_beats     (phy_rd_beats),
+      .phy_rd_err       (phy_rd_err),
+      .phy_err_event    (phy_err_event),
+      .phy_rd_pause     (phy_rd_pause),
+      .phy_idle         (phy_idle),
+      .phy_init_complete(phy_init_complete),
+      .phy_rd_beat_cnt  (phy_rd_beat_cnt),
+      .phy_wr_beat_cnt  (phy_wr_beat_cnt)
+  );
+
+  // INIT, REFRESH AND SELF-REFRESH
+  pv_pwr u_pwr (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .reg_cfg          (reg_cfg),
+      .reg_init_start   (reg_init_start),
+      .reg_upd_stop     (reg_upd_stop),
+      .bnk_rank_closed  (bnk_rank_closed),
+      .bnk_rank_prea_ok (bnk_rank_prea_ok),
+      .bst_rank_quiet   (bst_rank_quiet),
+      .que_rank_pend    (que_rank_pend),
+      .phy_init_complete(phy_init_complete),
+      .pwr_sr_req       (pwr_sr_req),
+      .pwr_cmd_valid    (pwr_cmd_valid),
+      .pwr_cmd_rank     (pwr_cmd_rank),
+      .pwr_cmd_addr     (pwr_cmd_addr),
+      .pwr_rank_block   (pwr_rank_block),
+      .pwr_init_done    (pwr_init_done),
+      .pwr_quiet        (pwr_quiet),
+      .pwr_cke          (pwr_cke),
+      .pwr_dram_rst_n   (pwr_dram_rst_n),
+      .pwr_init_start   (pwr_init_start),
+      .pwr_sr_active    (pwr_sr_active),
+      .pwr_pd_rank      (pwr_pd_rank),
+      .pwr_sr_ack       (pwr_sr_ack)
+  );
+
+  // REGISTERS
+  pv_reg u_reg (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .pclk           (pclk),
+      .presetn        (apb_rst_n),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pstrb      (apb_pstrb),
+      .apb_pprot      (apb_pprot),
+      .apb_pready     (apb_pready),
+      .apb_prdata     (apb_prdata),
+      .apb_pslverr    (apb_pslverr),
+      .reg_cfg        (reg_cfg),
+      .reg_init_start (reg_init_start),
+      .reg_upd_stop   (reg_upd_stop),
+      .irq            (irq),
+      .sch_quiet      (sch_quiet),
+      .pwr_quiet      (pwr_quiet),
+      .phy_idle       (phy_idle),
+      .pwr_init_done  (pwr_init_done),
+      .pwr_sr_active  (pwr_sr_active),
+      .pwr_pd_rank    (pwr_pd_rank),
+      .rdp_ce_valid   (rdp_ce_valid),
+      .rdp_ce_line    (rdp_ce_line),
+      .rdp_ce_info    (rdp_ce_info),
+      .rdp_ue_valid   (rdp_ue_valid),
+      .rdp_ue_line    (rdp_ue_line),
+      .rdp_ue_info    (rdp_ue_info),
+      .phy_err_event  (phy_err_event),
+      .que_scrub_drop (que_scrub_drop),
+      .sch_act_valid  (sch_act_valid),
+      .sch_act_mask   (sch_act_mask),
+      .phy_rd_beat_cnt(phy_rd_beat_cnt),
+      .phy_wr_beat_cnt(phy_wr_beat_cnt)
+  );
 
 endmodule
