@@ -45,6 +45,19 @@ test: test-unit test-top
 summary:
 	scripts/summary.sh $(RESULTS) doc/known_issues.rst
 
+# One top-level test for a mutant run: mutant-test-top_<test>_s<seed>
+mutant-test-top_%:
+	@name=$$(echo $* | sed 's/_s[0-9]*$$//'); seed=$$(echo $* | sed 's/.*_s//'); \
+	if ! $(MAKE) --no-print-directory tb-build > $(BUILD)/mutant_tb_build.log 2>&1; then \
+	  echo MUTANT-BUILD-ERROR; exit 1; \
+	fi; \
+	if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
+	     +verilator+rand+reset+2 > $(BUILD)/mutant_test.log 2>&1 && grep -q '^PASS' $(BUILD)/mutant_test.log; then \
+	  echo "PASS top_$*"; \
+	else \
+	  echo "FAIL top_$*"; exit 1; \
+	fi
+
 # ORDERING MODELS, OUTSIDE CI
 model:
 	$(MAKE) -C model
