@@ -1,0 +1,915 @@
+module tb_sch;
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+  `include "pv_timer.vh"
+  `include "pv_sch_cand.vh"
+
+  localparam int ISSUE_BOUND = 6000;  // cycles any queued request may wait
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // CONFIGURATION
+  logic [PV_CFG_W-1:0] reg_cfg;
+  int t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_rtp, t_wr, t_ccd_s, t_ccd_l;
+  int t_wtr_s, t_wtr_l, t_rtw, t_rtrs, cl, cwl;
+  int wm_high, wm_low, age_cap;
+  bit fullrow;
+
+  function automatic void timing_defaults();
+    t_rcd = 22; t_rp = 22; t_ras = 52; t_rc = 74; t_rrd_s = 4; t_rrd_l = 8; t_faw = 34;
+    t_rtp = 12; t_wr = 24; t_ccd_s = 4; t_ccd_l = 8; t_wtr_s = 4; t_wtr_l = 12; t_rtw = 4;
+    t_rtrs = 2; cl = 22; cwl = 16;
+    wm_high = 32; wm_low = 8; age_cap = 256;
+    fullrow = 1'b0;
+  endfunction
+
+  function automatic void timing_random();
+    t_rcd = $urandom_range(30, 8); t_rp = $urandom_range(30, 8); t_ras = $urandom_range(60, 20);
+    t_rc = t_ras + t_rp + $urandom_range(10, 0);
+    t_rrd_s = $urandom_range(8, 2); t_rrd_l = t_rrd_s + $urandom_range(6, 0);
+    t_faw = $urandom_range(64, 16); t_rtp = $urandom_range(14, 4); t_wr = $urandom_range(30, 8);
+    t_ccd_s = $urandom_range(6, 2); t_ccd_l = t_ccd_s + $urandom_range(6, 0);
+    t_wtr_s = $urandom_range(6, 2); t_wtr_l = t_wtr_s + $urandom_range(8, 0);
+    t_rtw = $urandom_range(8, 1); t_rtrs = $urandom_range(4, 1);
+    cl = $urandom_range(30, 14); cwl = $urandom_range(24, 10);
+    $display("timing tRCD %0d tRP %0d tRAS %0d tRC %0d tRRD %0d/%0d tFAW %0d tRTP %0d tWR %0d",
+             t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_rtp, t_wr);
+    $display("       tCCD %0d/%0d tWTR %0d/%0d tRTW %0d tRTRS %0d CL %0d CWL %0d", t_ccd_s,
+             t_ccd_l, t_wtr_s, t_wtr_l, t_rtw, t_rtrs, cl, cwl);
+  endfunction
+
+  function automatic void pack_cfg();
+    reg_cfg = '0;
+    reg_cfg[PV_CFG_TRCD+:8] = t_rcd;
+    reg_cfg[PV_CFG_TRP+:8] = t_rp;
+    reg_cfg[PV_CFG_TRAS+:8] = t_ras;
+    reg_cfg[PV_CFG_TRC+:8] = t_rc;
+    reg_cfg[PV_CFG_TRRD_S+:8] = t_rrd_s;
+    reg_cfg[PV_CFG_TRRD_L+:8] = t_rrd_l;
+    reg_cfg[PV_CFG_TFAW+:8] = t_faw;
+    reg_cfg[PV_CFG_TRTP+:8] = t_rtp;
+    reg_cfg[PV_CFG_TWR+:8] = t_wr;
+    reg_cfg[PV_CFG_TCCD_S+:8] = t_ccd_s;
+    reg_cfg[PV_CFG_TCCD_L+:8] = t_ccd_l;
+    reg_cfg[PV_CFG_TWTR_S+:8] = t_wtr_s;
+    reg_cfg[PV_CFG_TWTR_L+:8] = t_wtr_l;
+    reg_cfg[PV_CFG_TRTW+:8] = t_rtw;
+    reg_cfg[PV_CFG_TRTRS+:8] = t_rtrs;
+    reg_cfg[PV_CFG_TMRD+:8] = 8;
+    reg_cfg[PV_CFG_CL+:8] = cl;
+    reg_cfg[PV_CFG_CWL+:8] = cwl;
+    reg_cfg[PV_CFG_RDLAT+:8] = cl;
+    reg_cfg[PV_CFG_WRLAT+:8] = cwl;
+    reg_cfg[PV_CFG_TXP+:8] = 10;
+    reg_cfg[PV_CFG_TCKE+:8] = 8;
+    reg_cfg[PV_CFG_TRFC+:12] = 560;
+    reg_cfg[PV_CFG_TXS+:12] = 576;
+    reg_cfg[PV_CFG_TREFI+:16] = 6240;
+    reg_cfg[PV_CFG_TZQ+:12] = 128;
+    reg_cfg[PV_CFG_TXPR+:12] = 576;
+    reg_cfg[PV_CFG_PD_IDLE+:16] = 64;
+    reg_cfg[PV_CFG_WM_HIGH+:6] = wm_high;
+    reg_cfg[PV_CFG_WM_LOW+:6] = wm_low;
+    reg_cfg[PV_CFG_AGE_CAP+:10] = age_cap;
+    reg_cfg[PV_CFG_FULLROW] = fullrow;
+    reg_cfg[PV_CFG_PRED_EN] = 1'b1;
+    reg_cfg[PV_CFG_COAL_EN] = 1'b1;
+    reg_cfg[PV_CFG_SCRUB_EN] = 1'b1;
+    reg_cfg[PV_CFG_REF_EN] = 1'b1;
+  endfunction
+
+  // QUEUE VIEW, DRIVEN BY THE QUEUE MODEL
+  logic [PV_RQ_DEPTH-1:0]               que_rq_valid;
+  logic [PV_RQ_DEPTH-1:0]               que_rq_hold;
+  logic [PV_RQ_DEPTH-1:0]               que_rq_capped;
+  logic [PV_RQ_DEPTH-1:0]               que_rq_both;
+  logic [PV_RQ_DEPTH-1:0]               que_rq_alloc;
+  logic [PV_RQ_DEPTH*PV_BANK_W-1:0]     que_rq_bank;
+  logic [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
+  logic [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
+  logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_mask;
+  logic [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
+  logic [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_valid;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_ready;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_rmw;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_capped;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_alloc;
+  logic [PV_WQ_DEPTH*PV_BANK_W-1:0]     que_wq_bank;
+  logic [PV_WQ_DEPTH*PV_ROW_W-1:0]      que_wq_row;
+  logic [PV_WQ_DEPTH*PV_COL_W-1:0]      que_wq_col;
+  logic [PV_WQ_DEPTH*PV_MASK_W-1:0]     que_wq_mask;
+  logic [PV_WQ_DEPTH*PV_MASK_W-1:0]     que_wq_rmw_mask;
+  logic [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0]  que_wq_qos;
+  logic [PV_WQ_W:0]                     que_wq_count;
+
+  // POWER AND DATA PATH STAND-INS
+  logic                   reg_upd_stop = 1'b0;
+  logic                   pwr_cmd_valid = 1'b0;
+  logic [PV_RANK_W-1:0]   pwr_cmd_rank = '0;
+  logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr = '0;
+  logic [PV_RANKS-1:0]    pwr_rank_block = '0;
+  logic                   pwr_init_done = 1'b0;
+  logic                   rdp_skip_rd = 1'b0;
+  logic                   phy_rd_pause = 1'b0;
+
+  // COMMAND GROUP WIRING
+  // The four units are connected by port name, as at the top level.
+  wire [PV_BANKS-1:0]                      bnk_open;
+  wire [PV_BANKS*PV_ROW_W-1:0]             bnk_row;
+  wire [PV_BANKS*PV_MASK_W-1:0]            bnk_open_mask;
+  wire [PV_BANKS-1:0]                      bnk_lat_valid;
+  wire [PV_BANKS*PV_MASK_W-1:0]            bnk_lat_mask;
+  wire [PV_BANKS*PV_ROW_W-1:0]             bnk_lat_row;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_col_ahead;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_act_ahead;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_pre_ahead;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_col_now;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_act_now;
+  wire [PV_BANKS*PV_CODE_W-1:0]            bnk_pre_now;
+  wire [PV_COL_CLASSES*PV_CODE_W-1:0]      bst_col_ahead;
+  wire [PV_COL_CLASSES*PV_CODE_W-1:0]      bst_col_now;
+  wire [PV_RRD_GROUPS*PV_CODE_W-1:0]       act_rrd_ahead;
+  wire [PV_RRD_GROUPS*PV_CODE_W-1:0]       act_rrd_now;
+  wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
+  wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0]  act_fit_now;
+  wire [PV_RANKS-1:0]                      act_hold;
+  wire                                     sch_starve_valid;
+  wire [PV_RANK_W-1:0]                     sch_starve_rank;
+  wire [PV_ROW_W-1:0]                      sch_pre_row;
+  wire [PV_PHASES-1:0]                     sch_cmd_valid;
+  wire [PV_PHASES*PV_RANK_W-1:0]           sch_cmd_rank;
+  wire [PV_PHASES*PV_DFI_ADDR_W-1:0]       sch_cmd_addr;
+  wire                                     sch_col_valid;
+  wire [PV_PHASE_W-1:0]                    sch_col_phase;
+  wire [PV_KIND_W-1:0]                     sch_col_kind;
+  wire [PV_RQ_W-1:0]                       sch_col_entry;
+  wire [PV_DEST_W-1:0]                     sch_col_dest;
+  wire [PV_MASK_W-1:0]                     sch_col_mask;
+  wire [PV_LINE_W-1:0]                     sch_col_line;
+  wire                                     sch_act_valid;
+  wire [PV_MASK_W-1:0]                     sch_act_mask;
+  wire                                     sch_quiet;
+  wire [PV_RANKS-1:0]                      bnk_rank_closed;
+  wire [PV_RANKS-1:0]                      bnk_rank_prea_ok;
+  wire [PV_RANKS-1:0]                      bst_rank_quiet;
+
+  pv_sch u_sch (.*);
+  pv_bnk u_bnk (.*);
+  pv_act u_act (.*);
+  pv_bst u_bst (.*);
+
+  // BUNDLE ASSERTIONS
+  assert property (@(posedge clk) disable iff (!rst_n) sch_col_valid |-> sch_cmd_valid[sch_col_phase])
+  else fail("sch_col_valid without a command in its phase");
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_init_done |-> sch_cmd_valid == '0)
+  else fail("command before pwr_init_done");
+
+  // CHECK BOOKKEEPING
+  int errors = 0;
+  int cycle = 0;
+  string test_name;
+  int seed;
+  int rule_count[string];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 25) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void violation(string rule, string detail);
+    if (!rule_count.exists(rule)) rule_count[rule] = 0;
+    rule_count[rule]++;
+    fail($sformatf("%s violated: %s", rule, detail));
+  endfunction
+
+  function automatic int half_up(bit [7:0] mask);
+    return ($countones(mask) + 1) / 2;
+  endfunction
+
+  // QUEUE MODEL
+  typedef struct packed {
+    bit        valid;
+    bit [5:0]  bank;
+    bit [15:0] row;
+    bit [6:0]  col;
+    bit [7:0]  mask;
+    bit [3:0]  qos;
+    bit        ready;  // write only
+    bit        both;   // read only
+    int        alloc_at;
+    int        free_at;
+  } entry_t;
+
+  entry_t rq[PV_RQ_DEPTH];
+  entry_t wq[PV_WQ_DEPTH];
+  int rd_issued, wr_issued, rd_beats;
+  int rd_latency_max, wr_latency_max;
+  bit qos_random = 1'b1;
+  int war_hold[PV_WQ_DEPTH];  // read entry that holds the write back, or -1
+
+  function automatic bit [28:0] entry_line(entry_t entry);
+    return {entry.bank[5:4], entry.row, entry.bank[1:0], entry.col, entry.bank[3:2]};
+  endfunction
+
+  function automatic int free_rq();
+    for (int e = 0; e < PV_RQ_DEPTH; e++)
+      if (!rq[e].valid && cycle - rq[e].free_at >= 2) return e;
+    return -1;
+  endfunction
+
+  function automatic int free_wq();
+    for (int e = 0; e < PV_WQ_DEPTH; e++)
+      if (!wq[e].valid && cycle - wq[e].free_at >= 2) return e;
+    return -1;
+  endfunction
+
+  function automatic int rq_count();
+    int count = 0;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) count += rq[e].valid;
+    return count;
+  endfunction
+
+  function automatic int wq_count();
+    int count = 0;
+    for (int e = 0; e < PV_WQ_DEPTH; e++) count += wq[e].valid;
+    return count;
+  endfunction
+
+  function automatic int add_read(bit [5:0] bank, bit [15:0] row, bit [6:0] col, bit [7:0] mask);
+    int e = free_rq();
+    if (e < 0) return -1;
+    rq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
+              ready: 1'b1, both: 1'b0, alloc_at: cycle, free_at: 0};
+    return e;
+  endfunction
+
+  function automatic int add_write(bit [5:0] bank, bit [15:0] row, bit [6:0] col, bit [7:0] mask);
+    int e = free_wq();
+    if (e < 0) return -1;
+    wq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
+              ready: 1'b1, both: 1'b0, alloc_at: cycle, free_at: 0};
+    return e;
+  endfunction
+
+  function automatic void drive_view();
+    for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+      que_rq_valid[e] = rq[e].valid;
+      que_rq_hold[e] = 1'b0;
+      que_rq_capped[e] = rq[e].valid && (cycle - rq[e].alloc_at >= age_cap);
+      que_rq_both[e] = rq[e].valid && rq[e].both;
+      que_rq_alloc[e] = rq[e].valid && rq[e].alloc_at == cycle;
+      que_rq_bank[6*e+:6] = rq[e].bank;
+      que_rq_row[16*e+:16] = rq[e].row;
+      que_rq_col[7*e+:7] = rq[e].col;
+      que_rq_mask[8*e+:8] = rq[e].mask;
+      que_rq_slot[7*e+:7] = 7'(e);
+      que_rq_qos[4*e+:4] = rq[e].qos;
+    end
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      que_wq_valid[e] = wq[e].valid;
+      que_wq_ready[e] = wq[e].valid && wq[e].ready;
+      que_wq_rmw[e] = 1'b0;
+      que_wq_capped[e] = wq[e].valid && (cycle - wq[e].alloc_at >= age_cap);
+      que_wq_alloc[e] = wq[e].valid && wq[e].alloc_at == cycle;
+      que_wq_bank[6*e+:6] = wq[e].bank;
+      que_wq_row[16*e+:16] = wq[e].row;
+      que_wq_col[7*e+:7] = wq[e].col;
+      que_wq_mask[8*e+:8] = wq[e].mask;
+      que_wq_rmw_mask[8*e+:8] = 8'd0;
+      que_wq_qos[4*e+:4] = wq[e].qos;
+    end
+    que_wq_count = wq_count();
+  endfunction
+
+  // DEVICE TIMING MODEL
+  localparam int NEVER = -100000;
+
+  bit        bank_open     [PV_BANKS];
+  bit [15:0] bank_row      [PV_BANKS];
+  bit [7:0]  bank_sectors  [PV_BANKS];
+  bit        bank_lat_valid[PV_BANKS];
+  bit [7:0]  bank_lat_mask [PV_BANKS];
+  int        bank_act_at   [PV_BANKS];
+  int        bank_close_at [PV_BANKS];
+  int        bank_rd_at    [PV_BANKS];
+  int        bank_wr_free  [PV_BANKS];  // earliest PRE after the last WR
+  int        rank_act_at   [PV_RANKS][PV_BGS];
+  int        rank_rd_at    [PV_RANKS][PV_BGS];
+  int        rank_wr_at    [PV_RANKS][PV_BGS];
+  int        rank_wtr_from [PV_RANKS][PV_BGS];  // WR time + CWL + ceil(n/2)
+
+  typedef struct packed {
+    int time_at;
+    int cost;
+  } act_t;
+  act_t act_history[PV_RANKS][$];
+  int   act_count, act_sectors, act_window_peak;
+  int   pre_count;
+
+  typedef struct packed {
+    int start;
+    int stop;
+    int rank;
+    bit read;
+  } burst_t;
+  burst_t bursts[$];
+
+  function automatic void device_reset();
+    for (int b = 0; b < PV_BANKS; b++) begin
+      bank_open[b] = 1'b0;
+      bank_lat_valid[b] = 1'b0;
+      bank_act_at[b] = NEVER;
+      bank_close_at[b] = NEVER;
+      bank_rd_at[b] = NEVER;
+      bank_wr_free[b] = NEVER;
+    end
+    for (int r = 0; r < PV_RANKS; r++) begin
+      for (int g = 0; g < PV_BGS; g++) begin
+        rank_act_at[r][g] = NEVER;
+        rank_rd_at[r][g] = NEVER;
+        rank_wr_at[r][g] = NEVER;
+        rank_wtr_from[r][g] = NEVER;
+      end
+      act_history[r].delete();
+    end
+    bursts.delete();
+  endfunction
+
+  function automatic void check_spacing(string rule, int later, int earlier, int spacing,
+                                        string what);
+    if (later - earlier < spacing)
+      violation(rule, $sformatf("%s %0d nCK apart, needs %0d", what, later - earlier, spacing));
+  endfunction
+
+  function automatic void check_burst(int time_at, int rank, bit read, bit [7:0] mask);
+    burst_t burst;
+    burst.start = time_at + (read ? cl : cwl);
+    burst.stop = burst.start + half_up(mask);
+    burst.rank = rank;
+    burst.read = read;
+    foreach (bursts[i]) begin
+      burst_t first, second;
+      if (bursts[i].stop + 64 < burst.start) continue;
+      if (burst.start < bursts[i].stop && bursts[i].start < burst.stop) begin
+        violation("data bus overlap", $sformatf("[%0d,%0d) against [%0d,%0d)", burst.start,
+                                               burst.stop, bursts[i].start, bursts[i].stop));
+        continue;
+      end
+      first = (bursts[i].start < burst.start) ? bursts[i] : burst;
+      second = (bursts[i].start < burst.start) ? burst : bursts[i];
+      if (first.read && !second.read && second.start - first.stop < t_rtw)
+        violation("tRTW", $sformatf("read burst ends %0d, write starts %0d", first.stop,
+                                    second.start));
+      if (first.rank != second.rank && second.start - first.stop < t_rtrs)
+        violation("tRTRS", $sformatf("rank %0d burst ends %0d, rank %0d starts %0d", first.rank,
+                                     first.stop, second.rank, second.start));
+    end
+    bursts.push_back(burst);
+    while (bursts.size() > 32) void'(bursts.pop_front());
+  endfunction
+
+  // One command of the bundle at device time time_at
+  function automatic void check_command(int time_at, int phase, int rank, bit [23:0] addr);
+    bit [3:0] opcode = addr[3:0];
+    int bg = addr[5:4];
+    int ba = addr[7:6];
+    int bank = rank * 16 + bg * 4 + ba;
+    string where = $sformatf("rank %0d bg %0d ba %0d", rank, bg, ba);
+
+    case (opcode)
+      PV_OP_ACT: begin
+        int cost = bank_lat_valid[bank] ? $countones(bank_lat_mask[bank]) : 8;
+        int window = cost;
+        bit [7:0] sectors = bank_lat_valid[bank] ? bank_lat_mask[bank] : 8'hFF;
+        if (bank_open[bank]) violation("ACT to an open bank", where);
+        check_spacing("tRC", time_at, bank_act_at[bank], t_rc, where);
+        check_spacing("tRP", time_at, bank_close_at[bank], t_rp, where);
+        for (int g = 0; g < PV_BGS; g++)
+          check_spacing(g == bg ? "tRRD_L" : "tRRD_S", time_at, rank_act_at[rank][g],
+                        g == bg ? t_rrd_l : t_rrd_s, where);
+        while (act_history[rank].size() > 0 && act_history[rank][0].time_at <= time_at - t_faw)
+          void'(act_history[rank].pop_front());
+        foreach (act_history[rank][i]) window += act_history[rank][i].cost;
+        if (window > PV_ACT_BUDGET)
+          violation("tFAW sector budget", $sformatf("%s brings %0d sector activations", where,
+                                                    window));
+        if (window > act_window_peak) act_window_peak = window;
+        act_history[rank].push_back('{time_at: time_at, cost: cost});
+        if (!sch_act_valid || sch_act_mask != sectors)
+          fail($sformatf("sch_act_valid %0b mask %02h, device opens %02h", sch_act_valid,
+                         sch_act_mask, sectors));
+        bank_open[bank] = 1'b1;
+        bank_row[bank] = addr[23:8];
+        bank_sectors[bank] = sectors;
+        bank_act_at[bank] = time_at;
+        rank_act_at[rank][bg] = time_at;
+        act_count++;
+        act_sectors += cost;
+      end
+
+      PV_OP_PRE: begin
+        bit [7:0] mask = addr[15:8];
+        if (mask == 8'd0) violation("PRE mask nonzero", where);
+        if (fullrow && mask != 8'hFF)
+          violation("full-row PRE latches 8'hFF", $sformatf("%s mask %02h", where, mask));
+        check_spacing("tRAS", time_at, bank_act_at[bank], t_ras, where);
+        check_spacing("tRTP", time_at, bank_rd_at[bank], t_rtp, where);
+        check_spacing("tWR", time_at, bank_wr_free[bank], 0, where);
+        if (bank_open[bank]) bank_close_at[bank] = time_at;
+        bank_open[bank] = 1'b0;
+        bank_lat_valid[bank] = 1'b1;
+        bank_lat_mask[bank] = mask;
+        pre_count++;
+      end
+
+      PV_OP_RD, PV_OP_WR: begin
+        bit read = (opcode == PV_OP_RD);
+        bit [7:0] mask = addr[22:15];
+        bit [6:0] col = addr[14:8];
+        entry_t entry;
+        if (!sch_col_valid || sch_col_phase != phase || sch_col_mask != mask)
+          fail($sformatf("column command without a matching sch_col (valid %0b phase %0d mask %02h)",
+                         sch_col_valid, sch_col_phase, sch_col_mask));
+        if (mask == 8'd0) violation("column mask nonzero", where);
+        if (!bank_open[bank]) violation("column command to an open bank", where);
+        else if ((mask & ~bank_sectors[bank]) != 8'd0)
+          violation("mask inside the open sectors", $sformatf("%s mask %02h open %02h", where,
+                                                               mask, bank_sectors[bank]));
+        check_spacing("tRCD", time_at, bank_act_at[bank], t_rcd, where);
+        for (int g = 0; g < PV_BGS; g++) begin
+          if (read) begin
+            check_spacing(g == bg ? "tCCD_L" : "tCCD_S", time_at, rank_rd_at[rank][g],
+                          g == bg ? t_ccd_l : t_ccd_s, where);
+            check_spacing(g == bg ? "tWTR_L" : "tWTR_S", time_at, rank_wtr_from[rank][g],
+                          g == bg ? t_wtr_l : t_wtr_s, where);
+          end else begin
+            check_spacing(g == bg ? "tCCD_L" : "tCCD_S", time_at, rank_wr_at[rank][g],
+                          g == bg ? t_ccd_l : t_ccd_s, where);
+          end
+        end
+        check_burst(time_at, rank, read, mask);
+
+        // Against the queue entry it came from
+        if (sch_col_valid && sch_col_kind == (read ? PV_KIND_RD : PV_KIND_WR)) begin
+          entry = read ? rq[sch_col_entry] : wq[sch_col_entry];
+          if (!entry.valid) fail($sformatf("%s of entry %0d that holds no request",
+                                          read ? "RD" : "WR", sch_col_entry));
+          else begin
+            if (entry.bank != bank || entry.col != col || entry.mask != mask)
+              fail($sformatf("entry %0d is bank %0d col %0d mask %02h, command bank %0d col %0d mask %02h",
+                             sch_col_entry, entry.bank, entry.col, entry.mask, bank, col, mask));
+            if (bank_open[bank] && entry.row != bank_row[bank])
+              violation("column command to the open row", $sformatf("%s entry row %h open row %h",
+                                                                     where, entry.row, bank_row[bank]));
+            if (sch_col_line != entry_line(entry))
+              fail($sformatf("sch_col_line %h, expected %h", sch_col_line, entry_line(entry)));
+            if (read && sch_col_dest != 7'(sch_col_entry))
+              fail($sformatf("sch_col_dest %0d, expected slot %0d", sch_col_dest, sch_col_entry));
+            if (!read && entry.ready == 1'b0)
+              fail($sformatf("WR of write entry %0d that is not ready", sch_col_entry));
+          end
+        end else fail($sformatf("sch_col_kind %0d does not match the command", sch_col_kind));
+
+        if (read) begin
+          bank_rd_at[bank] = time_at;
+          rank_rd_at[rank][bg] = time_at;
+          rd_beats += $countones(mask);
+        end else begin
+          bank_wr_free[bank] = time_at + cwl + half_up(mask) + t_wr;
+          rank_wr_at[rank][bg] = time_at;
+          rank_wtr_from[rank][bg] = time_at + cwl + half_up(mask);
+        end
+      end
+
+      default: violation("scheduler command set", $sformatf("opcode %h on rank %0d", opcode, rank));
+    endcase
+  endfunction
+
+  function automatic void check_bundle();
+    int columns = 0;
+    for (int p = 0; p < PV_PHASES; p++) begin
+      bit [3:0] opcode = sch_cmd_addr[24*p+:4];
+      int rank = sch_cmd_rank[2*p+:2];
+      if (!sch_cmd_valid[p]) continue;
+      if (rdp_skip_rd && opcode == PV_OP_RD)
+        violation("no RD while rdp_skip_rd", $sformatf("RD to rank %0d", rank));
+      if (phy_rd_pause && opcode == PV_OP_RD)
+        violation("no read while phy_rd_pause", $sformatf("RD to rank %0d", rank));
+      if (block_before[rank])
+        violation("pwr_rank_block", $sformatf("opcode %h to blocked rank %0d", opcode, rank));
+    end
+    block_before = pwr_rank_block;
+    if (sch_act_valid && !(|sch_cmd_valid)) fail("sch_act_valid without a command");
+    for (int p = 0; p < PV_PHASES; p++) begin
+      if (!sch_cmd_valid[p]) continue;
+      if (sch_cmd_addr[24*p+:4] == PV_OP_RD || sch_cmd_addr[24*p+:4] == PV_OP_WR) columns++;
+      check_command(4 * cycle + p, p, sch_cmd_rank[2*p+:2], sch_cmd_addr[24*p+:24]);
+    end
+    if (columns > 1) fail("two column commands in one cycle");
+    if (sch_col_valid && columns == 0) fail("sch_col_valid without a RD or WR");
+  endfunction
+
+  bit [PV_RANKS-1:0] block_before;  // pwr_rank_block of the previous cycle
+  int gate_percent = 0;  // cycles that toggle the issue gates
+
+  function automatic void drive_gates();
+    if (gate_percent == 0) return;
+    if ($urandom_range(99, 0) < gate_percent) rdp_skip_rd = !rdp_skip_rd;
+    if ($urandom_range(99, 0) < gate_percent) phy_rd_pause = !phy_rd_pause;
+    if ($urandom_range(99, 0) < gate_percent / 4) pwr_rank_block[$urandom_range(1, 0)] ^= 1'b1;
+  endfunction
+
+  // Queue model updates from the commands of this cycle
+  function automatic void edge_update();
+    if (sch_col_valid && sch_col_kind == PV_KIND_RD && rq[sch_col_entry].valid) begin
+      int latency = cycle - rq[sch_col_entry].alloc_at;
+      if (latency > rd_latency_max) rd_latency_max = latency;
+      rq[sch_col_entry].valid = 1'b0;
+      rq[sch_col_entry].free_at = cycle;
+      rd_issued++;
+      for (int e = 0; e < PV_WQ_DEPTH; e++)
+        if (war_hold[e] == sch_col_entry) begin
+          wq[e].ready = 1'b1;
+          war_hold[e] = -1;
+        end
+    end
+    if (sch_col_valid && sch_col_kind == PV_KIND_WR && wq[sch_col_entry].valid) begin
+      int latency = cycle - wq[sch_col_entry].alloc_at;
+      if (latency > wr_latency_max) wr_latency_max = latency;
+      wq[sch_col_entry].valid = 1'b0;
+      wq[sch_col_entry].free_at = cycle;
+      wr_issued++;
+    end
+  endfunction
+
+  function automatic void check_starvation();
+    for (int e = 0; e < PV_RQ_DEPTH; e++)
+      if (rq[e].valid && cycle - rq[e].alloc_at == ISSUE_BOUND)
+        fail($sformatf("read entry %0d waited %0d cycles", e, ISSUE_BOUND));
+    for (int e = 0; e < PV_WQ_DEPTH; e++)
+      if (wq[e].valid && cycle - wq[e].alloc_at == ISSUE_BOUND)
+        fail($sformatf("write entry %0d waited %0d cycles", e, ISSUE_BOUND));
+  endfunction
+
+  // ONE CYCLE
+  // Inputs change in the low half of the clock and the bundle is sampled after them. The tests
+  // only wait for the sample event, and every check lives in this one process.
+  event sampled;
+  bit running = 1'b0;
+
+  task automatic step();
+    @(sampled);
+  endtask
+
+  always begin
+    @(negedge clk);
+    if (running) begin
+      cycle++;
+      check_starvation();
+      ->sampled;
+      #1;
+      drive_view();
+      drive_gates();
+      #1;
+      if (rst_n && pwr_init_done) begin
+        check_bundle();
+        edge_update();
+      end
+    end
+  end
+
+  task automatic reset_dut();
+    running = 1'b0;
+    rst_n = 1'b0;
+    pwr_init_done = 1'b0;
+    block_before = '0;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) rq[e] = '0;
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      wq[e] = '0;
+      war_hold[e] = -1;
+    end
+    pack_cfg();
+    drive_view();
+    device_reset();
+    rd_issued = 0;
+    wr_issued = 0;
+    rd_beats = 0;
+    act_count = 0;
+    act_sectors = 0;
+    pre_count = 0;
+    act_window_peak = 0;
+    rd_latency_max = 0;
+    wr_latency_max = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    pwr_init_done = 1'b1;
+    running = 1'b1;
+    @(sampled);
+  endtask
+
+  task automatic drain(int bound);
+    int start = cycle;
+    while ((rq_count() > 0 || wq_count() > 0) && cycle - start < bound) step();
+    if (rq_count() > 0 || wq_count() > 0)
+      fail($sformatf("%0d reads and %0d writes left after %0d cycles", rq_count(), wq_count(),
+                     bound));
+    repeat (40) step();
+  endtask
+
+  // STIMULUS HELPERS
+  bit [15:0] next_row[PV_BANKS];
+
+  function automatic bit [7:0] random_mask();
+    case ($urandom_range(4, 0))
+      0: return 8'hFF;
+      1: return 8'd1 << $urandom_range(7, 0);
+      2: return $urandom_range(1, 0) ? 8'h0F : 8'hF0;
+      default: return 8'($urandom_range(255, 1));
+    endcase
+  endfunction
+
+  // TESTS
+
+  // Random reads and writes over four ranks under a random timing set
+  task automatic test_timing_random(bit random_set, bit sector_focus);
+    if (random_set) timing_random();
+    wm_high = $urandom_range(40, 16);
+    wm_low = $urandom_range(wm_high - 4, 2);
+    age_cap = $urandom_range(400, 64);
+    reset_dut();
+    for (int n = 0; n < 20000; n++) begin
+      int rank = sector_focus ? 0 : $urandom_range(3, 0);
+      int bank = rank * 16 + (sector_focus ? $urandom_range(3, 0) : $urandom_range(15, 0));
+      bit [15:0] row = sector_focus ? 16'($urandom_range(1, 0)) : 16'($urandom_range(3, 0));
+      bit [7:0] mask = random_mask();
+      if (sector_focus && $urandom_range(3, 0) == 0) mask = $urandom_range(1, 0) ? 8'h7E : 8'h81;
+      if ($urandom_range(3, 0) != 0) begin
+        if ($urandom_range(2, 0) != 0) void'(add_read(bank, row, $urandom_range(127, 0), mask));
+        else void'(add_write(bank, row, $urandom_range(127, 0), mask));
+      end
+      step();
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d WR, %0d ACT, %0d PRE, peak window %0d, longest wait %0d/%0d cycles",
+             rd_issued, wr_issued, act_count, pre_count, act_window_peak, rd_latency_max,
+             wr_latency_max);
+  endtask
+
+  // RD waits for rdp_skip_rd and phy_rd_pause, and a blocked rank gets nothing
+  task automatic test_issue_gates();
+    reset_dut();
+    gate_percent = 8;
+    for (int n = 0; n < 12000; n++) begin
+      int bank = $urandom_range(1, 0) * 16 + $urandom_range(15, 0);
+      if ($urandom_range(1, 0)) begin
+        if ($urandom_range(2, 0) != 0) void'(add_read(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask()));
+        else void'(add_write(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask()));
+      end
+      step();
+    end
+    gate_percent = 0;
+    rdp_skip_rd = 1'b0;
+    phy_rd_pause = 1'b0;
+    pwr_rank_block = '0;
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d WR with the issue gates toggling", rd_issued, wr_issued);
+  endtask
+
+  // Every PRE carries 8'hFF in full-row mode and every ACT opens all sectors
+  task automatic test_fullrow_pre_mask();
+    fullrow = 1'b1;
+    reset_dut();
+    for (int n = 0; n < 10000; n++) begin
+      int bank = $urandom_range(1, 0) * 16 + $urandom_range(15, 0);
+      bit [7:0] mask = random_mask();
+      if ($urandom_range(1, 0)) begin
+        if ($urandom_range(3, 0) != 0) void'(add_read(bank, $urandom_range(3, 0), $urandom_range(127, 0), mask));
+        else void'(add_write(bank, $urandom_range(3, 0), $urandom_range(127, 0), mask));
+      end
+      step();
+    end
+    drain(ISSUE_BOUND);
+    if (pre_count < 100) fail($sformatf("only %0d PREs seen", pre_count));
+    $display("%0d PRE, %0d ACT", pre_count, act_count);
+  endtask
+
+  // Full-mask misses to new rows fill the activation window of every rank
+  task automatic test_act_window_full_masks();
+    t_faw = 64;
+    reset_dut();
+    for (int n = 0; n < 12000; n++) begin
+      int bank = $urandom_range(3, 0) * 16 + $urandom_range(15, 0);
+      if (add_read(bank, next_row[bank], $urandom_range(127, 0), 8'hFF) >= 0) next_row[bank]++;
+      step();
+    end
+    drain(ISSUE_BOUND);
+    if (act_window_peak != PV_ACT_BUDGET)
+      fail($sformatf("window peak %0d, the test should reach %0d", act_window_peak, PV_ACT_BUDGET));
+    $display("%0d ACT, peak window %0d sector activations", act_count, act_window_peak);
+  endtask
+
+  // An age-capped read issues in write mode under steady write traffic
+  task automatic test_age_capped_read_under_writes();
+    int worst = 0;
+    age_cap = 100;
+    qos_random = 1'b0;
+    reset_dut();
+    for (int round = 0; round < 12; round++) begin
+      int read_entry = -1, write_entry = -1;
+      int start = -1;
+      for (int n = 0; n < 2000; n++) begin
+        // Writes keep to banks 1 to 15, so the read in bank 0 waits for the mode alone
+        int bank = $urandom_range(15, 1);
+        while (wq_count() < 44) begin
+          if (add_write(bank, $urandom_range(1, 0), $urandom_range(127, 0), 8'hFF) < 0) break;
+          bank = $urandom_range(15, 1);
+        end
+        if (n == 400) begin
+          bit [5:0] read_bank = 6'd0;
+          read_entry = add_read(read_bank, 16'h100 + round, 7'd5, 8'hFF);
+          start = cycle;
+          // Odd rounds add a write to the same line that waits for the read
+          if (round % 2 == 1 && read_entry >= 0) begin
+            for (int e = 0; e < PV_WQ_DEPTH; e++)
+              if (wq[e].valid && cycle - wq[e].alloc_at < 1) begin
+                wq[e].bank = read_bank;
+                wq[e].row = 16'h100 + round;
+                wq[e].col = 7'd5;
+                wq[e].ready = 1'b0;
+                wq[e].alloc_at = cycle - age_cap;
+                write_entry = e;
+                break;
+              end
+            if (write_entry < 0) begin
+              write_entry = add_write(read_bank, 16'h100 + round, 7'd5, 8'hFF);
+              if (write_entry >= 0) begin
+                wq[write_entry].ready = 1'b0;
+                wq[write_entry].alloc_at = cycle - age_cap;
+              end
+            end
+            if (write_entry >= 0) begin
+              war_hold[write_entry] = read_entry;
+              rq[read_entry].both = 1'b1;
+            end
+          end
+        end
+        step();
+        if (read_entry >= 0 && start >= 0 && !rq[read_entry].valid) begin
+          $display("round %0d: read issued after %0d cycles", round, cycle - start);
+          if (cycle - start > worst) worst = cycle - start;
+          read_entry = -1;
+        end
+      end
+      if (read_entry >= 0) begin
+        fail($sformatf("round %0d: read waited %0d cycles under write traffic, cap %0d, bank 0 %s row %h",
+                       round, cycle - start, age_cap, bank_open[0] ? "open" : "closed", bank_row[0]));
+        worst = cycle - start;
+      end
+    end
+    drain(ISSUE_BOUND);
+    $display("worst read wait under write traffic %0d cycles, age cap %0d", worst, age_cap);
+    if (worst > age_cap + 100) fail($sformatf("read waited %0d cycles, bound %0d", worst,
+                                               age_cap + 100));
+  endtask
+
+  // An 8-sector ACT issues behind a stream of 4-sector ACTs
+  task automatic test_wide_act_behind_narrow();
+    int worst = 0;
+    t_faw = 64;
+    age_cap = 64;
+    reset_dut();
+    for (int round = 0; round < 10; round++) begin
+      int wide = -1;
+      int start = 0;
+      for (int n = 0; n < 1500; n++) begin
+        while (rq_count() < 48) begin
+          int bank = $urandom_range(15, 0);
+          if (add_read(bank, next_row[bank], $urandom_range(127, 0),
+                       $urandom_range(1, 0) ? 8'h0F : 8'hF0) < 0) break;
+          next_row[bank]++;
+        end
+        if (n == 500) begin
+          int bank = $urandom_range(15, 0);
+          wide = add_read(bank, next_row[bank], 7'd9, 8'hFF);
+          next_row[bank]++;
+          start = cycle;
+        end
+        step();
+        if (wide >= 0 && !rq[wide].valid) begin
+          if (cycle - start > worst) worst = cycle - start;
+          wide = -1;
+        end
+      end
+      if (wide >= 0) fail($sformatf("round %0d: 8-sector read waited %0d cycles", round,
+                                    cycle - start));
+    end
+    drain(ISSUE_BOUND);
+    $display("worst 8-sector read wait %0d cycles, age cap %0d, tFAW %0d", worst, age_cap, t_faw);
+    if (worst > age_cap + 200) fail($sformatf("8-sector read waited %0d cycles, bound %0d", worst,
+                                               age_cap + 200));
+  endtask
+
+  // Sequential full-mask reads on one rank fill 90% of the data bus
+  task automatic test_seq_read_bandwidth();
+    int line = 0;
+    int start_beats, start_cycle;
+    real share;
+    reset_dut();
+    for (int n = 0; n < 6000; n++) begin
+      while (rq_count() < PV_RQ_DEPTH) begin
+        int bg = line % 4;
+        int col = (line / 4) % 128;
+        int ba = (line / 512) % 4;
+        int row = line / 2048;
+        if (add_read(bg * 4 + ba, row, col, 8'hFF) < 0) break;
+        line++;
+      end
+      if (n == 1000) begin
+        start_beats = rd_beats;
+        start_cycle = cycle;
+      end
+      step();
+    end
+    share = real'(rd_beats - start_beats) / (8.0 * (cycle - start_cycle));
+    $display("sequential full-mask reads use %0.1f%% of the data bus", 100.0 * share);
+    if (share < 0.90) fail($sformatf("bus share %0.3f below 0.90", share));
+    drain(ISSUE_BOUND);
+  endtask
+
+  // Single-sector reads to new rows on 16 banks activate at least twice the full-row rate
+  task automatic measure_act_rate(bit full_row, output real rate);
+    int start_acts, start_cycle;
+    timing_defaults();
+    t_faw = 48; t_rrd_s = 4; t_rrd_l = 8; t_rc = 74; t_ras = 52; t_rcd = 22; t_rp = 22;
+    fullrow = full_row;
+    for (int b = 0; b < PV_BANKS; b++) next_row[b] = 16'($urandom());
+    reset_dut();
+    for (int n = 0; n < 8000; n++) begin
+      while (rq_count() < PV_RQ_DEPTH) begin
+        int bank = $urandom_range(15, 0);
+        if (add_read(bank, next_row[bank], $urandom_range(127, 0), 8'd1 << $urandom_range(7, 0)) < 0)
+          break;
+        next_row[bank]++;
+      end
+      if (n == 2000) begin
+        start_acts = act_count;
+        start_cycle = cycle;
+      end
+      step();
+    end
+    rate = real'(act_count - start_acts) / real'(cycle - start_cycle);
+    drain(ISSUE_BOUND);
+  endtask
+
+  task automatic test_sector_act_rate();
+    real sectored, full;
+    measure_act_rate(1'b1, full);
+    measure_act_rate(1'b0, sectored);
+    $display("ACTs per cycle: sectored %0.3f, full-row %0.3f, ratio %0.2f", sectored, full,
+             sectored / full);
+    if (sectored < 2.0 * full) fail($sformatf("sectored ACT rate %0.3f is below twice %0.3f",
+                                              sectored, full));
+  endtask
+
+  // MAIN
+  initial begin
+    automatic int max_cycles = 400000;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "timing_random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    timing_defaults();
+    $display("tb_sch test %s seed %0d", test_name, seed);
+    fork
+      begin
+        case (test_name)
+          "timing_random": test_timing_random(1'b1, 1'b0);
+          "open_sector_random": test_timing_random(1'b0, 1'b1);
+          "fullrow_pre_mask": test_fullrow_pre_mask();
+          "issue_gates": test_issue_gates();
+          "act_window_full_masks": test_act_window_full_masks();
+          "age_capped_read_under_writes": test_age_capped_read_under_writes();
+          "wide_act_behind_narrow": test_wide_act_behind_narrow();
+          "seq_read_bandwidth": test_seq_read_bandwidth();
+          "sector_act_rate": test_sector_act_rate();
+          default: fail($sformatf("unknown test %s", test_name));
+        endcase
+      end
+      begin
+        while (cycle < max_cycles) @(negedge clk);
+        fail("watchdog expired");
+      end
+    join_any
+    foreach (rule_count[rule]) $display("rule %s: %0d violations", rule, rule_count[rule]);
+    $display("%0d cycles, %0d errors", cycle, errors);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+# UNIT TESTBENCHES
+BUILD     ?= build
+RESULTS   ?= $(BUILD)/results
+VERILATOR ?= verilator
+
+UNIT_BUILD   ?= $(BUILD)/unit
+UNIT_TIMEOUT ?= 300
+UNIT_SEED    ?= 1
+UNIT_TBS     := que rdp sch
+
+# Sources of each testbench
+UNIT_COMMON := $(shell sed -n '/^[^+]/p' rtl/pv_common.f 2>/dev/null)
+UNIT_RTL_que := $(wildcard rtl/pv_msk*.v) $(wildcard rtl/pv_que*.v)
+UNIT_RTL_rdp := $(wildcard rtl/pv_rdp*.v)
+UNIT_RTL_sch := $(wildcard rtl/pv_sch*.v) rtl/pv_bnk.v rtl/pv_act.v rtl/pv_bst.v
+
+# Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
+UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
+                  rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
+                  scrub_vs_newer_write random_traffic
+UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \
+                  slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic
+UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
+                  age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
+                  sector_act_rate
+
+# The benches unpack wide buses into fields on purpose, and include the whole configuration
+UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+                -Wno-CASEINCOMPLETE -Wno-PINCONNECTEMPTY
+
+# Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly
+UNIT_FLAGS = --binary --timing --assert --timescale 1ns/1ps -j 2 --unroll-count 8 --x-assign unique \
+             --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+             --x-initial unique $(UNIT_WAIVERS) +incdir+rtl/include
+
+unit_bin = $(UNIT_BUILD)/$(1)/Vtb_$(1)
+
+# Build one bench; the log keeps the compiler output for the FAIL logs
+define unit_build_rule
+$(call unit_bin,$(1)): dv/unit/$(1)/tb_$(1).sv $$(UNIT_RTL_$(1)) $$(UNIT_COMMON)
+	@mkdir -p $(UNIT_BUILD)/$(1)
+	$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o ../Vtb_$(1) \
+	  $$(UNIT_COMMON) $$(UNIT_RTL_$(1)) dv/unit/$(1)/tb_$(1).sv > $(UNIT_BUILD)/$(1)/build.log 2>&1 \
+	  || { cat $(UNIT_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
+endef
+$(foreach tb,$(UNIT_TBS),$(eval $(call unit_build_rule,$(tb))))
+
+.PHONY: test-unit unit-build
+
+UNIT_RUNS := $(foreach tb,$(UNIT_TBS),$(addprefix unit-run.$(tb).,$(UNIT_TESTS_$(tb))))
+
+# Benches are built first, two at a time, then the tests run four at a time
+test-unit:
+	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k -j 2 unit-build
+	@$(MAKE) --no-print-directory -j 4 $(UNIT_RUNS)
+
+unit-build: $(foreach tb,$(UNIT_TBS),unit-build.$(tb))
+
+unit-build.%:
+	@mkdir -p $(UNIT_BUILD)/$*
+	@$(MAKE) --no-print-directory $(call unit_bin,$*) > $(UNIT_BUILD)/$*/make.log 2>&1 \
+	  && echo "built tb_$*" || { echo "build of tb_$* failed"; exit 1; }
+
+# Every test leaves a log ending in PASS or FAIL, a build failure included
+unit-run.%:
+	@tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
+	log=$(RESULTS)/unit_$${tb}_$$test.log; bin=$(UNIT_BUILD)/$$tb/Vtb_$$tb; \
+	if [ ! -x $$bin ]; then \
+	  { echo "build of tb_$$tb failed"; cat $(UNIT_BUILD)/$$tb/make.log 2>/dev/null; echo FAIL; } > $$log; \
+	  echo "FAIL unit_$${tb}_$$test"; \
+	elif timeout $(UNIT_TIMEOUT) $$bin +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet > $$log 2>&1 \
+	     && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	  echo PASS >> $$log; echo "PASS unit_$${tb}_$$test"; \
+	else \
+	  echo FAIL >> $$log; echo "FAIL unit_$${tb}_$$test"; \
+	fi
+
+# One test of one bench for a mutant run: mutant-test-unit_<bench>_<test>
+mutant-test-unit_%:
+	@tb=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
+	mkdir -p $(UNIT_BUILD)/$$tb; \
+	if ! $(MAKE) --no-print-directory $(UNIT_BUILD)/$$tb/Vtb_$$tb > $(UNIT_BUILD)/$$tb/make.log 2>&1; then \
+	  echo MUTANT-BUILD-ERROR; exit 1; \
+	fi; \
+	log=$(UNIT_BUILD)/$$tb/$$test.log; \
+	if timeout $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet \
+	     > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	  echo "PASS unit_$*"; \
+	else \
+	  echo "FAIL unit_$*"; exit 1; \
+	fi
