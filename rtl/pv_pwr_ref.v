@@ -117,7 +117,10 @@ module pv_pwr_ref (
   reg        [  SINCE_W-1:0] since_q                                                [0:PV_RANKS-1];
   reg        [  TIMER_W-1:0] timer_q                                                [0:PV_RANKS-1];
   reg        [ PV_RANKS-1:0] seq_block_q;
+  reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX
+  reg        [ PV_RANKS-1:0] gap_block_q;
   reg        [ PV_RANKS-1:0] rank_forced;
+  reg        [ PV_RANKS-1:0] rank_overdue;
   reg        [ PV_RANKS-1:0] rank_wanted;
   reg        [ PV_RANKS-1:0] rank_owed;
   reg        [ PV_RANKS-1:0] rank_timer_busy;
@@ -125,8 +128,10 @@ module pv_pwr_ref (
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       rank_timer_busy[rank] = (timer_q[rank] != {TIMER_W{1'b0}});
+      rank_gap_due[rank] = ref_on && (since_q[rank] >= t_force);
       rank_forced[rank] = ref_on && !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
-          ((debt_q[rank] >= DEBT_POSTPONE) || (since_q[rank] >= t_force));
+          ((debt_q[rank] >= DEBT_POSTPONE) || rank_gap_due[rank]);
+      rank_overdue[rank] = rank_forced[rank] && rank_gap_due[rank];
       rank_wanted[rank] = ref_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
           !que_rank_pend[rank] && (debt_q[rank] > DEBT_PULLIN);
       rank_owed[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
@@ -135,26 +140,44 @@ module pv_pwr_ref (
           !que_rank_pend[rank] && (idle_q[rank] >= pd_idle);
       // Power-down is left for traffic, for a refresh that falls due and for self-refresh.
       rank_wake[rank] = in_pd_q[rank] && !rank_timer_busy[rank] && (que_rank_pend[rank] ||
-          sr_entry_q || (ref_on && ((debt_q[rank] > 0) || (since_q[rank] >= t_force))));
+          sr_entry_q || (ref_on && (debt_q[rank] > 0)) || rank_gap_due[rank]);
     end
   end
 
-  assign pwr_rank_block = seq_block_q | rank_timer_busy | in_sr_q | in_pd_q |
+  assign pwr_rank_block = seq_block_q | gap_block_q | rank_timer_busy | in_sr_q | in_pd_q |
       {PV_RANKS{sr_entry_q}};
   assign pwr_pd_rank = in_pd_q;
 
+  // A rank past the gap limit is kept free of new traffic until its REF, so its
+  // PREA is not held back by rows opened while it waits for the sequencer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_block_q <= {PV_RANKS{1'b0}};
+    end else begin
+      gap_block_q <= rank_gap_due & ~in_sr_q;
+    end
+  end
+
   // RANK PICK
-  // Waking a rank from power-down goes first, then forced refreshes. Otherwise idle
-  // ranks pull in and then power down, or during self-refresh entry owed refreshes
-  // are paid and then each remaining rank enters, lowest rank first.
-  reg                 pick_valid;
-  reg [    SEQ_W-1:0] pick_kind;
-  reg [PV_RANK_W-1:0] pick_rank;
+  // Waking a rank from power-down goes first, then ranks past the gap limit, then
+  // refreshes forced by the credit. Otherwise idle ranks pull in and then power
+  // down, or during self-refresh entry owed refreshes are paid and then each
+  // remaining rank enters, lowest rank first.
+  // Forced refreshes rotate from the rank after the last one refreshed. With a
+  // short tREFI under traffic every rank can reach the postponement limit at
+  // once, and a fixed order then starves the highest rank.
+  reg     [PV_RANK_W-1:0] ref_next_q;  // first in line for a forced refresh
+  reg     [PV_RANK_W-1:0] turn_rank;
+  reg                     pick_valid;
+  reg     [    SEQ_W-1:0] pick_kind;
+  reg     [PV_RANK_W-1:0] pick_rank;
+  integer                 turn;
 
   always @(*) begin
     pick_valid = 1'b0;
     pick_kind  = SEQ_REF;
     pick_rank  = {PV_RANK_W{1'b0}};
+    turn_rank  = ref_next_q;
     for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
       if (rank_pd_wanted[rank]) begin
         pick_valid = 1'b1;
@@ -176,11 +199,20 @@ module pv_pwr_ref (
         pick_rank  = rank[PV_RANK_W-1:0];
       end
     end
-    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
-      if (rank_forced[rank]) begin
+    for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
+      turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
+      if (rank_forced[turn_rank]) begin
         pick_valid = 1'b1;
         pick_kind  = SEQ_REF;
-        pick_rank  = rank[PV_RANK_W-1:0];
+        pick_rank  = turn_rank;
+      end
+    end
+    for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
+      turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
+      if (rank_overdue[turn_rank]) begin
+        pick_valid = 1'b1;
+        pick_kind  = SEQ_REF;
+        pick_rank  = turn_rank;
       end
     end
     for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
@@ -320,6 +352,7 @@ module pv_pwr_ref (
       in_sr_q           <= {PV_RANKS{1'b0}};
       in_pd_q           <= {PV_RANKS{1'b0}};
       seq_block_q       <= {PV_RANKS{1'b0}};
+      ref_next_q        <= {PV_RANK_W{1'b0}};
       pwr_ref_cmd_valid <= 1'b0;
       pwr_ref_cmd_rank  <= {PV_RANK_W{1'b0}};
       pwr_ref_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
@@ -333,6 +366,9 @@ module pv_pwr_ref (
       if (issue) begin
         pwr_ref_cmd_rank <= rank_q;
         pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, issue_op};
+      end
+      if (issue && (issue_op == PV_OP_REF)) begin
+        ref_next_q <= rank_q + 1'b1;
       end
 
       if (entering_settle && (state_q != ST_PRE_WAIT)) begin

@@ -64,15 +64,26 @@ module pv_reg_apb (
       .rst_out_n(xfer_rst_n)
   );
 
-  reg core_up;
+  reg xfer_up;
 
   always @(posedge pclk or negedge xfer_rst_n) begin
     if (!xfer_rst_n) begin
-      core_up <= 1'b0;
+      xfer_up <= 1'b0;
     end else begin
-      core_up <= 1'b1;
+      xfer_up <= 1'b1;
     end
   end
+
+  // Core reset alone decides the error response. An access that meets the
+  // crossing still leaving an APB reset waits for it instead of failing.
+  wire core_up;
+
+  pv_rst_sync u_core_rst_sync (
+      .clk      (pclk),
+      .rst_in_n (core_rst_n),
+      .rst_out_n(core_up)
+  );
+
   wire xack;
 
   pv_sync #(
@@ -101,7 +112,7 @@ module pv_reg_apb (
             apb_pslverr <= 1'b1;
             apb_prdata  <= {PV_APB_DATA_W{1'b0}};
             state_q     <= ST_RESP;
-          end else if (apb_psel && !xack) begin
+          end else if (apb_psel && xfer_up && !xack) begin
             state_q <= ST_WAIT;
           end
         end
@@ -133,7 +144,7 @@ module pv_reg_apb (
   always @(posedge pclk or negedge xfer_rst_n) begin
     if (!xfer_rst_n) begin
       reg_xreq <= 1'b0;
-    end else if ((state_q == ST_IDLE) && apb_psel && !xack) begin
+    end else if ((state_q == ST_IDLE) && apb_psel && core_up && xfer_up && !xack) begin
       reg_xreq <= 1'b1;
     end else if (xack) begin
       reg_xreq <= 1'b0;
