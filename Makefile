@@ -17,11 +17,18 @@ all: lint test elab
 # CI: every step leaves a log that ends in PASS or FAIL, then one summary line
 ci:
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	$(call step,lint,$(MAKE) lint)
-	$(call step,elab,$(MAKE) elab)
-	-$(MAKE) test-unit test-top
-	-$(MAKE) mutants-ci
+	-$(MAKE) -j 3 --no-print-directory ci-lint ci-elab ci-test
+	-$(MAKE) --no-print-directory mutants-ci
 	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+
+.PHONY: ci-lint ci-elab ci-test
+ci-lint:
+	$(call step,lint,$(MAKE) lint)
+ci-elab:
+	$(call step,elab,$(MAKE) elab)
+ci-test:
+	-$(MAKE) --no-print-directory test-unit
+	-$(MAKE) --no-print-directory test-top > $(BUILD)/test_top.out 2>&1; grep -E '^(PASS|FAIL) ' $(BUILD)/test_top.out
 
 step = ( $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log || echo FAIL >> $(RESULTS)/$(1).log
 

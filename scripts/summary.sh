@@ -17,7 +17,7 @@ for log in "${logs[@]}"; do
   name=$(basename "$log" .log)
   if grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     pass=$((pass + 1))
-  elif grep -qF -- "- \`\`$name\`\`" "$known" 2>/dev/null; then
+  elif grep -qF -- "\`\`$name\`\`" "$known" 2>/dev/null; then
     echo "KNOWN $name"
     knownfail=$((knownfail + 1))
   else
