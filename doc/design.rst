@@ -333,7 +333,8 @@ port_aw_poison            1          AWUSER poison
 port_aw_qos               4          max(AWQOS, the port's priority register)
 que_aw_ready              1 a port   the write input of pv_que takes the line
 que_aw_done               1 a port   pulse, one per line of that port, in acceptance
-                                     order, once the line is merged or allocated
+                                     order, in the cycle after the line is merged or
+                                     allocated
 ========================  =========  ==================================================
 
 The port sends B once every line of the burst has its que_aw_done. A line with

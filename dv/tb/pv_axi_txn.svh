@@ -31,6 +31,11 @@ class pv_axi_txn;
   int         group_seen[$];
   longint     group_first[$];    // cycle of the line's first R beat, its latest insertion time
 
+  // Read data as it arrived
+  bit [255:0] rdata[$];
+  bit [1:0]   rresp[$];
+  bit [7:0]   ruser_seen[$];
+
   function int bytes_per_beat();
     return 1 << size;
   endfunction

@@ -251,6 +251,9 @@ class pv_scoreboard;
     end
     txn = reads[port][id][0];
     beat = txn.beats_seen++;
+    txn.rdata.push_back(data);
+    txn.rresp.push_back(resp);
+    txn.ruser_seen.push_back(ruser);
     if (line_owner[port] != null && line_owner[port] != txn)
       tb_fail("scoreboard", $sformatf("port %0d R id %02x interleaved into a line of id %02x", port, id, line_owner[port].id));
     if (last != (beat == int'(txn.len)))

@@ -14,4 +14,6 @@ interface pv_tb_if (
   logic        apb_pslverr;
   logic        irq;
   logic [3:0]  axi_arvalid;
+  logic        pwr_sr_req;
+  logic        pwr_sr_ack;
 endinterface

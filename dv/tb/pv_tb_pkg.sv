@@ -179,6 +179,18 @@ package pv_tb_pkg;
       tfaw = 48; trrd_s = 4; trrd_l = 8; trc = 74; tras = 52; trcd = 22; trp = 22;
     endfunction
 
+    function void copy(pv_timing other);
+      trcd = other.trcd; trp = other.trp; tras = other.tras; trc = other.trc;
+      trrd_s = other.trrd_s; trrd_l = other.trrd_l; tfaw = other.tfaw; trtp = other.trtp;
+      twr = other.twr; tccd_s = other.tccd_s; tccd_l = other.tccd_l; twtr_s = other.twtr_s;
+      twtr_l = other.twtr_l; trtw = other.trtw; trtrs = other.trtrs; tmrd = other.tmrd;
+      cl = other.cl; cwl = other.cwl; rdlat = other.rdlat; wrlat = other.wrlat;
+      trfc = other.trfc; txs = other.txs; trefi = other.trefi; tzq = other.tzq;
+      txpr = other.txpr; txp = other.txp; tcke = other.tcke;
+      phy_rd_delay = other.phy_rd_delay;
+      phy_wr_delay = other.phy_wr_delay;
+    endfunction
+
     function bit [31:0] reg_value(bit [11:0] offset);
       case (offset)
         PV_REG_TIM0:  return {8'(trc), 8'(tras), 8'(trp), 8'(trcd)};
@@ -208,6 +220,14 @@ package pv_tb_pkg;
       return value;
     endfunction
   endclass
+
+  // Cycles of the read and write line insertions into the queue, per port
+  longint read_inserts[4][$];
+  longint write_inserts[4][$];
+
+  // Timing set waiting for CTRL.UPDATE, taken over by the harness when the active latencies change
+  pv_timing timing_next;
+  longint   timing_switch_cycle = -1;
 
 `include "pv_axi_txn.svh"
 `include "pv_phy_model.svh"

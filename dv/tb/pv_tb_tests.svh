@@ -446,6 +446,64 @@ class pv_tests;
     t = 2 * (8000 + timing.trcd + timing.cl);
     if (ecc_decode(phy_local.rd_beat[t], word) != 1) tb_fail("selftest", "injected bit not seen");
     expect_rules(model, "injected error", '{});
+
+    // Power-down and self-refresh on a fresh device
+    model = new(timing, phy_local);
+    model.collect = 1;
+    model.check_refresh = 0;
+    for (int r = 0; r < 4; r++) begin
+      model.init_done[r] = 1;
+      model.cke_rise[r] = -100000;
+    end
+    phy_local.rd_beat.delete();
+    model.command(1000, 0, cmd_word(PV_OP_ACT, 0, 0, 1));
+    model.command(1100, 0, cmd_word(PV_OP_PDE));
+    expect_rules(model, "PDE with a bank open", '{"BANK_OPEN"});
+    model.command(1102, 0, cmd_word(PV_OP_PDX));
+    expect_rules(model, "PDX inside tCKE", '{"tCKE"});
+    model.command(1105, 0, cmd_word(PV_OP_PRE, 0, 0, 0, 8'hFF));
+    expect_rules(model, "PRE inside tXP", '{"tXP"});
+    model.command(1200, 0, cmd_word(PV_OP_PDE));
+    model.command(1210, 0, cmd_word(PV_OP_ZQC));
+    expect_rules(model, "command in power-down", '{"CKE_LOW"});
+    model.end_cycle(1240 / 4, 4'hF, 1, 0, none);
+    expect_rules(model, "CKE high in power-down", '{"CKE"});
+    model.end_cycle(1244 / 4, 4'hE, 1, 0, none);
+    model.command(1300, 0, cmd_word(PV_OP_PDX));
+    expect_rules(model, "legal power-down", '{});
+    model.command(1320, 0, cmd_word(PV_OP_PDX));
+    expect_rules(model, "PDX out of power-down", '{"PDX"});
+    model.command(1400, 0, cmd_word(PV_OP_SRE));
+    model.command(1404, 0, cmd_word(PV_OP_SRX));
+    expect_rules(model, "SRX inside tCKE", '{"tCKE"});
+    model.command(1500, 0, cmd_word(PV_OP_ACT, 0, 0, 2));
+    expect_rules(model, "ACT inside tXS", '{"tXS"});
+    model.command(2100, 0, cmd_word(PV_OP_SRX));
+    expect_rules(model, "SRX out of self-refresh", '{"SRX"});
+    model.command(2800, 0, cmd_word(PV_OP_RD, 0, 0, 3, 8'h01));
+    model.command(2802, 0, cmd_word(PV_OP_PRE, 0, 0, 0, 8'hFF));
+    expect_rules(model, "PRE right after the read", '{"tRTP"});
+    model.command(2804, 0, cmd_word(PV_OP_PDE));
+    expect_rules(model, "PDE with a read burst pending", '{"tRP", "BURST_PENDING"});
+    model.command(2900, 0, cmd_word(PV_OP_PDX));
+    expect_rules(model, "PDX after the burst", '{});
+    phy_local.rd_beat.delete();
+
+    // Refresh interval across self-refresh
+    model.check_refresh = 1;
+    model.ref_armed[0] = 0;
+    timing.trefi = 100;
+    model.command(3000, 0, cmd_word(PV_OP_REF));
+    model.command(3000 + 9 * 100 + 1, 0, cmd_word(PV_OP_SRE));
+    expect_rules(model, "SRE past the refresh interval", '{"tREFI_GAP"});
+    model.end_cycle((3901 + 3000) / 4, 4'hE, 1, 0, none);
+    expect_rules(model, "long self-refresh", '{});
+    model.command(7000, 0, cmd_word(PV_OP_SRX));
+    model.end_cycle((7000 + 9 * 100) / 4 - 2, 4'hF, 1, 0, none);
+    expect_rules(model, "interval restarts at SRX", '{});
+    model.end_cycle((7000 + 9 * 100) / 4 + 2, 4'hF, 1, 0, none);
+    expect_rules(model, "refresh gap after SRX", '{"tREFI_GAP"});
+    timing.trefi = 6240;
   endtask
 
   // Reference model against worked cases
@@ -1285,6 +1343,767 @@ class pv_tests;
     settle();
   endtask
 
+  // DIRECTED PATTERNS
+  // Fill zero stands for the pattern P, byte value 0x10 plus the line offset
+  localparam bit [7:0] FILL_P = 8'h00;
+  localparam bit [7:0] FILL_D1 = 8'hD1;
+  localparam bit [7:0] FILL_D2 = 8'hD2;
+  localparam bit [7:0] FILL_DB = 8'hDB;
+  localparam bit [63:0] ALL_BYTES = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam bit [63:0] WORD0 = 64'h0000_0000_0000_00FF;
+  localparam bit [63:0] WORD1 = 64'h0000_0000_0000_FF00;
+  localparam bit [63:0] WORD0_LOW = 64'h0000_0000_0000_000F;
+
+  bit [34:0] line_a = 35'h0_0000_1000;
+  bit [34:0] line_b = 35'h0_0000_2000;
+  bit [34:0] line_c = 35'h0_0000_3000;
+
+  function bit [7:0] fill_byte(bit [7:0] fill, int offset);
+    return fill == FILL_P ? 8'(8'h10 + offset) : fill;
+  endfunction
+
+  // One write burst to a line, strobes given by line offset
+  function pv_axi_txn line_write(int port, bit [34:0] line, bit [63:0] strobes, bit [7:0] fill,
+                                 bit [8:0] user = 0, bit [7:0] id = 0);
+    int len = strobes[63:32] != 0 ? 1 : 0;
+    pv_axi_txn txn = make_write(port, line, len, 5, PV_BURST_INCR, user, id);
+    for (int i = 0; i <= len; i++)
+      for (int lane = 0; lane < 32; lane++) begin
+        txn.wdata[i][8*lane+:8] = fill_byte(fill, 32 * i + lane);
+        txn.wstrb[i][lane] = strobes[32*i+lane];
+      end
+    return txn;
+  endfunction
+
+  function pv_axi_txn word_read(int port, bit [34:0] line, bit [7:0] mask, bit [7:0] id = 0);
+    return make_read(port, line, 1, 5, PV_BURST_INCR, {16'd0, mask}, id);
+  endfunction
+
+  // Another line of the same rank, bank and row
+  function bit [34:0] same_row(bit [34:0] line, int column);
+    bit [28:0] index = line[34:6];
+    index[PV_LA_COL_LSB+:PV_COL_W] = 7'(column);
+    return {index, 6'd0};
+  endfunction
+
+  function int column_of(bit [34:0] line);
+    return int'(line[6+PV_LA_COL_LSB+:PV_COL_W]);
+  endfunction
+
+  task preload(input bit [34:0] line);
+    do_txn(line_write(0, line, ALL_BYTES, FILL_P));
+    do_txn(word_read(0, line, 8'h00));
+  endtask
+
+  task wait_done(input pv_axi_txn txn, input int limit = 20000);
+    int waited = 0;
+    while (txn.t_done < 0 && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (txn.t_done < 0) tb_fail("watchdog", $sformatf("no response in %0d cycles to %s", limit, txn.describe()));
+  endtask
+
+  task wait_accepted(input pv_axi_txn txn, input int limit = 20000);
+    int waited = 0;
+    while (txn.t_addr < 0 && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (txn.t_addr < 0) tb_fail("watchdog", $sformatf("no handshake in %0d cycles for %s", limit, txn.describe()));
+  endtask
+
+  // Byte of a completed read at a line offset, with its response
+  function bit [7:0] read_byte(pv_axi_txn txn, int offset, output bit [1:0] resp);
+    resp = PV_RESP_SLVERR;
+    foreach (txn.beat_lo[i])
+      if (offset >= txn.beat_lo[i] && offset <= txn.beat_hi[i] && i < txn.rdata.size()) begin
+        resp = txn.rresp[i];
+        return txn.rdata[i][8*(offset%32)+:8];
+      end
+    return 8'hXX;
+  endfunction
+
+  function void expect_bytes(pv_axi_txn txn, int first, int last, bit [7:0] fill, bit [1:0] want_resp, string what);
+    for (int offset = first; offset <= last; offset++) begin
+      bit [1:0] resp;
+      bit [7:0] got = read_byte(txn, offset, resp);
+      if (got !== fill_byte(fill, offset) || resp != want_resp) begin
+        tb_fail("test", $sformatf("%s: byte %0d reads %02x resp %0d, expected %02x resp %0d",
+                                  what, offset, got, resp, fill_byte(fill, offset), want_resp));
+        return;
+      end
+    end
+  endfunction
+
+  // Bytes first to last hold one of the fills throughout; returns its index or -1
+  function int which_fill(pv_axi_txn txn, int first, int last, bit [7:0] fills[$]);
+    foreach (fills[f]) begin
+      bit all = 1;
+      for (int offset = first; offset <= last; offset++) begin
+        bit [1:0] resp;
+        if (read_byte(txn, offset, resp) !== fill_byte(fills[f], offset)) all = 0;
+      end
+      if (all) return f;
+    end
+    return -1;
+  endfunction
+
+  // Insertion cycle of a port's n-th line, counted from the last mark
+  int read_mark[4];
+  int write_mark[4];
+
+  function void mark_inserts();
+    for (int p = 0; p < 4; p++) begin
+      read_mark[p] = read_inserts[p].size();
+      write_mark[p] = write_inserts[p].size();
+    end
+  endfunction
+
+  function longint read_insert(int port, int n = 0);
+    if (read_inserts[port].size() <= read_mark[port] + n) begin
+      tb_fail("test", $sformatf("no insertion report for read %0d of port %0d", n, port));
+      return -1;
+    end
+    return read_inserts[port][read_mark[port] + n];
+  endfunction
+
+  function longint write_insert(int port, int n = 0);
+    if (write_inserts[port].size() <= write_mark[port] + n) begin
+      tb_fail("test", $sformatf("no insertion report for write %0d of port %0d", n, port));
+      return -1;
+    end
+    return write_inserts[port][write_mark[port] + n];
+  endfunction
+
+  task model_start(input bit write_at_once = 0);
+    tm.pred_en = 0;
+    tm.coal_en = 1;
+    if (write_at_once) begin
+      tm.wm_high = 1;
+      tm.wm_low = 0;
+    end
+    tb_start();
+    set_ports(100, 100, 0);
+  endtask
+
+  task write_at_once();
+    tm.wm_high = 1;
+    tm.wm_low = 0;
+    reg_write(PV_REG_SCHED, tm.reg_value(PV_REG_SCHED));
+  endtask
+
+  // MODEL COUNTEREXAMPLES
+  // Sweeps run one point per seed, starting from seed 1
+
+  task test_model_wbuf_read();
+    int k = (seed - 1) % 13;
+    pv_axi_txn write, read;
+    int columns[$];
+    tb_note("test", $sformatf("read %0d cycles after B", k));
+    model_start();
+    preload(line_a);
+    columns = '{column_of(line_b), column_of(line_c)};
+    for (int col = 0; columns.size() < 48; col++)
+      if (col != column_of(line_a) && col != column_of(line_b) && col != column_of(line_c)) columns.push_back(col);
+    foreach (columns[i]) send(line_write(1, same_row(line_a, columns[i]), ALL_BYTES, FILL_DB));
+    repeat (40) @(posedge vif.clk);
+    write = line_write(0, line_a, ALL_BYTES, FILL_D1);
+    send(write);
+    wait_done(write);
+    repeat (k) @(posedge vif.clk);
+    read = word_read(0, line_a, 8'hFF);
+    send(read);
+    wait_done(read);
+    expect_bytes(read, 0, 63, FILL_D1, PV_RESP_OKAY, "read after B");
+    if (read.ruser_seen.size() > 0 && read.ruser_seen[0] != 8'hFF)
+      tb_fail("test", $sformatf("RUSER %02x, expected ff", read.ruser_seen[0]));
+    wait_idle();
+    settle();
+  endtask
+
+  task test_model_merge_picked();
+    int k = (seed - 1) % 11;
+    pv_axi_txn first, second, read;
+    model_start(1);
+    preload(line_a);
+    first = line_write(0, line_a, WORD1, FILL_D1);
+    second = line_write(1, line_a, WORD0_LOW, FILL_D2);
+    send(first);
+    wait_accepted(first);
+    repeat (k) @(posedge vif.clk);
+    send(second);
+    wait_idle();
+    read = word_read(2, line_a, 8'h03);
+    do_txn(read);
+    expect_bytes(read, 0, 3, FILL_D2, PV_RESP_OKAY, "word 0 low half");
+    expect_bytes(read, 4, 7, FILL_P, PV_RESP_OKAY, "word 0 high half");
+    expect_bytes(read, 8, 15, FILL_D1, PV_RESP_OKAY, "word 1");
+    settle();
+  endtask
+
+  task test_model_fill_overwrite();
+    int k = (seed - 1) % 41;
+    pv_axi_txn first, second, read;
+    model_start();
+    preload(line_a);
+    first = line_write(0, line_a, WORD0_LOW, FILL_D1);
+    second = line_write(1, line_a, WORD0, FILL_D2);
+    send(first);
+    wait_done(first);
+    repeat (k) @(posedge vif.clk);
+    send(second);
+    wait_idle();
+    read = word_read(2, line_a, 8'h01);
+    do_txn(read);
+    expect_bytes(read, 0, 7, FILL_D2, PV_RESP_OKAY, "word 0");
+    settle();
+    read = word_read(3, line_a, 8'h01);
+    do_txn(read);
+    expect_bytes(read, 0, 7, FILL_D2, PV_RESP_OKAY, "word 0 from DRAM");
+  endtask
+
+  task test_model_war_alloc();
+    pv_axi_txn partial, read, full, last;
+    model_start();
+    preload(line_a);
+    partial = line_write(0, line_a, WORD0_LOW, FILL_D1);
+    send(partial);
+    wait_done(partial);
+    repeat (2) @(posedge vif.clk);
+    read = make_read(1, line_a + 8, 0, 3, PV_BURST_INCR, 24'h02);
+    send(read);
+    wait_accepted(read);
+    repeat (10) @(posedge vif.clk);
+    full = line_write(2, line_a, ALL_BYTES, FILL_D2);
+    send(full);
+    wait_done(full);
+    write_at_once();
+    wait_done(read);
+    expect_bytes(read, 8, 15, FILL_P, PV_RESP_OKAY, "word 1 of the earlier read");
+    wait_idle();
+    last = word_read(3, line_a, 8'hFF);
+    do_txn(last);
+    expect_bytes(last, 0, 63, FILL_D2, PV_RESP_OKAY, "line after the full write");
+    settle();
+  endtask
+
+  task test_model_poison_newest();
+    bit in_dram = seed % 2 == 0;
+    pv_axi_txn poisoned, clean, read;
+    bit [31:0] ue_before, ue_after;
+    bit [1:0] resp;
+    model_start();
+    poisoned = line_write(0, line_a, WORD0, FILL_D1, 9'h100);
+    clean = line_write(0, line_a, WORD0_LOW, FILL_D2);
+    send(poisoned);
+    wait_done(poisoned);
+    if (in_dram) begin
+      settle();
+      do_txn(word_read(1, line_a, 8'h01));
+      settle();
+    end
+    send(clean);
+    wait_done(clean);
+    reg_read(PV_REG_UE_CNT, ue_before);
+    read = word_read(2, line_a, 8'h01);
+    do_txn(read);
+    void'(read_byte(read, 0, resp));
+    if (resp != PV_RESP_SLVERR) tb_fail("test", $sformatf("word 0 resp %0d, poison lost", resp));
+    if (read.ruser_seen.size() > 0 && !read.ruser_seen[0][0]) tb_fail("test", "RUSER bit 0 clear on the poisoned word");
+    expect_bytes(read, 0, 3, FILL_D2, PV_RESP_SLVERR, "raw bytes 0 to 3");
+    repeat (50) @(posedge vif.clk);
+    reg_read(PV_REG_UE_CNT, ue_after);
+    // Poison forwarded from the write queue is not logged, so only the DRAM case must count. In the
+    // other case the poisoned line may or may not reach DRAM before the clean write merges.
+    if (in_dram && ue_after == ue_before) tb_fail("test", "UE_CNT did not count the poisoned read");
+    settle();
+  endtask
+
+  task test_model_fill_poison();
+    int k = (seed - 1) % 31;
+    pv_axi_txn partial, clean, read;
+    model_start();
+    do_txn(line_write(0, line_a, WORD0, FILL_D1, 9'h100));
+    settle();
+    do_txn(word_read(0, line_a, 8'h01));
+    settle();
+    partial = line_write(0, line_a, WORD0_LOW, FILL_D2);
+    clean = line_write(1, line_a, WORD0, FILL_DB);
+    send(partial);
+    wait_done(partial);
+    repeat (k) @(posedge vif.clk);
+    send(clean);
+    wait_idle();
+    read = word_read(2, line_a, 8'h01);
+    do_txn(read);
+    expect_bytes(read, 0, 7, FILL_DB, PV_RESP_OKAY, "word 0 after the clean full write");
+    settle();
+    read = word_read(3, line_a, 8'h01);
+    do_txn(read);
+    expect_bytes(read, 0, 7, FILL_DB, PV_RESP_OKAY, "word 0 from DRAM");
+  endtask
+
+  // Run 1 writes half of word 0, run 2 the whole of word 1
+  task test_model_scrub_drop();
+    bit whole_word = seed % 2 == 0;
+    pv_axi_txn first, write, last;
+    bit [31:0] count;
+    bit [1:0] resp;
+    model_start();
+    preload(line_a);
+    settle(500);
+    dev.inject(line_a[34:6], 0, 72'h1 << 5);
+    phy.drop_burst_after = 1;
+    sb.phy_fault_window(now_cycle, now_cycle + 100000);
+    first = word_read(1, line_a, 8'h01);
+    write = line_write(0, line_a, whole_word ? WORD1 : WORD0_LOW, FILL_D1);
+    send(first);
+    wait_accepted(first);
+    repeat (2) @(posedge vif.clk);
+    send(write);
+    wait_idle();
+    expect_bytes(first, 0, 7, FILL_P, PV_RESP_OKAY, "first read");
+    settle();
+    reg_read(PV_REG_CE_CNT, count);
+    if (count != 1) tb_fail("test", $sformatf("CE_CNT %0d, expected 1", count));
+    reg_read(PV_REG_PHY_CNT, count);
+    if (count != 1) tb_fail("test", $sformatf("PHY_CNT %0d, expected 1", count));
+    reg_expect(PV_REG_IRQ_STAT, 32'd1 << PV_IRQ_PHY, 32'd1 << PV_IRQ_PHY);
+    if (!vif.irq) tb_fail("test", "irq low after the PHY error");
+    phy.drop_burst_after = -1;
+    phy.drop_count = 0;
+    if (whole_word) sb.phy_fault_window(-1, -1);
+    last = word_read(2, line_a, 8'h03);
+    do_txn(last);
+    if (whole_word) begin
+      expect_bytes(last, 0, 7, FILL_P, PV_RESP_OKAY, "word 0");
+      expect_bytes(last, 8, 15, FILL_D1, PV_RESP_OKAY, "word 1, merged write");
+    end else begin
+      void'(read_byte(last, 0, resp));
+      if (resp != PV_RESP_SLVERR) tb_fail("test", "word 0 with lost old bytes returned OKAY");
+      expect_bytes(last, 0, 3, FILL_D1, PV_RESP_SLVERR, "raw bytes 0 to 3");
+    end
+    sb.phy_fault_window(-1, -1);
+    reg_write(PV_REG_IRQ_STAT, 32'hF);
+    settle();
+  endtask
+
+  task test_model_free_on_rmw();
+    pv_axi_txn read;
+    int columns[$];
+    model_start(1);
+    preload(line_a);
+    for (int col = 0; columns.size() < 47; col++)
+      if (col != column_of(line_a)) columns.push_back(col);
+    send(line_write(0, line_a, WORD0_LOW, FILL_D1));
+    send(line_write(0, line_a, WORD0, FILL_D2));
+    foreach (columns[i]) send(line_write(1, same_row(line_a, columns[i]), ALL_BYTES, FILL_DB));
+    wait_idle();
+    read = word_read(2, line_a, 8'h01);
+    do_txn(read);
+    expect_bytes(read, 0, 7, FILL_D2, PV_RESP_OKAY, "word 0");
+    foreach (columns[i]) begin
+      pv_axi_txn other = word_read(2 + i % 2, same_row(line_a, columns[i]), 8'hFF);
+      do_txn(other);
+      expect_bytes(other, 0, 63, FILL_DB, PV_RESP_OKAY, $sformatf("line %0d", i));
+    end
+    settle();
+  endtask
+
+  task test_model_join_picked();
+    int k = (seed - 1) % 6;
+    pv_axi_txn first, second;
+    // Refresh stays off, so the preloaded row is still open with every sector
+    tm.ref_en = 0;
+    model_start();
+    preload(line_a);
+    repeat (20) @(posedge vif.clk);
+    first = word_read(0, line_a, 8'h01);
+    second = make_read(1, line_a + 8, 0, 3, PV_BURST_INCR, 24'h02);
+    send(first);
+    repeat (k) @(posedge vif.clk);
+    send(second);
+    wait_idle();
+    expect_bytes(first, 0, 7, FILL_P, PV_RESP_OKAY, "port 0 word 0");
+    expect_bytes(second, 8, 15, FILL_P, PV_RESP_OKAY, "port 1 word 1");
+    if (first.t_done - first.t_addr > 60 || second.t_done - second.t_addr > 60)
+      tb_fail("test", $sformatf("reads took %0d and %0d cycles, limit 60",
+                                first.t_done - first.t_addr, second.t_done - second.t_addr));
+    settle();
+  endtask
+
+  task test_model_no_hold();
+    int k = (seed - 1) % 5;
+    pv_axi_txn first, second;
+    bit [28:0] other_row = line_a[34:6];
+    bit seen_widen = 0;
+    // Refresh stays off because its PREA clears the latched masks
+    tm.ref_en = 0;
+    model_start();
+    preload(line_a);
+    other_row[PV_LA_ROW_LSB+:PV_ROW_W] = other_row[PV_LA_ROW_LSB+:PV_ROW_W] + 16'd1;
+    do_txn(word_read(0, {other_row, 6'd0}, 8'h01));
+    do_txn(make_read(0, line_a + 8, 0, 3, PV_BURST_INCR, 24'h02));
+    first = make_read(0, line_a + 8, 0, 3, PV_BURST_INCR, 24'h02);
+    second = word_read(1, line_a, 8'h01);
+    send(first);
+    repeat (k) @(posedge vif.clk);
+    send(second);
+    wait_idle();
+    expect_bytes(first, 8, 15, FILL_P, PV_RESP_OKAY, "port 0 word 1");
+    expect_bytes(second, 0, 7, FILL_P, PV_RESP_OKAY, "port 1 word 0");
+    settle();
+  endtask
+
+  // Offsets -2 to +2 of the AW against the AR
+  task test_model_war_same_cycle();
+    int offset = (seed - 1) % 5 - 2;
+    pv_axi_txn read, write;
+    model_start(1);
+    preload(line_a);
+    read = word_read(0, line_a, 8'h01);
+    write = line_write(1, line_a, WORD0, FILL_D2);
+    mark_inserts();
+    if (offset < 0) send(write);
+    else send(read);
+    repeat (offset < 0 ? -offset : offset) @(posedge vif.clk);
+    if (offset < 0) send(read);
+    else send(write);
+    wait_idle();
+    tb_note("test", $sformatf("read inserted at %0d, write line done at %0d", read_insert(0), write_insert(1)));
+    // In one cycle the read goes first
+    if (read_insert(0) <= write_insert(1)) expect_bytes(read, 0, 7, FILL_P, PV_RESP_OKAY, "read inserted first");
+    else expect_bytes(read, 0, 7, FILL_D2, PV_RESP_OKAY, "read inserted after the write");
+    settle();
+  endtask
+
+  task test_model_cam_ww();
+    int gap = (seed - 1) % 4;
+    pv_axi_txn first, second, read;
+    model_start(1);
+    preload(line_a);
+    first = line_write(0, line_a, WORD0_LOW, FILL_D1);
+    second = line_write(1, line_a, WORD0_LOW, FILL_D2);
+    mark_inserts();
+    send(first);
+    repeat (gap) @(posedge vif.clk);
+    send(second);
+    wait_idle();
+    read = word_read(2, line_a, 8'h01);
+    do_txn(read);
+    tb_note("test", $sformatf("write lines done at %0d and %0d", write_insert(0), write_insert(1)));
+    if (write_insert(0) == write_insert(1)) begin
+      if (which_fill(read, 0, 3, '{FILL_D1, FILL_D2}) < 0) tb_fail("test", "bytes 0 to 3 mix the two writes");
+    end else
+      expect_bytes(read, 0, 3, write_insert(0) > write_insert(1) ? FILL_D1 : FILL_D2, PV_RESP_OKAY, "bytes 0 to 3, later write");
+    expect_bytes(read, 4, 7, FILL_P, PV_RESP_OKAY, "bytes 4 to 7");
+    settle();
+  endtask
+
+  task test_model_cam_wr();
+    int k = (seed - 1) % 4;
+    pv_axi_txn write, read;
+    model_start();
+    preload(line_a);
+    write = line_write(0, line_a, WORD0_LOW, FILL_D1);
+    read = word_read(1, line_a, 8'h01);
+    mark_inserts();
+    send(write);
+    wait_accepted(write);
+    repeat (k) @(posedge vif.clk);
+    send(read);
+    wait_idle();
+    tb_note("test", $sformatf("read inserted at %0d, write line done at %0d", read_insert(1), write_insert(0)));
+    if (read_insert(1) <= write_insert(0)) expect_bytes(read, 0, 3, FILL_P, PV_RESP_OKAY, "read inserted first");
+    else expect_bytes(read, 0, 3, FILL_D1, PV_RESP_OKAY, "read inserted after the write");
+    expect_bytes(read, 4, 7, FILL_P, PV_RESP_OKAY, "bytes 4 to 7");
+    settle();
+  endtask
+
+  task test_model_id_order();
+    pv_axi_txn partial, first, second, later;
+    model_start();
+    preload(line_a);
+    partial = line_write(0, line_a, WORD0_LOW, FILL_D1);
+    first = word_read(1, line_a, 8'h01, 3);
+    second = make_read(1, line_a + 8, 0, 3, PV_BURST_INCR, 24'h02, 3);
+    later = line_write(2, line_a, WORD1, FILL_D2);
+    mark_inserts();
+    send(partial);
+    wait_accepted(partial);
+    send(first);
+    send(second);
+    wait_accepted(second);
+    repeat (4) @(posedge vif.clk);
+    send(later);
+    wait_idle();
+    if (first.t_done < 0 || second.t_done < 0 || first.t_done >= second.t_done)
+      tb_fail("test", $sformatf("reads of ID 3 done at %0d and %0d", first.t_done, second.t_done));
+    tb_note("test", $sformatf("reads inserted at %0d and %0d, write lines done at %0d and %0d",
+                              read_insert(1, 0), read_insert(1, 1), write_insert(0), write_insert(2)));
+    if (read_insert(1, 0) > read_insert(1, 1)) tb_fail("test", "port 1 reads inserted out of AR order");
+    if (read_insert(1, 0) <= write_insert(0)) expect_bytes(first, 0, 3, FILL_P, PV_RESP_OKAY, "first read inserted before the write");
+    else expect_bytes(first, 0, 3, FILL_D1, PV_RESP_OKAY, "first read bytes 0 to 3");
+    expect_bytes(first, 4, 7, FILL_P, PV_RESP_OKAY, "first read bytes 4 to 7");
+    if (read_insert(1, 1) <= write_insert(2)) expect_bytes(second, 8, 15, FILL_P, PV_RESP_OKAY, "second read inserted first");
+    else expect_bytes(second, 8, 15, FILL_D2, PV_RESP_OKAY, "second read inserted after port 2");
+    settle();
+  endtask
+
+  // POWER
+
+  task pd_poll_all(input bit want);
+    bit [31:0] value;
+    for (int i = 0; i < 200; i++) begin
+      reg_read(PV_REG_STATUS, value);
+      if (value[PV_STAT_PD_LSB+:4] == (want ? 4'hF : 4'h0)) return;
+      repeat (10) @(posedge vif.clk);
+    end
+    tb_fail("test", $sformatf("STATUS.PD is %x, expected every rank %0d", value[PV_STAT_PD_LSB+:4], want));
+  endtask
+
+  task test_pwr_pd_idle();
+    bit [34:0] lines[16];
+    tm.pd_en = 1;
+    tm.pd_idle = 16;
+    tb_start();
+    set_ports(100, 100, 0);
+    foreach (lines[i]) lines[i] = addr_of(i % 4, i % 3, 1, 40 + i, i);
+    for (int round = 0; round < 6; round++) begin
+      pd_poll_all(1);
+      for (int r = 0; r < 4; r++)
+        if (!dev.power_down[r]) tb_fail("test", $sformatf("rank %0d not in power-down at the device", r));
+      foreach (lines[i])
+        if (i % 4 == round % 4 || round >= 4) begin
+          send(make_write(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 0, round % 2));
+          send(make_read((i + 1) % 4, lines[i], 1, 5));
+        end
+      wait_idle();
+    end
+    foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5));
+    wait_idle();
+    settle();
+  endtask
+
+  // Requests arrive at scattered times, so exits meet refreshes that fall due
+  task test_pwr_pd_refresh();
+    tm.pd_en = 1;
+    tm.pd_idle = 8;
+    tm.trefi = 200;
+    tm.trfc = 40;
+    tm.txs = 48;
+    tm.txp = 12;
+    watchdog_limit = 600000;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int i = 0; i < 400; i++) begin
+      int rank = rand_range(0, 3);
+      send(make_read(i % 4, addr_of(rank, rand_range(0, 3), rand_range(0, 3), rand_range(0, 15), rand_range(0, 127)), 0, 5));
+      repeat (rand_range(0, 160)) @(posedge vif.clk);
+    end
+    wait_idle();
+    for (int r = 0; r < 4; r++) $display("NOTE  rank %0d refreshes: %0d", r, dev.ref_count[r]);
+    settle();
+  endtask
+
+  task test_pwr_self_refresh();
+    bit [31:0] value;
+    pv_axi_txn queued[$];
+    int waited;
+    tm.trefi = 200;
+    tm.trfc = 40;
+    tm.txs = 48;
+    tm.pd_en = seed % 2 == 0;
+    tm.pd_idle = 16;
+    watchdog_limit = 600000;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int round = 0; round < 4; round++) begin
+      fork
+        rand_traffic(60, 40);
+      join_none
+      repeat (200 + 50 * round) @(posedge vif.clk);
+
+      // Entry under traffic
+      vif.pwr_sr_req = 1;
+      waited = 0;
+      while (!vif.pwr_sr_ack && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!vif.pwr_sr_ack) tb_fail("test", "pwr_sr_ack never rose");
+      // The last SRE may share its cycle with the acknowledge, and the device model sees it a cycle later
+      repeat (2) @(posedge vif.clk);
+      for (int r = 0; r < 4; r++)
+        if (!dev.self_refresh[r]) tb_fail("test", $sformatf("rank %0d not in self-refresh at the acknowledge", r));
+      reg_expect(PV_REG_STATUS, 32'd1 << PV_STAT_SR, 32'd1 << PV_STAT_SR);
+      wait fork;
+
+      // Requests queued in self-refresh
+      queued.delete();
+      for (int i = 0; i < 12; i++) begin
+        pv_axi_txn txn = i % 3 == 2 ? make_write(i % 4, addr_of(i % 4, i % 4, 2, 90, i), 1, 5)
+                                    : make_read(i % 4, addr_of(i % 4, i % 4, 2, 90, i), 1, 5);
+        queued.push_back(txn);
+        send(txn);
+      end
+      repeat (3000) @(posedge vif.clk);
+      // Writes may take their B from the queue, reads cannot finish
+      foreach (queued[i])
+        if (!queued[i].is_write && queued[i].t_done >= 0)
+          tb_fail("test", $sformatf("%s completed in self-refresh", queued[i].describe()));
+      for (int r = 0; r < 4; r++)
+        if (!dev.self_refresh[r]) tb_fail("test", $sformatf("rank %0d left self-refresh with the request high", r));
+
+      // Exit, then the queued requests
+      vif.pwr_sr_req = 0;
+      waited = 0;
+      while (vif.pwr_sr_ack && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (vif.pwr_sr_ack) tb_fail("test", "pwr_sr_ack never fell");
+      wait_idle();
+      foreach (queued[i])
+        if (queued[i].t_done < 0) tb_fail("test", $sformatf("%s never completed after the exit", queued[i].describe()));
+      reg_expect(PV_REG_STATUS, 0, 32'd1 << PV_STAT_SR);
+      foreach (queued[i])
+        if (queued[i].is_write) send(make_read((i + 1) % 4, queued[i].addr, 1, 5));
+      wait_idle();
+    end
+    settle();
+  endtask
+
+  // COALESCING
+
+  task test_coal_demand();
+    tm.pred_en = 0;
+    tm.coal_en = 1;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int i = 0; i < 32; i++) begin
+      bit [34:0] a = addr_of(i % 4, (i / 4) % 4, 3, 50, i);
+      bit [7:0] mask0 = 8'(rand32()) | 8'h01;
+      bit [7:0] mask1 = 8'(rand32()) | 8'h80;
+      pv_axi_txn first = make_read(i % 4, a, 1, 5, PV_BURST_INCR, {16'd0, mask0});
+      pv_axi_txn second = make_read((i + 1) % 4, a, 1, 5, PV_BURST_INCR, {16'd0, mask1});
+      do_txn(make_write(0, a, 1, 5, PV_BURST_INCR, 0, 0, i % 3 == 0));
+      if (i % 2) repeat (300) @(posedge vif.clk);
+      send(first);
+      repeat (i % 4) @(posedge vif.clk);
+      send(second);
+      wait_idle();
+    end
+    settle();
+  endtask
+
+  // Port 0 holds RREADY low over lines port 1 also reads, and port 1 must finish meanwhile
+  task test_coal_stall();
+    int waited = 0;
+    pv_axi_txn reads[$];
+    tm.pred_en = 0;
+    tm.coal_en = 1;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int i = 0; i < 48; i++) do_txn(make_write(2, addr_of(i % 4, i % 4, 0, 60, i), 1, 5));
+    settle(500);
+    mst[0].stall_r(20000);
+    for (int round = 0; round < 3; round++)
+      for (int i = 0; i < 48; i++) begin
+        pv_axi_txn held = make_read(0, addr_of(i % 4, i % 4, 0, 60, i), 1, 5, PV_BURST_INCR, 24'h0F, 8'(i % 4));
+        pv_axi_txn other = make_read(1, addr_of(i % 4, i % 4, 0, 60, i), 1, 5, PV_BURST_INCR, 24'hF0, 8'(i % 4));
+        send(held);
+        send(other);
+        reads.push_back(other);
+      end
+    do begin
+      @(posedge vif.clk);
+      waited++;
+    end while ((sb.open_reads_of(1) > 0 || mst[1].ar_queue.size() > 0) && waited < 15000);
+    if (sb.open_reads_of(1) > 0 || mst[1].ar_queue.size() > 0)
+      tb_fail("test", $sformatf("port 1 has %0d reads open while port 0 stalls", sb.open_reads_of(1) + mst[1].ar_queue.size()));
+    mst[0].stall_r(0);
+    wait_idle(100000);
+    settle();
+  endtask
+
+  // TIMING UPDATE
+
+  task test_timing_update();
+    pv_timing next = new();
+    tm.set_latency(1, 1);
+    tb_start();
+    set_ports(90, 90, 1);
+    rand_traffic(300, 40);
+
+    // Tighter set with the latencies of a PHY without delay; CL and CWL stay as initialized
+    next.copy(tm);
+    next.trcd = 16; next.trp = 16; next.tras = 40; next.trc = 56;
+    next.trrd_s = 2; next.trrd_l = 6; next.tfaw = 30; next.trtp = 8;
+    next.twr = 18; next.tccd_l = 6; next.twtr_l = 8; next.trfc = 400; next.txs = 420;
+    next.phy_rd_delay = 0;
+    next.phy_wr_delay = 0;
+    next.rdlat = next.cl;
+    next.wrlat = next.cwl;
+    for (int i = 0; i < 8; i++) reg_write(PV_REG_TIM0 + 12'(4 * i), next.reg_value(PV_REG_TIM0 + 12'(4 * i)));
+    fork
+      rand_traffic(300, 40);
+    join_none
+    repeat (100) @(posedge vif.clk);
+    timing_next = next;
+    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 400);
+    if (timing_next != null) tb_fail("test", "active latencies never changed after the update");
+    else tb_note("test", $sformatf("new timing active from cycle %0d", timing_switch_cycle));
+    wait fork;
+    rand_traffic(300, 40);
+    wait_idle(200000);
+    settle();
+  endtask
+
+  // RDLAT is programmed one cycle past the PHY delay, then the PHY is moved a cycle either side of it
+  task test_timing_phy_offset();
+    bit [31:0] count;
+    bit [34:0] lines[8];
+    int errors_before;
+    tb_start();
+    set_ports(100, 100, 0);
+    foreach (lines[i]) begin
+      lines[i] = addr_of(i % 4, 2, i % 4, 80, i);
+      do_txn(make_write(i % 4, lines[i], 1, 5));
+    end
+    settle(500);
+    tm.rdlat = tm.cl + 4;
+    reg_write(PV_REG_TIM4, tm.reg_value(PV_REG_TIM4));
+    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 200);
+
+    for (int late = 0; late < 2; late++) begin
+      int okay_before = sb.read_beats - sb.slverr_beats;
+      errors_before = sb.slverr_beats;
+      phy.rd_delay = late ? 2 : 0;
+      sb.phy_fault_window(now_cycle, now_cycle + 1000000);
+      foreach (lines[i]) do_txn(make_read(i % 4, lines[i], 1, 5));
+      if (sb.slverr_beats == errors_before) tb_fail("test", $sformatf("no error with beats a cycle %s", late ? "late" : "early"));
+      $display("NOTE  beats a cycle %s: %0d SLVERR beats, %0d OKAY beats", late ? "late" : "early",
+               sb.slverr_beats - errors_before, sb.read_beats - sb.slverr_beats - okay_before);
+      repeat (200) @(posedge vif.clk);
+    end
+    reg_read(PV_REG_PHY_CNT, count);
+    if (count == 0) tb_fail("test", "PHY_CNT did not count the offset beats");
+
+    // Back in step
+    phy.rd_delay = 1;
+    repeat (200) @(posedge vif.clk);
+    sb.phy_fault_window(-1, -1);
+    reg_write(PV_REG_IRQ_STAT, 32'hF);
+    errors_before = sb.slverr_beats;
+    foreach (lines[i]) do_txn(make_read(i % 4, lines[i], 1, 5));
+    if (sb.slverr_beats != errors_before) tb_fail("test", "reads fail with the PHY back in step");
+    settle();
+  endtask
+
   task run_test(input string name);
     case (name)
       "selftest_ecc":          test_selftest_ecc();
@@ -1327,6 +2146,27 @@ class pv_tests;
       "rev2_undemanded":       test_rev2_undemanded();
       "rev2_qos_starve":       test_rev2_qos_starve();
       "rev2_scrub_phyerr":     test_rev2_scrub_phyerr();
+      "model_wbuf_read":       test_model_wbuf_read();
+      "model_merge_picked":    test_model_merge_picked();
+      "model_fill_overwrite":  test_model_fill_overwrite();
+      "model_war_alloc":       test_model_war_alloc();
+      "model_poison_newest":   test_model_poison_newest();
+      "model_fill_poison":     test_model_fill_poison();
+      "model_scrub_drop":      test_model_scrub_drop();
+      "model_free_on_rmw":     test_model_free_on_rmw();
+      "model_join_picked":     test_model_join_picked();
+      "model_no_hold":         test_model_no_hold();
+      "model_war_same_cycle":  test_model_war_same_cycle();
+      "model_cam_ww":          test_model_cam_ww();
+      "model_cam_wr":          test_model_cam_wr();
+      "model_id_order":        test_model_id_order();
+      "pwr_pd_idle":           test_pwr_pd_idle();
+      "pwr_pd_refresh":        test_pwr_pd_refresh();
+      "pwr_self_refresh":      test_pwr_self_refresh();
+      "coal_demand":           test_coal_demand();
+      "coal_stall":            test_coal_stall();
+      "timing_update":         test_timing_update();
+      "timing_phy_offset":     test_timing_phy_offset();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase
   endtask

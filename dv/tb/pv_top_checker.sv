@@ -47,6 +47,7 @@ module pv_top_checker
     input logic [PV_PORTS*PV_LINE_W-1:0]     port_aw_line,
     input logic [PV_PORTS*PV_LINE_STRB_W-1:0] port_aw_strb,
     input logic [PV_PORTS-1:0]               que_aw_ready,
+    input logic [PV_PORTS-1:0]               que_aw_done,
     input logic                              que_rins_valid,
     input logic [PV_PORT_W-1:0]              que_rins_port,
     input logic [PV_SLOT_W-1:0]              que_rins_slot,
@@ -305,6 +306,16 @@ module pv_top_checker
 
   a_slot_refs: assert property (@(posedge clk) disable iff (!rst_n) !slot_fault)
     else tb_fail("checker", slot_why);
+
+  // INSERTION ORDER
+  // Both kinds are logged from this one block, so their relative order holds whatever the harness did first.
+  // que_aw_done is a flop that pulses the cycle after the merge, so a write is logged one cycle earlier.
+  always @(posedge clk)
+    if (rst_n) begin
+      if (que_rins_valid) read_inserts[que_rins_port].push_back(now_cycle);
+      for (int q = 0; q < PV_PORTS; q++)
+        if (que_aw_done[q]) write_inserts[q].push_back(now_cycle - 1);
+    end
 
 endmodule
 

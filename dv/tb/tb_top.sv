@@ -76,7 +76,7 @@ module tb_top;
   logic         dfi_init_start;
   logic         dfi_init_complete = 0;
 
-  logic pwr_sr_req = 0;
+  logic pwr_sr_req;
   logic pwr_sr_ack;
   logic irq;
 
@@ -98,6 +98,8 @@ module tb_top;
   assign tbif.apb_pslverr = apb_pslverr;
   assign tbif.irq = irq;
   assign tbif.axi_arvalid = axi_arvalid;
+  assign pwr_sr_req = tbif.pwr_sr_req;
+  assign tbif.pwr_sr_ack = pwr_sr_ack;
 
   pv_top u_dut (
       .clk              (clk),
@@ -190,6 +192,7 @@ module tb_top;
     tbif.apb_pwrite = 0;
     tbif.apb_paddr = 0;
     tbif.apb_pwdata = 0;
+    tbif.pwr_sr_req = 0;
     for (int p = 0; p < 4; p++) begin
       mst[p] = new(p, sb);
       mst[p].reset();
@@ -214,6 +217,19 @@ module tb_top;
     bit [575:0] rd_data;
     bit [7:0]   rd_valid;
     now_cycle = cycle;
+
+    // Timing update, applied when the active latencies change
+    if (timing_next != null &&
+        u_dut.u_top_checker.reg_cfg[PV_CFG_RDLAT+:8] == 8'(timing_next.rdlat) &&
+        u_dut.u_top_checker.reg_cfg[PV_CFG_WRLAT+:8] == 8'(timing_next.wrlat)) begin
+      tm.copy(timing_next);
+      phy.rd_delay = tm.phy_rd_delay;
+      phy.wr_delay = tm.phy_wr_delay;
+      phy.wr_en_pipe.delete();
+      phy.wr_data_pipe.delete();
+      timing_next = null;
+      timing_switch_cycle = cycle;
+    end
 
     // AXI handshakes of this edge
     for (int p = 0; p < 4; p++) begin
