@@ -40,15 +40,13 @@ tb-run: $(TB_BIN)
 
 # Every test of the list; each log ends in PASS or FAIL for the summary
 test-top: $(TB_BIN)
-	@mkdir -p $(RESULTS); pass=0; fail=0; \
-	while read -r name seed; do \
-	  [ -z "$$name" ] && continue; \
-	  tag=top_$${name}_s$${seed}; log=$(RESULTS)/$$tag.log; \
-	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    echo "PASS $$tag"; pass=$$((pass + 1)); \
+	@mkdir -p $(RESULTS); \
+	grep -v '^[[:space:]]*$$' $(TB_LIST) | xargs -P $(JOBS) -L 1 sh -c ' \
+	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; \
+	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$0 +SEED=$$1 +verilator+seed+$$1 \
+	       +verilator+rand+reset+2 > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	    echo "PASS $$tag"; \
 	  else \
-	    echo "FAIL $$tag" | tee -a $$log; fail=$$((fail + 1)); \
-	  fi; \
-	done < $(TB_LIST); \
-	echo "$$pass passed, $$fail failed"
+	    echo "FAIL $$tag" | tee -a $$log; \
+	  fi' | sort -k2 | tee $(RESULTS)/top_summary.txt; \
+	echo "$$(grep -c ^PASS $(RESULTS)/top_summary.txt) passed, $$(grep -c ^FAIL $(RESULTS)/top_summary.txt) failed"
