@@ -193,6 +193,7 @@ module pv_sch (
   reg [PV_CANDS-1:0] cand_present;
   reg [PV_CANDS-1:0] cand_elig;
   reg [PV_CANDS-1:0] cand_capped;
+  reg [PV_CANDS-1:0] cand_urgent;  // read that may hold writes off its rank
   reg [PV_CANDS-1:0] cand_write;
   reg [PV_CANDS-1:0] cand_alloc;
   reg [PV_CANDS-1:0] read_open;
@@ -213,6 +214,7 @@ module pv_sch (
       cand_write[entry] = 1'b0;
       cand_alloc[entry] = que_rq_alloc[entry];
       read_open[entry] = !rdp_skip_rd && !phy_rd_pause;
+      cand_urgent[entry] = (que_rq_capped[entry] || que_rq_both[entry]) && read_open[entry];
       cand_bank[entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[entry*PV_BANK_W+:PV_BANK_W];
       cand_row[entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[entry*PV_ROW_W+:PV_ROW_W];
       cand_col[entry*PV_COL_W+:PV_COL_W] = que_rq_col[entry*PV_COL_W+:PV_COL_W];
@@ -229,6 +231,7 @@ module pv_sch (
       cand_write[PV_WQ_FIRST+entry] = !que_wq_rmw[entry];
       cand_alloc[PV_WQ_FIRST+entry] = que_wq_alloc[entry];
       read_open[PV_WQ_FIRST+entry] = 1'b1;
+      cand_urgent[PV_WQ_FIRST+entry] = que_wq_rmw[entry] && que_wq_capped[entry] && !phy_rd_pause;
       cand_bank[(PV_WQ_FIRST+entry)*PV_BANK_W+:PV_BANK_W] = que_wq_bank[entry*PV_BANK_W+:PV_BANK_W];
       cand_row[(PV_WQ_FIRST+entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[entry*PV_ROW_W+:PV_ROW_W];
       cand_col[(PV_WQ_FIRST+entry)*PV_COL_W+:PV_COL_W] = que_wq_col[entry*PV_COL_W+:PV_COL_W];
@@ -262,6 +265,8 @@ module pv_sch (
       .rst_n         (rst_n),
       .cand_elig     (cand_elig),
       .cand_capped   (cand_capped),
+      .cand_urgent   (cand_urgent),
+      .cand_write    (cand_write),
       .cand_bank     (cand_bank),
       .cand_row      (cand_row),
       .cand_mask     (cand_mask),

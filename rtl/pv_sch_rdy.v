@@ -4,6 +4,8 @@ module pv_sch_rdy (
     rst_n,
     cand_elig,
     cand_capped,
+    cand_urgent,
+    cand_write,
     cand_bank,
     cand_row,
     cand_mask,
@@ -44,6 +46,8 @@ module pv_sch_rdy (
   // CANDIDATES
   input wire [PV_CANDS-1:0] cand_elig;  // may issue in the current mode
   input wire [PV_CANDS-1:0] cand_capped;
+  input wire [PV_CANDS-1:0] cand_urgent;  // read eligible in both modes that writes may starve
+  input wire [PV_CANDS-1:0] cand_write;
   input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
   input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
   input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;
@@ -95,6 +99,25 @@ module pv_sch_rdy (
     end
   end
 
+  // WRITES HELD FOR A WAITING READ
+  // Back-to-back writes reload the write-to-read turnaround of their rank before it runs
+  // out, so an urgent read that is otherwise ready could wait forever. Its rank takes no
+  // new write column commands until the read has issued.
+  reg [ PV_CANDS-1:0] urgent_q;  // urgent read ready but for the bus rules
+  reg [ PV_RANKS-1:0] write_hold_q;
+  reg [ PV_RANKS-1:0] write_hold_d;
+  reg [PV_RANK_W-1:0] urgent_rank;
+
+  always @(*) begin
+    write_hold_d = {PV_RANKS{1'b0}};
+    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+      urgent_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
+      if (urgent_q[cand]) begin
+        write_hold_d[urgent_rank] = 1'b1;
+      end
+    end
+  end
+
   // PER REQUEST
   reg [PV_CANDS-1:0] col_d;
   reg [PV_CANDS-1:0] act_d;
@@ -105,6 +128,7 @@ module pv_sch_rdy (
   reg [PV_CANDS-1:0] pre_closed_d;
   reg [PV_CANDS*PV_COST_W-1:0] cost_d;
   reg [PV_CANDS-1:0] hit_d;
+  reg [PV_CANDS-1:0] urgent_d;
 
   reg [PV_BANK_W-1:0] bank;
   reg [PV_ROW_W-1:0] row;
@@ -162,12 +186,15 @@ module pv_sch_rdy (
       bank_busy = row_busy || (out_col_valid && (out_col_bank == bank));
       own_col = out_col_valid && (out_col_index == cand[PV_CAND_W-1:0]);
 
-      col_d[cand] = cand_elig[cand] && hit && col_code[PV_CODE_OK] && !row_busy && !own_col;
+      col_d[cand] = cand_elig[cand] && hit && col_code[PV_CODE_OK] && !row_busy && !own_col &&
+          !(cand_write[cand] && write_hold_q[bank[PV_BANK_W-1-:PV_RANK_W]]);
       act_d[cand] = cand_elig[cand] && need_act && act_code[PV_CODE_OK] && !bank_busy && !own_col;
       pre_d[cand] = cand_elig[cand] && !bank_busy && !own_col &&
           (widen || ((sector_miss || (row_conflict && (!bank_hit_q[bank] || cand_capped[cand]))) &&
                      pre_code[PV_CODE_OK]));
       hit_d[cand] = cand_elig[cand] && hit;
+      urgent_d[cand] = cand_elig[cand] && cand_urgent[cand] && hit && col_code[PV_CODE_OK] &&
+          !own_col;
 
       col_phase_d[cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
       act_phase_d[cand*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
@@ -198,6 +225,8 @@ module pv_sch_rdy (
       rdy_mask       <= {(PV_CANDS * PV_MASK_W) {1'b0}};
       hit_q          <= {PV_CANDS{1'b0}};
       bank_hit_q     <= {PV_BANKS{1'b0}};
+      urgent_q       <= {PV_CANDS{1'b0}};
+      write_hold_q   <= {PV_RANKS{1'b0}};
     end else begin
       rdy_col        <= col_d;
       rdy_act        <= act_d;
@@ -210,6 +239,8 @@ module pv_sch_rdy (
       rdy_mask       <= cand_mask;
       hit_q          <= hit_d;
       bank_hit_q     <= bank_hit_d;
+      urgent_q       <= urgent_d;
+      write_hold_q   <= write_hold_d;
     end
   end
 
