@@ -553,7 +553,10 @@ first and then oldest. The bundle stage (cycle 5) checks every picked command
 against the ``_now`` codes and drops one that no longer fits, which keeps the
 issued stream exact whatever the pick loop assumed. A widening PRE to a closed
 bank is issued only for the row the mask was latched for, or for an age-capped
-request.
+request. While an age-capped or both-mode read hits its open row and has met
+tRCD, no write column command goes to its rank until the read has issued,
+because a stream of writes would otherwise keep pushing its write-to-read
+turnaround out.
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ Plan review
      - high
      - An entry picked in the CAM cycle or the entry-write cycle is never
        joined, and a widened entry sits out the next pick.
-     - open
+     - ``pv_insert.m`` (weakened form of the join rule fails), ``unit_que_random_traffic``, ``top_model_join_picked_s1`` to ``_s6``, ``top_model_no_hold_s1`` to ``_s5``
    * - 2
      - Writes arrive fast enough to hold the write queue at the high
        watermark, so write mode never ends and an aged read waits forever. An
@@ -35,7 +35,7 @@ Plan review
      - high
      - Age-capped requests and reads that hold back an aged write are
        eligible in both modes.
-     - open
+     - ``unit_sch_age_capped_read_under_writes``
    * - 3
      - An RMW fill comes back after its entry was completed by a merge,
        drained and reallocated, and writes the old line's bytes into the new
@@ -44,7 +44,7 @@ Plan review
      - An entry with an RMW read outstanding is neither picked for its write
        nor freed until the fill returns. The merge wins and the fill enables
        are taken after it.
-     - open
+     - ``pv_order.m``, ``unit_que_rmw_fill_vs_merge``, ``unit_que_rmw_fill_vs_reuse``, ``top_model_free_on_rmw_s1``, ``top_model_fill_overwrite_s1`` to ``_s41``
    * - 4
      - A forwarding copy delayed by DRAM returns reads its write entry after
        a younger write merged into it, or after the entry was reused, and
@@ -52,7 +52,7 @@ Plan review
      - medium
      - The forwarded words are read out of pv_wdp in the insertion pipeline
        into a copy FIFO, and insertion stalls while it is full.
-     - open
+     - ``pv_order.m`` and ``pv_insert.m``, ``unit_que_copy_vs_merge_and_reuse``, ``top_model_wbuf_read_s1`` to ``_s13``
    * - 5
      - Reads of port 1 coalesce into slots of port 0 while port 1 holds
        RREADY low. The slots count only against port 0, so all 128 end up
@@ -60,7 +60,7 @@ Plan review
      - medium
      - A shared slot counts against every port with an undelivered response
        in it, and a port coalesces only below its cap.
-     - open
+     - ``top_coal_stall_s1``, ``unit_rdp_slot_cap_stalled_ports``
    * - 6
      - Half-line reads keep 4-sector ACTs ready on one rank, and an 8-sector
        ACT never finds 8 free activations in the window, so its request
@@ -68,7 +68,7 @@ Plan review
      - high
      - When the oldest age-capped request's ACT is refused for budget, no
        other ACT goes to that rank until it fits.
-     - open
+     - ``unit_sch_wide_act_behind_narrow``
    * - 7
      - RDLAT is lowered by one cycle under traffic. Every later read takes the
        beats of the read before it, which are valid codewords, and returns
@@ -77,7 +77,7 @@ Plan review
      - Timing and latency registers are shadowed and applied only once the
        data path has drained. A missing or unexpected beat fails every read
        in flight and pauses read issue until the return path is empty.
-     - open
+     - ``top_timing_update_s1`` and ``_s2``, ``top_timing_phy_offset_s1``, ``top_phy_delay_s1``
    * - 8
      - An RMW read loses its beat. The fill either never completes, so later
        reads of the word wait forever, or an idle all-zero beat, which is a
@@ -87,7 +87,7 @@ Plan review
      - A failed RMW read stores its words poisoned and a failed scrub is
        dropped. pv_wdp keeps word poison bits that the copy carries, and the
        read buffer keeps word error bits.
-     - open
+     - ``unit_rdp_missing_beat_fails_reads``, ``top_phy_drop_s1``, ``top_poison_write_s1``, ``top_model_poison_newest_s1``
    * - 9
      - With only the rank fed back, pick N+1 must block the whole rank after
        an ACT. A rank then gets one ACT per 8 nCK, 1.06 to 1.5 times full-row
@@ -96,7 +96,7 @@ Plan review
      - The feedback carries rank, bank group, bank, entry, phase and ACT cost,
        and pick N+1 applies the exact tRRD and window rules without blocking
        a rank.
-     - open
+     - ``unit_sch_sector_act_rate``, ``top_perf_act_s1``
    * - 10
      - Four ports stream sequential lines and oldest-first picks two column
        commands to one bank group in consecutive cycles. tCCD_L fails one pick
@@ -104,7 +104,7 @@ Plan review
      - high
      - Pick N+1 drops column candidates whose rank and bank group fail tCCD_L
        against the column command of cycle N.
-     - open
+     - ``unit_sch_seq_read_bandwidth``, ``top_perf_seq_s1``
    * - 11
      - At tFAW 34 nCK and tRC 74, 16 banks give at most 1.84 times the
        full-row activation rate, so a test timing set with a short tFAW cannot
@@ -112,7 +112,7 @@ Plan review
      - medium
      - The activation-rate target is measured at tFAW 48, tRRD_S 4,
        tRRD_L 8 and tRC 74, where full-row mode is window-limited.
-     - open
+     - ``top_perf_act_s1`` and ``unit_sch_sector_act_rate`` at the fixed timing set
    * - 12
      - Cycle 2 of the insertion pipeline chained the 4:1 QoS arbitration, the
        address mux, a 112-entry CAM and the hit reduction, about 20 gate
@@ -121,7 +121,7 @@ Plan review
      - Arbitration moves to cycle 1 on registered port valids, cycle 2 holds
        the predictor read and the CAMs, and the coverage check moves to
        cycle 3.
-     - open
+     - ``top_latency_s1`` (6 cycles); the timing of the stage is in ``make synth``
    * - 13
      - The pick loop resolved age cap, QoS class, hit and age after the
        feedback in about 16 gate levels, 2.8 ns.
@@ -129,20 +129,20 @@ Plan review
      - Age order and readiness are registered, and picks are computed per
        previous bank group in parallel and selected by the registered previous
        winner, about 9 levels.
-     - open
+     - ``make synth``
    * - 14
      - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
        bits, 50,000 to 80,000 cells in one unit.
      - medium
      - The data sits in eight 1R1W fakeregfile_64x64 lanes with bit write
        masks, and only byte valid and poison bits are flops.
-     - open
+     - ``make synth`` (the buffer maps to fakeregfile_64x64 lanes)
    * - 15
      - With a cap of 64 of 128 slots per port, two stalled ports hold every
        slot and the reads of a third port wait on them.
      - medium
      - Each port is capped at 32 slots, and RMW and scrub reads take no slot.
-     - open
+     - ``unit_rdp_slot_cap_stalled_ports``, ``top_port_stall_s1``
 
 Second review
 -------------
@@ -167,7 +167,7 @@ cases. Each held for the plan and was settled as shown.
      - A per-rank timer restarts at every REF and SRX and forces a refresh at
        8 x tREFI whatever the credit, so no gap exceeds 9 x tREFI. The device
        model checks the gap.
-     - open
+     - ``top_rev2_refgap_s1``, ``top_pwr_pd_refresh_s1`` and ``_s2``
    * - 2
      - In write mode, write bursts use the write buffer's only read port every
        cycle. A forwarded read that waits for it may copy after its write
@@ -176,7 +176,7 @@ cases. Each held for the plan and was settled as shown.
      - high
      - Write bursts win the port. A read whose copy had to wait repeats its
        CAM lookup and coverage check before copying.
-     - open
+     - ``top_rev2_forward_port_s1``, ``top_model_wbuf_read_s1`` to ``_s13``, ``unit_que_copy_vs_merge_and_reuse``
    * - 3
      - With no merge rule for the word poison bit, a clean partial write over
        a poisoned word can clear the poison of bytes it did not write, and a
@@ -186,7 +186,7 @@ cases. Each held for the plan and was settled as shown.
      - A clean write of all eight bytes clears poison and every other merge
        ORs it in. A fill poisons a word only when it supplies at least one of
        its bytes.
-     - open
+     - ``top_rev2_poison_merge_s1``, ``top_model_poison_newest_s1`` and ``_s2``, ``top_model_fill_poison_s1`` to ``_s31``
    * - 4
      - The predictor or a coalesced read widens a mask over a poisoned word
        that shares a beat with a good demanded word. The good read gets
@@ -195,7 +195,7 @@ cases. Each held for the plan and was settled as shown.
      - Each response keeps its demand mask. SLVERR is given only for bad
        demanded words, and bad undemanded words are cleared from that
        response's RUSER.
-     - open
+     - ``top_rev2_undemanded_s1``
    * - 5
      - Three high-QoS ports keep reads waiting and always have one below its
        slot cap, so they win every freed queue entry. The low-QoS port's read
@@ -204,7 +204,7 @@ cases. Each held for the plan and was settled as shown.
      - A read waiting at the port arbiter is aged, and once it reaches the age
        cap it wins the 4:1 arbitration whatever the QoS. Writes follow the
        same rule.
-     - open
+     - ``top_rev2_qos_starve_s1``
    * - 6
      - A newer write merges into a scrub entry and gets its B. A PHY read
        error then hits the scrub's fill, and dropping the scrub loses the
@@ -213,4 +213,4 @@ cases. Each held for the plan and was settled as shown.
      - On a PHY error a scrub entry is freed only when it has no valid bytes.
        Otherwise it is kept as a normal write and its still-partial words are
        stored poisoned.
-     - open
+     - ``top_rev2_scrub_phyerr_s1`` (fails, scrub not built)
