@@ -33,9 +33,11 @@ ci-test:
 step = ( $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log || echo FAIL >> $(RESULTS)/$(1).log
 
 # LINT
+# slang runs its default warning set as errors. Verilator -Wall covers unused and width checks,
+# with the one waiver in rtl/lint.vlt.
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module pv_top
-	$(SLANG) -f $(TOP_F) --top pv_top -Weverything -Wno-unused-param -Wno-implicit-net-port -q
+	$(SLANG) -f $(TOP_F) --top pv_top -q -Werror
 
 # ELABORATION CHECKS
 elab:
