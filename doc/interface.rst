@@ -791,7 +791,9 @@ completes every access at once with PSLVERR and no effect, and an access in
 flight when the core reset is asserted completes the same way. The DRAM is not
 refreshed while the core is in reset, so its contents are lost and software
 must run init again. A request offered in the first cycle after the reset ends
-waits for its ready and then completes normally.
+waits for its ready and then completes normally. The APB front end learns
+that the core reset has ended through a synchronizer, so an APB access in the
+first three ``pclk`` cycles after ``rst_n`` rises can still get PSLVERR.
 
 An APB reset (``presetn``) alone loses only the access in flight. A write in
 flight may or may not have reached its register. The core, its registers and
