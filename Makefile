@@ -56,7 +56,7 @@ summary:
 
 # One top-level test for a mutant run: mutant-test-top_<test>_s<seed>
 mutant-test-top_%:
-	@name=$$(echo $* | sed 's/_s[0-9]*$$//'); seed=$$(echo $* | sed 's/.*_s//'); \
+	@mkdir -p $(BUILD); name=$$(echo $* | sed 's/_s[0-9]*$$//'); seed=$$(echo $* | sed 's/.*_s//'); \
 	if ! $(MAKE) --no-print-directory tb-build > $(BUILD)/mutant_tb_build.log 2>&1; then \
 	  echo MUTANT-BUILD-ERROR; exit 1; \
 	fi; \
