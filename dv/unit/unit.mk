@@ -6,13 +6,14 @@ VERILATOR ?= verilator
 UNIT_BUILD   ?= $(BUILD)/unit
 UNIT_TIMEOUT ?= 300
 UNIT_SEED    ?= 1
-UNIT_TBS     := que rdp sch
+UNIT_TBS     := que rdp sch bst
 
 # Sources of each testbench
 UNIT_COMMON := $(shell sed -n '/^[^+]/p' rtl/pv_common.f 2>/dev/null)
 UNIT_RTL_que := $(wildcard rtl/pv_msk*.v) $(wildcard rtl/pv_que*.v)
 UNIT_RTL_rdp := $(wildcard rtl/pv_rdp*.v)
 UNIT_RTL_sch := $(wildcard rtl/pv_sch*.v) rtl/pv_bnk.v rtl/pv_act.v rtl/pv_bst.v
+UNIT_RTL_bst := rtl/pv_bst.v
 
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
@@ -23,6 +24,7 @@ UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mas
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate
+UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts
 
 # The benches unpack wide buses into fields on purpose, and include the whole configuration
 UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
