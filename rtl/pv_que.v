@@ -89,12 +89,11 @@ module pv_que (
   input wire clk;
   input wire rst_n;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PV_CFG_W-1:0] reg_cfg;  // age cap and coalescing enable
-  // Scrub requests are not taken in this build, so none is ever dropped.
+  input wire [PV_CFG_W-1:0] reg_cfg;  // age cap, coalescing and scrub enables
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire rdp_scrub_valid;
   input wire [PV_LINE_W-1:0] rdp_scrub_line;
   input wire [PV_MASK_W-1:0] rdp_scrub_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_PORTS-1:0] port_aw_valid;
   input wire [PV_PORTS*PV_LINE_W-1:0] port_aw_line;
   input wire [PV_PORTS*PV_LINE_STRB_W-1:0] port_aw_strb;
@@ -171,6 +170,7 @@ module pv_que (
   output wire [PV_RANKS-1:0] que_rank_pend;
 
   wire [PV_AGE_W-1:0] que_age_cap = reg_cfg[PV_CFG_AGE_CAP+:PV_AGE_W];
+  wire que_scrub_ask = rdp_scrub_valid && reg_cfg[PV_CFG_SCRUB_EN];
 
   // LOOKUPS AND FREE ENTRIES
   wire que_wq_rd_look_hit;
@@ -213,6 +213,8 @@ module pv_que (
   wire [PV_WQ_W-1:0] que_wi_go_entry;
   wire [PV_LINE_W-1:0] que_wi_go_line;
   wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
+  wire que_wi_go_scrub;
+  wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   wire que_wi_busy;
   wire [PV_WQ_W-1:0] que_wi_busy_entry;
   wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
@@ -220,6 +222,22 @@ module pv_que (
   wire [PV_WQ_W-1:0] que_wi_last_entry;
 
   reg [PV_RANKS-1:0] que_rank_pend_q;
+
+  // WORD STATE
+  // A scrub allocates without a merge, and the write buffer may show the entry's
+  // old words until the allocation is in the view, so they are ignored for a cycle.
+  wire [PV_WQ_DEPTH-1:0] que_wq_scrub_new;
+  reg [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_keep;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
+      que_word_keep[entry*PV_WORDS+:PV_WORDS] = {PV_WORDS{!que_wq_scrub_new[entry]}};
+    end
+  end
+
+  wire [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_full = wdp_word_full & que_word_keep;
+  wire [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_part = wdp_word_part & que_word_keep;
 
   pv_que_rins u_rins (
       .clk                 (clk),
@@ -251,8 +269,8 @@ module pv_que (
       .que_wi_go           (que_wi_go),
       .que_wi_go_line      (que_wi_go_line),
       .que_wi_go_entry     (que_wi_go_entry),
-      .wdp_word_full       (wdp_word_full),
-      .wdp_word_part       (wdp_word_part),
+      .wdp_word_full       (que_word_full),
+      .wdp_word_part       (que_word_part),
       .rdp_free_valid      (rdp_free_valid),
       .rdp_free_slot       (rdp_free_slot),
       .rdp_port_room       (rdp_port_room),
@@ -295,6 +313,10 @@ module pv_que (
       .port_aw_qos         (port_aw_qos),
       .que_aw_ready        (que_aw_ready),
       .que_aw_done         (que_aw_done),
+      .que_wi_scrub_valid  (que_scrub_ask),
+      .que_wi_scrub_line   (rdp_scrub_line),
+      .que_wi_scrub_mask   (rdp_scrub_mask),
+      .que_wi_scrub_drop   (que_scrub_drop),
       .wdp_wr_stall        (wdp_wr_stall),
       .sch_col_valid       (sch_col_valid),
       .sch_col_kind        (sch_col_kind),
@@ -315,6 +337,8 @@ module pv_que (
       .que_wi_go_entry     (que_wi_go_entry),
       .que_wi_go_line      (que_wi_go_line),
       .que_wi_go_qos       (que_wi_go_qos),
+      .que_wi_go_scrub     (que_wi_go_scrub),
+      .que_wi_go_scrub_mask(que_wi_go_scrub_mask),
       .que_wi_busy         (que_wi_busy),
       .que_wi_busy_entry   (que_wi_busy_entry),
       .que_wi_war_set      (que_wi_war_set),
@@ -387,6 +411,8 @@ module pv_que (
       .que_wq_go_entry     (que_wi_go_entry),
       .que_wq_go_line      (que_wi_go_line),
       .que_wq_go_qos       (que_wi_go_qos),
+      .que_wq_go_scrub     (que_wi_go_scrub),
+      .que_wq_go_scrub_mask(que_wi_go_scrub_mask),
       .que_wq_busy         (que_wi_busy),
       .que_wq_busy_entry   (que_wi_busy_entry),
       .que_wq_war_hold     (que_rq_war_hold),
@@ -402,8 +428,8 @@ module pv_que (
       .sch_col_valid       (sch_col_valid),
       .sch_col_kind        (sch_col_kind),
       .sch_col_entry       (sch_col_entry),
-      .wdp_word_full       (wdp_word_full),
-      .wdp_word_part       (wdp_word_part),
+      .wdp_word_full       (que_word_full),
+      .wdp_word_part       (que_word_part),
       .wdp_fill_done       (wdp_fill_done),
       .wdp_fill_done_entry (wdp_fill_done_entry),
       .rdp_fill_valid      (rdp_fill_valid),
@@ -414,6 +440,7 @@ module pv_que (
       .que_wq_rmw          (que_wq_rmw),
       .que_wq_capped       (que_wq_capped),
       .que_wq_alloc        (que_wq_alloc),
+      .que_wq_scrub_new    (que_wq_scrub_new),
       .que_wq_bank         (que_wq_bank),
       .que_wq_row          (que_wq_row),
       .que_wq_col          (que_wq_col),
@@ -432,7 +459,6 @@ module pv_que (
     end
   end
 
-  assign que_rank_pend  = que_rank_pend_q;
-  assign que_scrub_drop = 1'b0;
+  assign que_rank_pend = que_rank_pend_q;
 
 endmodule

@@ -11,6 +11,10 @@ module pv_que_wins (
     port_aw_qos,
     que_aw_ready,
     que_aw_done,
+    que_wi_scrub_valid,
+    que_wi_scrub_line,
+    que_wi_scrub_mask,
+    que_wi_scrub_drop,
     wdp_wr_stall,
     sch_col_valid,
     sch_col_kind,
@@ -31,6 +35,8 @@ module pv_que_wins (
     que_wi_go_entry,
     que_wi_go_line,
     que_wi_go_qos,
+    que_wi_go_scrub,
+    que_wi_go_scrub_mask,
     que_wi_busy,
     que_wi_busy_entry,
     que_wi_war_set,
@@ -58,6 +64,10 @@ module pv_que_wins (
   input wire [PV_PORTS*PV_AXI_QOS_W-1:0] port_aw_qos;
   output wire [PV_PORTS-1:0] que_aw_ready;
   output reg [PV_PORTS-1:0] que_aw_done;
+  input wire que_wi_scrub_valid;  // enabled scrub request
+  input wire [PV_LINE_W-1:0] que_wi_scrub_line;
+  input wire [PV_MASK_W-1:0] que_wi_scrub_mask;
+  output wire que_wi_scrub_drop;
   input wire wdp_wr_stall;
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
@@ -78,6 +88,8 @@ module pv_que_wins (
   output wire [PV_WQ_W-1:0] que_wi_go_entry;
   output wire [PV_LINE_W-1:0] que_wi_go_line;
   output wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
+  output wire que_wi_go_scrub;
+  output wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   output wire que_wi_busy;
   output wire [PV_WQ_W-1:0] que_wi_busy_entry;
   output wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
@@ -90,6 +102,15 @@ module pv_que_wins (
   output wire [PV_LINE_DATA_W-1:0] que_wm_data;
   output wire que_wm_poison;
 
+  localparam DROP_W = 3;
+
+  // SCRUB REGISTER
+  reg que_wi_scrub_q;
+  reg [PV_LINE_W-1:0] que_wi_scrub_line_q;
+  reg [PV_MASK_W-1:0] que_wi_scrub_mask_q;
+  reg [DROP_W-1:0] que_wi_drop_owed_q;  // drops not yet reported
+  reg que_wi_drop_q;
+
   // STAGE REGISTERS
   reg que_wi_valid_s2;
   reg [PV_PORT_W-1:0] que_wi_port_s2;
@@ -98,6 +119,8 @@ module pv_que_wins (
   reg [PV_LINE_DATA_W-1:0] que_wi_data_s2;
   reg que_wi_poison_s2;
   reg [PV_AXI_QOS_W-1:0] que_wi_qos_s2;
+  reg que_wi_scrub_s2;
+  reg [PV_MASK_W-1:0] que_wi_scrub_mask_s2;
   reg que_wi_valid_s3;
   reg [PV_PORT_W-1:0] que_wi_port_s3;
   reg [PV_LINE_W-1:0] que_wi_line_s3;
@@ -105,6 +128,8 @@ module pv_que_wins (
   reg [PV_LINE_DATA_W-1:0] que_wi_data_s3;
   reg que_wi_poison_s3;
   reg [PV_AXI_QOS_W-1:0] que_wi_qos_s3;
+  reg que_wi_scrub_s3;
+  reg [PV_MASK_W-1:0] que_wi_scrub_mask_s3;
   reg que_wi_hit_s3;
   reg [PV_WQ_W-1:0] que_wi_hit_entry_s3;
   reg [PV_RQ_DEPTH-1:0] que_wi_reads_s3;  // older reads of the line
@@ -126,11 +151,27 @@ module pv_que_wins (
   wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry] && !que_wi_picked;
   wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && (que_wi_merge || que_wq_free_any);
 
+  // A scrub does not wait for a free entry.
+  wire que_wi_scrub_full_s3 = que_wi_valid_s3 && que_wi_scrub_s3 && !que_wi_merge &&
+      !que_wq_free_any;
+
   // The stage behind moves only on a decision that does not wait for the
   // scheduler, which keeps sch_col off the AW ready path.
   wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && que_wq_free_any;
   wire que_wi_move_s2 = que_wi_valid_s2 && (!que_wi_valid_s3 || que_wi_sure_s3);
   wire que_wi_take = !que_wi_valid_s2 || que_wi_move_s2;
+
+  // A scrub goes ahead of the ports, straight into the stage when it is free and
+  // through the register otherwise. A scrub that finds the register still full
+  // is dropped.
+  wire que_wi_scrub_any = que_wi_scrub_q || que_wi_scrub_valid;
+  wire que_wi_take_port = que_wi_take && !que_wi_scrub_any;
+  wire que_wi_scrub_busy = que_wi_scrub_valid && que_wi_scrub_q && !que_wi_take;
+  wire que_wi_scrub_load = que_wi_scrub_valid && (que_wi_scrub_q ? que_wi_take : !que_wi_take);
+  wire [PV_LINE_W-1:0] que_wi_scrub_line_s1 = que_wi_scrub_q ? que_wi_scrub_line_q :
+      que_wi_scrub_line;
+  wire [PV_MASK_W-1:0] que_wi_scrub_mask_s1 = que_wi_scrub_q ? que_wi_scrub_mask_q :
+      que_wi_scrub_mask;
 
   // Reads written into the read queue in this cycle are older than the write.
   wire que_wi_new_read_s2 = que_ri_alloc && (que_ri_line == que_wi_line_s2);
@@ -148,11 +189,11 @@ module pv_que_wins (
       .arb_req    (port_aw_valid),
       .arb_qos    (port_aw_qos),
       .arb_age_cap(que_wi_age_cap),
-      .arb_accept (que_wi_take),
+      .arb_accept (que_wi_take_port),
       .arb_grant  (que_wi_grant)
   );
 
-  assign que_aw_ready = que_wi_grant & {PV_PORTS{que_wi_take}};
+  assign que_aw_ready = que_wi_grant & {PV_PORTS{que_wi_take_port}};
 
   always @(*) begin
     que_wi_grant_port = {PV_PORT_W{1'b0}};
@@ -163,6 +204,39 @@ module pv_que_wins (
     end
   end
 
+  // SCRUB REQUEST AND DROPS
+  // Two scrubs can be dropped in one cycle, one here and one in the insertion
+  // stage, so the drops are owed and reported one a cycle. The count saturates
+  // rather than wraps under a long storm of corrected reads.
+  wire [DROP_W:0] que_wi_drop_sum = {1'b0, que_wi_drop_owed_q} +
+      {{DROP_W{1'b0}}, que_wi_scrub_busy} + {{DROP_W{1'b0}}, que_wi_scrub_full_s3};
+  wire que_wi_drop_out = (que_wi_drop_sum != {(DROP_W + 1) {1'b0}});
+  wire [DROP_W:0] que_wi_drop_left = que_wi_drop_sum - {{DROP_W{1'b0}}, que_wi_drop_out};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_wi_scrub_q      <= 1'b0;
+      que_wi_scrub_line_q <= {PV_LINE_W{1'b0}};
+      que_wi_scrub_mask_q <= {PV_MASK_W{1'b0}};
+      que_wi_drop_owed_q  <= {DROP_W{1'b0}};
+      que_wi_drop_q       <= 1'b0;
+    end else begin
+      if (que_wi_scrub_load) begin
+        que_wi_scrub_q      <= 1'b1;
+        que_wi_scrub_line_q <= que_wi_scrub_line;
+        que_wi_scrub_mask_q <= que_wi_scrub_mask;
+      end else if (que_wi_take) begin
+        que_wi_scrub_q <= 1'b0;
+      end
+
+      que_wi_drop_owed_q <= que_wi_drop_left[DROP_W] ? {DROP_W{1'b1}} :
+          que_wi_drop_left[DROP_W-1:0];
+      que_wi_drop_q <= que_wi_drop_out;
+    end
+  end
+
+  assign que_wi_scrub_drop = que_wi_drop_q;
+
   // PIPELINE CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,6 +244,8 @@ module pv_que_wins (
       que_wi_valid_s3      <= 1'b0;
       que_wi_port_s2       <= {PV_PORT_W{1'b0}};
       que_wi_port_s3       <= {PV_PORT_W{1'b0}};
+      que_wi_scrub_s2      <= 1'b0;
+      que_wi_scrub_s3      <= 1'b0;
       que_wi_hit_s3        <= 1'b0;
       que_wi_hit_entry_s3  <= {PV_WQ_W{1'b0}};
       que_wi_reads_s3      <= {PV_RQ_DEPTH{1'b0}};
@@ -179,19 +255,21 @@ module pv_que_wins (
       que_aw_done          <= {PV_PORTS{1'b0}};
     end else begin
       if (que_wi_take) begin
-        que_wi_valid_s2 <= |que_wi_grant;
+        que_wi_valid_s2 <= que_wi_scrub_any || (|que_wi_grant);
         que_wi_port_s2  <= que_wi_grant_port;
+        que_wi_scrub_s2 <= que_wi_scrub_any;
       end
 
       if (que_wi_move_s2) begin
         que_wi_valid_s3 <= 1'b1;
         que_wi_port_s3 <= que_wi_port_s2;
+        que_wi_scrub_s3 <= que_wi_scrub_s2;
         que_wi_hit_s3 <= que_wq_wr_look_hit;
         que_wi_hit_entry_s3 <= que_wq_wr_look_entry;
         que_wi_last_match_s3 <= (que_wi_line_s2 == que_wi_line_s3);
         que_wi_reads_s3     <= que_rq_look_match |
             (que_wi_new_read_vec & {PV_RQ_DEPTH{que_wi_new_read_s2}});
-      end else if (que_wi_go_s3) begin
+      end else if (que_wi_go_s3 || que_wi_scrub_full_s3) begin
         que_wi_valid_s3 <= 1'b0;
       end else if (que_wi_valid_s3) begin
         // Keep the lookup current while waiting
@@ -206,52 +284,65 @@ module pv_que_wins (
       que_wi_last_entry <= que_wi_go_entry;
 
       for (port = 0; port < PV_PORTS; port = port + 1) begin
-        que_aw_done[port] <= que_wi_go_s3 && (que_wi_port_s3 == port[PV_PORT_W-1:0]);
+        que_aw_done[port] <= que_wi_go_s3 && !que_wi_scrub_s3 &&
+            (que_wi_port_s3 == port[PV_PORT_W-1:0]);
       end
     end
   end
 
   // PAYLOAD
+  // A scrub takes its line, mask and a zero QoS, and its bytes are never written.
   always @(posedge clk) begin
     if (que_wi_take) begin
-      que_wi_line_s2   <= port_aw_line[que_wi_grant_port*PV_LINE_W+:PV_LINE_W];
       que_wi_strb_s2   <= port_aw_strb[que_wi_grant_port*PV_LINE_STRB_W+:PV_LINE_STRB_W];
       que_wi_data_s2   <= port_aw_data[que_wi_grant_port*PV_LINE_DATA_W+:PV_LINE_DATA_W];
       que_wi_poison_s2 <= port_aw_poison[que_wi_grant_port];
-      que_wi_qos_s2    <= port_aw_qos[que_wi_grant_port*PV_AXI_QOS_W+:PV_AXI_QOS_W];
+      if (que_wi_scrub_any) begin
+        que_wi_line_s2       <= que_wi_scrub_line_s1;
+        que_wi_qos_s2        <= {PV_AXI_QOS_W{1'b0}};
+        que_wi_scrub_mask_s2 <= que_wi_scrub_mask_s1;
+      end else begin
+        que_wi_line_s2       <= port_aw_line[que_wi_grant_port*PV_LINE_W+:PV_LINE_W];
+        que_wi_qos_s2        <= port_aw_qos[que_wi_grant_port*PV_AXI_QOS_W+:PV_AXI_QOS_W];
+        que_wi_scrub_mask_s2 <= {PV_MASK_W{1'b0}};
+      end
     end
     if (que_wi_move_s2) begin
-      que_wi_line_s3   <= que_wi_line_s2;
-      que_wi_strb_s3   <= que_wi_strb_s2;
-      que_wi_data_s3   <= que_wi_data_s2;
-      que_wi_poison_s3 <= que_wi_poison_s2;
-      que_wi_qos_s3    <= que_wi_qos_s2;
+      que_wi_line_s3       <= que_wi_line_s2;
+      que_wi_strb_s3       <= que_wi_strb_s2;
+      que_wi_data_s3       <= que_wi_data_s2;
+      que_wi_poison_s3     <= que_wi_poison_s2;
+      que_wi_qos_s3        <= que_wi_qos_s2;
+      que_wi_scrub_mask_s3 <= que_wi_scrub_mask_s2;
     end
   end
 
   // LOOKUPS
-  assign que_wq_wr_look_line = que_wi_line_s2;
-  assign que_rq_look_line    = que_wi_line_s2;
+  assign que_wq_wr_look_line  = que_wi_line_s2;
+  assign que_rq_look_line     = que_wi_line_s2;
 
   // MERGE OR ALLOCATE
-  assign que_wi_go           = que_wi_go_s3;
-  assign que_wi_go_alloc     = !que_wi_merge;
-  assign que_wi_go_entry     = que_wi_merge ? que_wi_hit_entry : que_wq_free_entry;
-  assign que_wi_go_line      = que_wi_line_s3;
-  assign que_wi_go_qos       = que_wi_qos_s3;
+  assign que_wi_go            = que_wi_go_s3;
+  assign que_wi_go_alloc      = !que_wi_merge;
+  assign que_wi_go_entry      = que_wi_merge ? que_wi_hit_entry : que_wq_free_entry;
+  assign que_wi_go_line       = que_wi_line_s3;
+  assign que_wi_go_qos        = que_wi_qos_s3;
+  assign que_wi_go_scrub      = que_wi_scrub_s3;
+  assign que_wi_go_scrub_mask = que_wi_scrub_mask_s3;
 
   // The target entry is not issued while a write waits to merge into it.
-  assign que_wi_busy         = que_wi_valid_s3 && que_wi_hit;
-  assign que_wi_busy_entry   = que_wi_hit_entry;
+  assign que_wi_busy          = que_wi_valid_s3 && que_wi_hit;
+  assign que_wi_busy_entry    = que_wi_hit_entry;
 
   // The read queue ignores the bits of reads that have issued.
-  assign que_wi_war_set      = que_wi_reads_s3 & {PV_RQ_DEPTH{que_wi_go_s3}};
+  assign que_wi_war_set       = que_wi_reads_s3 & {PV_RQ_DEPTH{que_wi_go_s3}};
 
-  assign que_wm_valid        = que_wi_go_s3;
-  assign que_wm_entry        = que_wi_go_entry;
-  assign que_wm_alloc        = !que_wi_merge;
-  assign que_wm_strb         = que_wi_strb_s3;
-  assign que_wm_data         = que_wi_data_s3;
-  assign que_wm_poison       = que_wi_poison_s3;
+  // A scrub writes nothing to the buffer, which clears an entry when it drains.
+  assign que_wm_valid         = que_wi_go_s3 && !que_wi_scrub_s3;
+  assign que_wm_entry         = que_wi_go_entry;
+  assign que_wm_alloc         = !que_wi_merge;
+  assign que_wm_strb          = que_wi_strb_s3;
+  assign que_wm_data          = que_wi_data_s3;
+  assign que_wm_poison        = que_wi_poison_s3;
 
 endmodule

@@ -8,6 +8,8 @@ module pv_que_wq (
     que_wq_go_entry,
     que_wq_go_line,
     que_wq_go_qos,
+    que_wq_go_scrub,
+    que_wq_go_scrub_mask,
     que_wq_busy,
     que_wq_busy_entry,
     que_wq_war_hold,
@@ -35,6 +37,7 @@ module pv_que_wq (
     que_wq_rmw,
     que_wq_capped,
     que_wq_alloc,
+    que_wq_scrub_new,
     que_wq_bank,
     que_wq_row,
     que_wq_col,
@@ -58,6 +61,8 @@ module pv_que_wq (
   input wire [PV_WQ_W-1:0] que_wq_go_entry;
   input wire [PV_LINE_W-1:0] que_wq_go_line;
   input wire [PV_AXI_QOS_W-1:0] que_wq_go_qos;
+  input wire que_wq_go_scrub;  // the insertion is a scrub with no bytes
+  input wire [PV_MASK_W-1:0] que_wq_go_scrub_mask;
   input wire que_wq_busy;  // a write in the insertion stage targets this entry
   input wire [PV_WQ_W-1:0] que_wq_busy_entry;
   input wire [N-1:0] que_wq_war_hold;
@@ -85,6 +90,7 @@ module pv_que_wq (
   output reg [N-1:0] que_wq_rmw;
   output wire [N-1:0] que_wq_capped;
   output wire [N-1:0] que_wq_alloc;
+  output wire [N-1:0] que_wq_scrub_new;  // allocated by a scrub in the previous cycle
   output reg [N*PV_BANK_W-1:0] que_wq_bank;
   output reg [N*PV_ROW_W-1:0] que_wq_row;
   output reg [N*PV_COL_W-1:0] que_wq_col;
@@ -99,9 +105,11 @@ module pv_que_wq (
   reg [N*PV_AXI_QOS_W-1:0] que_wq_qos_q;
   reg [N-1:0] que_wq_pend_q;  // RMW read issued, fill not yet written
   reg [N-1:0] que_wq_lost_q;  // RMW read lost to a PHY error
+  reg [N*PV_MASK_W-1:0] que_wq_scrub_q;  // corrected words to read back
   reg [N*PV_AGE_W-1:0] que_wq_age_q;
   reg [N-1:0] que_wq_capped_q;
   reg [N-1:0] que_wq_alloc_q;
+  reg [N-1:0] que_wq_scrub_new_q;
   reg [PV_WQ_W:0] que_wq_count_q;
   reg [PV_WQ_W:0] que_wq_rmw_count_q;
 
@@ -130,10 +138,13 @@ module pv_que_wq (
   wire [N-1:0] que_wq_lost_dec = {{(N - 1) {1'b0}}, que_wq_fill_lost} << rdp_fill_entry;
   wire [N-1:0] que_wq_busy_dec = {{(N - 1) {1'b0}}, que_wq_busy} << que_wq_busy_entry;
   wire [N-1:0] que_wq_alloc_dec = que_wq_go_dec & {N{que_wq_go_alloc}};
+  wire [N-1:0] que_wq_port_dec = que_wq_go_dec & {N{!que_wq_go_scrub}};
 
   reg [N-1:0] que_wq_rd_match;
   reg [N-1:0] que_wq_wr_match;
   reg [PV_MASK_W-1:0] que_wq_part_eff;
+  reg [PV_MASK_W-1:0] que_wq_scrub_want;
+  reg [PV_MASK_W-1:0] que_wq_want;
   reg [PV_MASK_W-1:0] que_wq_bytes;
   reg [PV_LINE_W-1:0] que_wq_line;
   integer entry;
@@ -141,17 +152,20 @@ module pv_que_wq (
   // ENTRY UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      que_wq_valid_q  <= {N{1'b0}};
-      que_wq_line_q   <= {(N * PV_LINE_W) {1'b0}};
-      que_wq_qos_q    <= {(N * PV_AXI_QOS_W) {1'b0}};
-      que_wq_pend_q   <= {N{1'b0}};
-      que_wq_lost_q   <= {N{1'b0}};
-      que_wq_age_q    <= {(N * PV_AGE_W) {1'b0}};
-      que_wq_capped_q <= {N{1'b0}};
-      que_wq_alloc_q  <= {N{1'b0}};
+      que_wq_valid_q     <= {N{1'b0}};
+      que_wq_line_q      <= {(N * PV_LINE_W) {1'b0}};
+      que_wq_qos_q       <= {(N * PV_AXI_QOS_W) {1'b0}};
+      que_wq_pend_q      <= {N{1'b0}};
+      que_wq_lost_q      <= {N{1'b0}};
+      que_wq_scrub_q     <= {(N * PV_MASK_W) {1'b0}};
+      que_wq_age_q       <= {(N * PV_AGE_W) {1'b0}};
+      que_wq_capped_q    <= {N{1'b0}};
+      que_wq_alloc_q     <= {N{1'b0}};
+      que_wq_scrub_new_q <= {N{1'b0}};
     end else begin
       for (entry = 0; entry < N; entry = entry + 1) begin
         que_wq_alloc_q[entry] <= que_wq_alloc_dec[entry];
+        que_wq_scrub_new_q[entry] <= que_wq_alloc_dec[entry] && que_wq_go_scrub;
 
         // Age
         if (que_wq_alloc_dec[entry]) begin
@@ -191,10 +205,20 @@ module pv_que_wq (
         end
 
         // A new merge gets its own RMW read, so the lost one is retried with it.
-        if (que_wq_go_dec[entry]) begin
+        if (que_wq_port_dec[entry]) begin
           que_wq_lost_q[entry] <= 1'b0;
         end else if (que_wq_lost_dec[entry]) begin
           que_wq_lost_q[entry] <= 1'b1;
+        end
+
+        // A lost scrub read is not retried, and its empty words are never written.
+        if (que_wq_alloc_dec[entry]) begin
+          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <= que_wq_go_scrub_mask;
+        end else if (que_wq_go_dec[entry]) begin
+          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <=
+              que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] | que_wq_go_scrub_mask;
+        end else if (que_wq_lost_dec[entry]) begin
+          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <= {PV_MASK_W{1'b0}};
         end
       end
     end
@@ -256,12 +280,15 @@ module pv_que_wq (
           wdp_word_part[entry*PV_WORDS+:PV_WORDS];
       // After a lost RMW read the partial words are written poisoned.
       que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{!que_wq_lost_q[entry]}};
+      que_wq_scrub_want = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] &
+          ~wdp_word_full[entry*PV_WORDS+:PV_WORDS];
+      que_wq_want = que_wq_part_eff | que_wq_scrub_want;
       que_wq_ready[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_part_eff == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
+          (que_wq_want == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
           !que_wq_war_hold[entry] && !que_wq_busy_dec[entry];
       que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_part_eff != {PV_MASK_W{1'b0}}) && que_wq_rmw_room;
-      que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_part_eff;
+          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_room;
+      que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
       que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
@@ -276,10 +303,11 @@ module pv_que_wq (
     end
   end
 
-  assign que_wq_valid  = que_wq_valid_q;
-  assign que_wq_capped = que_wq_capped_q;
-  assign que_wq_alloc  = que_wq_alloc_q;
-  assign que_wq_qos    = que_wq_qos_q;
-  assign que_wq_count  = que_wq_count_q;
+  assign que_wq_valid     = que_wq_valid_q;
+  assign que_wq_capped    = que_wq_capped_q;
+  assign que_wq_alloc     = que_wq_alloc_q;
+  assign que_wq_scrub_new = que_wq_scrub_new_q;
+  assign que_wq_qos       = que_wq_qos_q;
+  assign que_wq_count     = que_wq_count_q;
 
 endmodule

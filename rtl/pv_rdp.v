@@ -220,11 +220,6 @@ module pv_rdp (
   assign rdp_fill_ue     = ret_ue_s2;
   assign rdp_fill_phyerr = ret_err_s2;
 
-  // No scrub is requested, so a corrected word is fixed only in the returned data.
-  assign rdp_scrub_valid = 1'b0;
-  assign rdp_scrub_line  = {PV_LINE_W{1'b0}};
-  assign rdp_scrub_mask  = {PV_MASK_W{1'b0}};
-
   // COPY FIFO
   wire                      cfifo_valid;
   wire [       CFIFO_W-1:0] cfifo_head;
@@ -586,5 +581,30 @@ module pv_rdp (
   assign rdp_ue_valid = ue_valid_q;
   assign rdp_ue_line  = ue_line_q;
   assign rdp_ue_info  = ue_info_q;
+
+  // SCRUB REQUEST
+  // Only a burst for an AXI read asks, and pv_que applies the scrub enable.
+  reg                  scrub_valid_q;
+  reg  [PV_LINE_W-1:0] scrub_line_q;
+  reg  [PV_MASK_W-1:0] scrub_mask_q;
+  wire                 scrub_ask = event_ok & ce_any & (ret_kind_s2 == PV_KIND_RD);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_valid_q <= 1'b0;
+      scrub_line_q  <= {PV_LINE_W{1'b0}};
+      scrub_mask_q  <= {PV_MASK_W{1'b0}};
+    end else begin
+      scrub_valid_q <= scrub_ask;
+      if (scrub_ask) begin
+        scrub_line_q <= ret_line_s2;
+        scrub_mask_q <= ret_ce_s2;
+      end
+    end
+  end
+
+  assign rdp_scrub_valid = scrub_valid_q;
+  assign rdp_scrub_line  = scrub_line_q;
+  assign rdp_scrub_mask  = scrub_mask_q;
 
 endmodule

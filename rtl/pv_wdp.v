@@ -152,10 +152,13 @@ module pv_wdp (
         fill_old_poison = wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS];
       end
     end
+    // A lost fill completes only the partial words. A word with no valid byte stays
+    // empty, so that a scrub word is not written back poisoned.
     for (word_idx = 0; word_idx < PV_WORDS; word_idx = word_idx + 1) begin
       fill_byte_en[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES] =
           ~fill_old_valid[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES] &
-          {PV_WORD_BYTES{fill_mask[word_idx]}};
+          {PV_WORD_BYTES{fill_mask[word_idx] &
+          (~fill_phyerr | (|fill_old_valid[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES]))}};
       fill_new_poison[word_idx] = fill_old_poison[word_idx] |
           ((|fill_byte_en[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES]) &
            (fill_ue[word_idx] | fill_phyerr));
@@ -189,7 +192,29 @@ module pv_wdp (
     end
   end
 
+  // DRAIN COMMAND REGISTER
+  reg                  drain_rd_q;
+  reg  [  PV_WQ_W-1:0] drain_entry_q;
+  reg  [PV_MASK_W-1:0] drain_mask_q;
+  wire                 drain_start = sch_col_valid & (sch_col_kind == PV_KIND_WR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_rd_q    <= 1'b0;
+      drain_entry_q <= {PV_WQ_W{1'b0}};
+      drain_mask_q  <= {PV_MASK_W{1'b0}};
+    end else begin
+      drain_rd_q <= drain_start;
+      if (drain_start) begin
+        drain_entry_q <= sch_col_entry[PV_WQ_W-1:0];
+        drain_mask_q  <= sch_col_mask;
+      end
+    end
+  end
+
   // BYTE VALID AND POISON
+  // A drained entry is left empty, because a scrub allocates without a merge.
+  // Its poison is kept one cycle longer for the drain read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdp_byte_valid_q <= {(PV_WQ_DEPTH * PV_LINE_STRB_W) {1'b0}};
@@ -208,6 +233,13 @@ module pv_wdp (
           wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <=
               wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | fill_byte_en;
           wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= fill_new_poison;
+        end else begin
+          if (drain_start && sch_col_entry[PV_WQ_W-1:0] == entry_idx[PV_WQ_W-1:0]) begin
+            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <= {PV_LINE_STRB_W{1'b0}};
+          end
+          if (drain_rd_q && drain_entry_q == entry_idx[PV_WQ_W-1:0]) begin
+            wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= {PV_WORDS{1'b0}};
+          end
         end
       end
     end
@@ -261,26 +293,6 @@ module pv_wdp (
   always @(*) begin
     for (byte_idx = 0; byte_idx < PV_LINE_STRB_W; byte_idx = byte_idx + 1) begin
       ram_wr_mask[byte_idx*8+:8] = {8{ram_wr_byte_en[byte_idx]}};
-    end
-  end
-
-  // DRAIN COMMAND REGISTER
-  reg                  drain_rd_q;
-  reg  [  PV_WQ_W-1:0] drain_entry_q;
-  reg  [PV_MASK_W-1:0] drain_mask_q;
-  wire                 drain_start = sch_col_valid & (sch_col_kind == PV_KIND_WR);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_rd_q    <= 1'b0;
-      drain_entry_q <= {PV_WQ_W{1'b0}};
-      drain_mask_q  <= {PV_MASK_W{1'b0}};
-    end else begin
-      drain_rd_q <= drain_start;
-      if (drain_start) begin
-        drain_entry_q <= sch_col_entry[PV_WQ_W-1:0];
-        drain_mask_q  <= sch_col_mask;
-      end
     end
   end
 
