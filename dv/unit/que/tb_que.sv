@@ -426,8 +426,9 @@ module tb_que;
           wb_poison[e] = '0;
           wb_picked[e] = 1'b0;
         end
-        if (!wb_scrub[e]) scrub_entries++;
-        if (!wb_scrub[e] && fresh_scrub.exists(wq_line(e))) fresh_entries++;
+        // An entry freed from one scrub can be taken by the next, so count every allocation with no merge.
+        if (wm_at[e] < cycle - 1) scrub_entries++;
+        if (wm_at[e] < cycle - 1 && fresh_scrub.exists(wq_line(e))) fresh_entries++;
         wb_scrub[e] = 1'b1;
         wb_line[e] = wq_line(e);
       end
