@@ -425,6 +425,18 @@ rdp_scrub_valid            1         pulse: ask for a scrub of rdp_scrub_mask in
 que_scrub_drop             1         pulse: a scrub found the write queue full and was dropped
 =========================  ========  =========================================================
 
+pv_rdp raises a scrub request for every corrected error of an error-free RD
+burst, and pv_que applies ``CTRL.SCRUB_EN``. A scrub enters the write
+insertion stages ahead of the port writes, through a one-entry register, and
+uses the same lookup and bypass, so the one-open-entry-per-line rule holds for
+it too. It either joins the open entry of its line or takes a free entry with
+no valid bytes and no que_wm merge. Either way the entry records the scrub
+words, and que_wq_rmw_mask holds the partial words plus the scrub words that
+are not yet full. Because a scrub allocates without a merge, pv_wdp clears an
+entry's byte-valid bits at its WR column command and its poison bits a cycle
+later. A lost fill completes only words that already had a valid byte, so a
+scrub-only entry is freed without a write.
+
 Queue view, pv_que to pv_sch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

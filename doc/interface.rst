@@ -656,7 +656,8 @@ corrected error                            corrected data, OKAY, logged in CE_AD
 uncorrectable error or poison              raw data, SLVERR on each R beat holding a demanded bad word,
                                            logged in UE_ADDR and UE_INFO, UE_CNT incremented,
                                            ``IRQ_STAT.UE`` set
-scrub finding the write queue full         dropped, DROP_CNT incremented, ``IRQ_STAT.DROP`` set
+scrub finding the write queue full, or     dropped, DROP_CNT incremented, ``IRQ_STAT.DROP`` set
+arriving while an earlier scrub waits
 PHY read beat missing or unexpected        PHY_CNT incremented, ``IRQ_STAT.PHY`` set, reads in flight fail
                                            as below
 APB to an unmapped address                 PSLVERR, no effect

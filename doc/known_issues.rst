@@ -9,24 +9,33 @@ known, so it does not fail CI.
 Failing tests
 -------------
 
-- ``top_ecc_ce_s1``: corrected errors are corrected, counted and logged, but
-  no scrub is written back, because scrub is not built yet.
-- ``top_rev2_scrub_phyerr_s1``: the case needs a scrub entry that a PHY error
-  meets during its fill, and scrub is not built yet.
-- ``top_model_scrub_drop_s2``: the PHY error is meant to meet the scrub's
-  re-read, and scrub is not built yet. Its data checks pass.
-- ``unit_que_scrub_vs_newer_write``: pv_que takes no scrub request, because
-  scrub is not built yet.
-- ``unit_rdp_decode_corrected``, ``unit_rdp_cpl_latency``,
-  ``unit_rdp_missing_beat_fails_reads`` and ``unit_rdp_random_traffic``: each
-  also expects a scrub request after a corrected error, and pv_rdp raises none
-  yet. Their other checks pass.
+- ``top_rev2_scrub_phyerr_s1``: when the PHY drops a beat, the RMW read of a
+  partial write to the same line can be in flight, and the specification then
+  stores its still-partial word poisoned. The test's scoreboard does not
+  predict that poison and flags the SLVERR. The test needs to follow the
+  specification here.
+
+Surviving mutants
+-----------------
+
+Each of these rows of ``dv/mutants/mutants.tsv`` survived its test and needs a
+new test. Their CI results are counted as known.
+
+- ``mutant_2``: the read-entry reservation of pv_que also fires without a
+  read in its entry-write stage, and no test sees the entry it holds back.
+- ``mutant_11``: the refresh rotation pointer in pv_pwr also moves at the
+  PREA before a refresh, so no test sees a REF without PREA leave it behind.
+- ``mutant_22``: no test writes IRQ_STAT to clear a bit and then writes
+  another register while an interrupt is pending.
+- ``mutant_25``: the reset value of a per-ID flag in pv_port is not seen by
+  any test.
+- ``mutant_26``: no test rewrites the QOS register with bits cleared.
+- ``mutant_28``: the default rank of the refresh sequencer in pv_pwr is not
+  seen by any test.
 
 Features not yet built
 ----------------------
 
-- Scrub of corrected words. pv_rdp never raises ``rdp_scrub_valid`` and pv_que
-  takes no scrub, so DROP_CNT never counts. ``CTRL.SCRUB_EN`` has no effect.
 - The sector predictor. pv_msk passes the demand mask through, and
   ``CTRL.PRED_EN`` and the ARUSER signature have no effect.
 - QoS ordering inside pv_sch. QoS is applied at the 4:1 read and write
@@ -52,5 +61,9 @@ Weaknesses
   wastes its slot. ACT and PRE to a bank wait one extra cycle after any
   command to that bank, and only one rank can be under the starvation guard at
   a time.
+- ``bst_col_ahead`` of pv_bst predicts the earliest phase one cycle on
+  rather than two, so the readiness stage sees some column commands later
+  than they become legal. The bundle stage checks the exact rules, so nothing
+  illegal is issued, but a column command can lose a cycle.
 - A single-line read burst is accepted at one every two cycles a port, because
   ARREADY waits for the split register.

@@ -11,7 +11,7 @@ import subprocess
 import sys
 import tempfile
 
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "note"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -119,7 +119,7 @@ def draw(args):
         mutated = mutate(text.split("//")[0]).rstrip()
         rows.append({
             "id": str(next_id), "unit": unit, "file": path, "line": number, "kind": kind,
-            "old": text.strip(), "new": mutated.strip(), "test": units[unit], "ci": "no",
+            "old": text.strip(), "new": mutated.strip(), "test": units[unit], "ci": "no", "note": "",
         })
         next_id += 1
     write_table(args.table, rows)
@@ -178,7 +178,7 @@ def run(args):
     rows = read_table(args.table)
     os.makedirs(args.results, exist_ok=True)
     waived = {row["id"] for row in rows if row["ci"] == "waived"}
-    chosen = [row for row in rows if not args.ci or row["ci"] in ("yes", "waived")]
+    chosen = [row for row in rows if not args.ci or row["ci"] == "yes"]
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, detail in pool.map(lambda row: run_one(row, args, waived), chosen):

@@ -12,6 +12,9 @@ export SDC_FILE             = $(ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# Units are mapped one by one, because ABC on the flat design does not finish within an hour.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE    :=
 
 # Register-file macros behind pv_ram_1r1w

@@ -26,7 +26,8 @@ the sectors of a row that the mask selects and moves only the words it names.
 - Demand masks from ARUSER or the address, write masks from WSTRB and AWUSER.
 - Read and write queues of 64 and 48 lines with write merging, read-after-write
   forwarding, read-modify-write for partial words and read coalescing.
-- SECDED ECC on every beat, poison, error logs and counters.
+- SECDED ECC on every beat, poison, scrub of corrected words, error logs and
+  counters.
 - Init, refresh with postponement, pull-in and a forced refresh that bounds
   every gap, idle power-down and self-refresh on a request and acknowledge
   handshake.
@@ -35,7 +36,7 @@ the sectors of a row that the mask selects and moves only the words it names.
 - Verilog-2005, written for one clock near 400 MHz on ASAP7, with a 1:4
   DFI-style PHY interface.
 
-The sector predictor and the scrub of corrected words are not built yet.
+The sector predictor is not built yet.
 `doc/known_issues.rst` lists these and every other open item.
 
 The ports and registers are specified in `doc/interface.rst`, the
