@@ -25,6 +25,10 @@ new test. Their CI results are counted as known.
   read in its entry-write stage, and no test sees the entry it holds back.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr also moves at the
   PREA before a refresh, so no test sees a REF without PREA leave it behind.
+- ``mutant_16``: the default word index of the CE log in pv_rdp is used only
+  when no word has a corrected error, and then the log is not loaded, so the
+  row reads as equivalent. An eqy run split pv_rdp into 13,821 partitions and
+  was stopped unfinished, so the equivalence is not proved.
 - ``mutant_22``: no test writes IRQ_STAT to clear a bit and then writes
   another register while an interrupt is pending.
 - ``mutant_25``: the reset value of a per-ID flag in pv_port is not seen by
