@@ -121,7 +121,7 @@ Plan review
      - Arbitration moves to cycle 1 on registered port valids, cycle 2 holds
        the predictor read and the CAMs, and the coverage check moves to
        cycle 3.
-     - ``top_latency_s1`` (6 cycles); the timing of the stage is in ``make synth``
+     - ``top_latency_s1`` (6 cycles). The timing of the stage is open, because ``make synth`` has not finished.
    * - 13
      - The pick loop resolved age cap, QoS class, hit and age after the
        feedback in about 16 gate levels, 2.8 ns.
@@ -129,14 +129,14 @@ Plan review
      - Age order and readiness are registered, and picks are computed per
        previous bank group in parallel and selected by the registered previous
        winner, about 9 levels.
-     - ``make synth``
+     - open, because ``make synth`` has not finished
    * - 14
      - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
        bits, 50,000 to 80,000 cells in one unit.
      - medium
      - The data sits in eight 1R1W fakeregfile_64x64 lanes with bit write
        masks, and only byte valid and poison bits are flops.
-     - ``make synth`` (the buffer maps to fakeregfile_64x64 lanes)
+     - the buffer maps to fakeregfile_64x64 lanes behind ``pv_ram_1r1w``. The cell count is open, because ``make synth`` has not finished.
    * - 15
      - With a cap of 64 of 128 slots per port, two stalled ports hold every
        slot and the reads of a third port wait on them.

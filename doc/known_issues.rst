@@ -44,6 +44,11 @@ Features not yet built
   ``CTRL.PRED_EN`` and the ARUSER signature have no effect.
 - QoS ordering inside pv_sch. QoS is applied at the 4:1 read and write
   arbiters only, with an age cap on each waiting request.
+- Timing at 400 MHz has not been measured. ``make synth`` on the full design
+  was tried twice: flat, ABC was still mapping when the one-hour limit stopped
+  it, and with the units mapped one by one, ABC took about seven minutes for
+  pv_act alone and the run did not finish in the time left. No slack figure
+  exists yet.
 - The coverage and formal targets that CI takes on once every unit runs at
   the top level, and ``make pnr``, which has not been run.
 

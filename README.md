@@ -66,4 +66,4 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | single-sector activation rate against full-row mode | at least 2x | 2.31x | `make test` (top_perf_act_s1) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | not yet measured | `make synth` |
+| clock at the slow ASAP7 corner | 400 MHz | not measured, synthesis did not finish | `make synth` |
