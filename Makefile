@@ -9,6 +9,7 @@ export TMPDIR ?= /tmp
 
 TOP_F  := rtl/pv_top.f
 RESULTS := $(BUILD)/results
+SUMMARY  = scripts/summary.sh $(RESULTS) doc/known_issues.rst
 
 .PHONY: all ci lint test elab model mutants mutants-ci synth pnr clean summary
 
@@ -19,7 +20,7 @@ ci:
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	-$(MAKE) -j 3 --no-print-directory ci-lint ci-elab ci-test
 	-$(MAKE) --no-print-directory mutants-ci
-	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+	$(SUMMARY)
 
 .PHONY: ci-lint ci-elab ci-test
 ci-lint:
@@ -33,8 +34,8 @@ ci-test:
 step = ( $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log || echo FAIL >> $(RESULTS)/$(1).log
 
 # LINT
-# slang runs its default warning set as errors. Verilator -Wall covers unused and width checks,
-# with the one waiver in rtl/lint.vlt.
+# slang runs its default warning set as errors. Verilator -Wall covers unused and width checks;
+# its waivers are in rtl/lint.vlt and inline in the RTL, each with its reason.
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module pv_top
 	$(SLANG) -f $(TOP_F) --top pv_top -q -Werror
@@ -49,10 +50,10 @@ include dv/tests.mk
 include dv/unit/unit.mk
 
 test: test-unit test-top
-	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+	$(SUMMARY)
 
 summary:
-	scripts/summary.sh $(RESULTS) doc/known_issues.rst
+	$(SUMMARY)
 
 # One top-level test for a mutant run: mutant-test-top_<test>_s<seed>
 mutant-test-top_%:

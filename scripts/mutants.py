@@ -57,7 +57,7 @@ def candidates(path):
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
             body = text.split("//")[0]
-            if SKIP.match(text) or "<=" not in body and "=" not in body and "?" not in body:
+            if SKIP.match(text) or ("=" not in body and "?" not in body):
                 continue
             if mutate(body) is None:
                 continue

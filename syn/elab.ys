@@ -5,4 +5,4 @@ flatten
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 check -assert -noinit
-tee -o build/elab_stat.txt stat -top pv_top
+stat -top pv_top
