@@ -276,10 +276,18 @@ An exclusive access (``AxLOCK`` set) is performed as a normal access and
 answered OKAY, never EXOKAY.
 
 The QoS of a request is ``max(AxQOS, QOS.PRIOp)`` for port ``p``. A higher
-QoS is served earlier where the scheduler has a choice. It never changes a
-data result, and the order it gives is free. A request that has waited
-``SCHED.AGE_CAP`` cycles at its port's arbiter wins that arbitration whatever
-the QoS of the others, so no port can be starved.
+QoS wins the 4:1 read and write arbitration. A request whose QoS is at or
+above ``QOS.CLASS_THR`` is of the high class in the scheduler, which picks
+age-capped requests first, then the high class, then row hits, then the
+oldest. QoS never changes a data result, and the order it gives is free.
+
+A request that has waited ``SCHED.AGE_CAP`` cycles at its port's arbiter wins
+that arbitration whatever the QoS of the others, and a queued request that has
+waited ``SCHED.AGE_CAP`` cycles is picked ahead of every younger one. Neither
+class nor QoS can therefore starve a port. With no refresh or update due, a
+master that keeps one single-line read outstanding and takes its R beats at
+once receives RLAST within ``4 x SCHED.AGE_CAP`` cycles of its AR handshake,
+whatever the other ports do.
 
 Flow control
 ~~~~~~~~~~~~
@@ -359,9 +367,9 @@ entry                                                  for the line exists and t
                                                        32 buffer slots. The entry's mask widens and both
                                                        responses report the widened mask. Otherwise the new
                                                        read takes its own entry.
-predictor                                              with ``CTRL.PRED_EN`` set, the predicted words are ORed
-                                                       into the demand mask at insertion. No widening happens
-                                                       for a line that has a write entry.
+predictor                                              with ``CTRL.PRED_EN`` set, the predicted words widen the
+                                                       delivered mask, less those that a queued write covers
+                                                       only in part (see "The predictor")
 corrected error on a read                              with ``CTRL.SCRUB_EN`` set the corrected words are
                                                        written back through the write queue. A newer write to
                                                        the line always wins over the scrub.
@@ -390,13 +398,52 @@ bad until a clean write of all eight bytes replaces it.
 The predictor
 ~~~~~~~~~~~~~
 
-The predictor holds 512 masks of 8 bits and is cleared by core reset. The
-index is ``sig[8:0] ^ {2'b00, sig[15:9]}`` of the 16-bit signature. It is
-trained on follow-up misses. When a read line arrives whose demand words are
-not all in the delivered mask of the previous read of the same line, the
-missing words are ORed into the entry of that earlier read's signature. The
-number of lines the predictor remembers for training is not specified, and
-training is not observable except through later widening.
+The predictor holds 512 masks of 8 bits, one bit a word. It is indexed by
+``sig[8:0] ^ {2'b00, sig[15:9]}`` of the 16-bit signature in ``ARUSER[23:8]``.
+A zero mask predicts nothing. With ``CTRL.PRED_EN`` clear the predictor adds
+no words and does not train, and the table and its history are held empty, so
+a write of CTRL that clears PRED_EN also clears the table. Core reset clears
+it as well.
+
+Every read line inserted with PRED_EN set looks up the entry of its signature.
+Its predicted words are the entry's words outside the demand mask. A read
+keeps its demand words and its predicted words apart:
+
+- The read is a row hit when its demand words are open. A predicted word never
+  turns a hit into a miss.
+- A column command to an open row moves the demand words and the predicted
+  words that are open. Predicted words that are not open are dropped and not
+  delivered.
+- A PRE for the read latches its demand and predicted words together, so the
+  ACT after it opens both and the column command moves both.
+- A predicted word that a queued write covers only in part is dropped at
+  insertion, so a prediction never makes a read wait. A predicted word that a
+  queued write covers fully is forwarded like a demand word.
+- Predicted words that reach the read, from DRAM or forwarded, are delivered
+  words. They are set in ``RUSER`` and a bad one is cleared from ``RUSER``
+  without SLVERR, like any undemanded word.
+
+Training uses a history of the last 16 lines read with PRED_EN set. Each
+history line holds the index of the read that brought it in, its fetched
+words (the delivered mask at insertion) and its used words (its demand mask).
+
+- A read line found in the history is a follow-up. Its demand words outside
+  the fetched words are ORed into the entry of the history line's index.
+  The history line then adds the follow-up's delivered words to its fetched
+  words and its demand words to its used words. A follow-up does not enter the
+  history again.
+- A read line not found in the history enters it and the oldest line leaves.
+- When a line leaves, its fetched words that were never used are cleared from
+  the entry of its index. A signature whose reads stop using a word therefore
+  stops fetching it after one history turnover.
+
+A lookup and a training write to one entry in one cycle see the old value.
+When a training OR and a decay clear reach one entry in one cycle, a word that
+both name is set. Training is observable only through later predictions, and
+which words are delivered depends on timing. The reference model therefore
+checks that every delivered mask covers the demand and that every delivered
+word is correct, and directed tests check the rules above on an idle
+controller.
 
 Device command set
 ------------------
@@ -708,7 +755,7 @@ addr   name        access  reset        fields
 0x03C  TIM7        RW      0x080A0240   [11:0] tXPR, [23:16] tXP, [31:24] tCKE
 0x040  PWR         RW      0x00000040   [15:0] PD_IDLE, controller cycles
 0x044  MR          RW      0x00000000   [15:0] MR2, [31:16] MR3
-0x048  QOS         RW      0x00000000   [4p+3:4p] PRIOp for port p
+0x048  QOS         RW      0x00000000   [4p+3:4p] PRIOp for port p, [19:16] CLASS_THR
 0x04C  SCHED       RW      0x01000820   [5:0] WM_HIGH, [13:8] WM_LOW, [25:16] AGE_CAP (cycles)
 0x060  CE_ADDR     RO      0x00000000   [28:0] line address of the last corrected error
 0x064  CE_INFO     RO      0x00000000   [7:0] syndrome and [10:8] index of the lowest corrected word
@@ -817,5 +864,7 @@ a row-hit read's command on the DFI within     idle controller. With the AR hand
 6 cycles of AR acceptance                      0, the RD is on ``dfi_address`` by cycle 6.
 RVALID within 4 cycles of the last PHY beat    idle controller, ECC correction included. With
                                                the last beat on ``dfi_rddata`` in cycle T,
-                                               RVALID is high by cycle T+4.
+                                               RVALID is high by cycle T+4. This holds for
+                                               each burst that ends in one DFI cycle when
+                                               its port's R channel is free.
 =============================================  ==============================================

@@ -14,6 +14,7 @@ module pv_msk (
     msk_ins_port,
     msk_ins_line,
     msk_ins_mask,
+    msk_ins_pred,
     msk_ins_qos,
     msk_ins_tag,
     msk_ins_kill,
@@ -54,6 +55,7 @@ module pv_msk (
   output wire [PV_PORT_W-1:0] msk_ins_port;
   output wire [PV_LINE_W-1:0] msk_ins_line;
   output wire [PV_MASK_W-1:0] msk_ins_mask;
+  output wire [PV_MASK_W-1:0] msk_ins_pred;  // predicted words outside the demand
   output wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   output wire [PV_TAG_W-1:0] msk_ins_tag;
   output wire msk_ins_kill;  // an older read of the port waits for replay
@@ -228,5 +230,7 @@ module pv_msk (
   // Reads of a port enter the queue in AR order, so a read is turned back
   // while an older read of its port sits in the replay FIFO.
   assign msk_ins_kill = msk_valid_s3 && !msk_replay_s3 && msk_hold_valid[msk_port_s3];
+
+  assign msk_ins_pred = {PV_MASK_W{1'b0}};
 
 endmodule

@@ -15,6 +15,7 @@ module pv_que (
     msk_ins_port,
     msk_ins_line,
     msk_ins_mask,
+    msk_ins_pred,
     msk_ins_qos,
     msk_ins_tag,
     msk_ins_kill,
@@ -27,6 +28,7 @@ module pv_que (
     que_rins_slot,
     que_rins_new,
     que_rins_mask,
+    que_rins_dram,
     rdp_free_valid,
     rdp_free_slot,
     rdp_port_room,
@@ -65,6 +67,7 @@ module pv_que (
     que_rq_row,
     que_rq_col,
     que_rq_mask,
+    que_rq_pred,
     que_rq_slot,
     que_rq_qos,
     que_wq_valid,
@@ -106,6 +109,9 @@ module pv_que (
   input wire [PV_PORT_W-1:0] msk_ins_port;
   input wire [PV_LINE_W-1:0] msk_ins_line;
   input wire [PV_MASK_W-1:0] msk_ins_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_MASK_W-1:0] msk_ins_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   input wire [PV_TAG_W-1:0] msk_ins_tag;
   input wire msk_ins_kill;
@@ -118,6 +124,7 @@ module pv_que (
   output wire [PV_SLOT_W-1:0] que_rins_slot;
   output wire que_rins_new;
   output wire [PV_MASK_W-1:0] que_rins_mask;
+  output wire [PV_MASK_W-1:0] que_rins_dram;  // words of the slot that DRAM will bring
   input wire rdp_free_valid;
   input wire [PV_SLOT_W-1:0] rdp_free_slot;
   input wire [PV_PORTS-1:0] rdp_port_room;
@@ -153,6 +160,7 @@ module pv_que (
   output wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   output wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
   output wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  output wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   output wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   output wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   output wire [PV_WQ_DEPTH-1:0] que_wq_valid;
@@ -460,5 +468,8 @@ module pv_que (
   end
 
   assign que_rank_pend = que_rank_pend_q;
+
+  assign que_rins_dram = {PV_MASK_W{1'b0}};
+  assign que_rq_pred   = {(PV_RQ_DEPTH * PV_MASK_W) {1'b0}};
 
 endmodule

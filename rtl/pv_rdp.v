@@ -7,6 +7,7 @@ module pv_rdp (
     que_rins_slot,
     que_rins_new,
     que_rins_mask,
+    que_rins_dram,
     rdp_free_valid,
     rdp_free_slot,
     rdp_port_room,
@@ -75,6 +76,9 @@ module pv_rdp (
   input wire [PV_SLOT_W-1:0] que_rins_slot;
   input wire que_rins_new;
   input wire [PV_MASK_W-1:0] que_rins_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_MASK_W-1:0] que_rins_dram;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire rdp_free_valid;
   output wire [PV_SLOT_W-1:0] rdp_free_slot;
   output wire [PV_PORTS-1:0] rdp_port_room;

@@ -241,7 +241,7 @@ module pv_reg_file (
         mr_q <= (mr_q & ~wr_bits) | (wr_data & wr_bits);
       end
       if (wr_access && hit_qos) begin
-        qos_q <= (qos_q & ~wr_bits) | (wr_data & wr_bits & 32'h0000_FFFF);
+        qos_q <= (qos_q & ~wr_bits) | (wr_data & wr_bits & 32'h000F_FFFF);
       end
       if (wr_access && hit_sched) begin
         sched_q <= (sched_q & ~wr_bits) | (wr_data & wr_bits & SCHED_BITS);
@@ -461,6 +461,7 @@ module pv_reg_file (
   assign reg_cfg[PV_CFG_MR2+:PV_T16_W] = mr_q[15:0];
   assign reg_cfg[PV_CFG_MR3+:PV_T16_W] = mr_q[31:16];
   assign reg_cfg[PV_CFG_PRIO+:16] = qos_q[15:0];
+  assign reg_cfg[PV_CFG_QOS_THR+:4] = qos_q[19:16];
   assign reg_cfg[PV_CFG_WM_HIGH+:6] = sched_q[5:0];
   assign reg_cfg[PV_CFG_WM_LOW+:6] = sched_q[13:8];
   assign reg_cfg[PV_CFG_AGE_CAP+:10] = sched_q[25:16];

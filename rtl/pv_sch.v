@@ -13,6 +13,7 @@ module pv_sch (
     que_rq_row,
     que_rq_col,
     que_rq_mask,
+    que_rq_pred,
     que_rq_slot,
     que_rq_qos,
     que_wq_valid,
@@ -97,6 +98,9 @@ module pv_sch (
   input wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   input wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
   input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
   input wire [PV_WQ_DEPTH-1:0] que_wq_ready;

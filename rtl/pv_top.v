@@ -132,6 +132,7 @@ module pv_top (
   wire [PV_SLOT_W-1:0] que_rins_slot;
   wire                 que_rins_new;
   wire [PV_MASK_W-1:0] que_rins_mask;
+  wire [PV_MASK_W-1:0] que_rins_dram;
 
   // SLOT AVAILABILITY, RDP TO QUE
   wire                 rdp_free_valid;
@@ -204,6 +205,7 @@ module pv_top (
   wire [PV_RQ_DEPTH*PV_ROW_W-1:0]   que_rq_row;
   wire [PV_RQ_DEPTH*PV_COL_W-1:0]   que_rq_col;
   wire [PV_RQ_DEPTH*PV_MASK_W-1:0]  que_rq_mask;
+  wire [PV_RQ_DEPTH*PV_MASK_W-1:0]  que_rq_pred;
   wire [PV_RQ_DEPTH*PV_SLOT_W-1:0]  que_rq_slot;
   wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   wire [PV_WQ_DEPTH-1:0]            que_wq_valid;
@@ -370,6 +372,7 @@ module pv_top (
   wire [   PV_PORT_W-1:0] msk_ins_port;
   wire [   PV_LINE_W-1:0] msk_ins_line;
   wire [   PV_MASK_W-1:0] msk_ins_mask;
+  wire [   PV_MASK_W-1:0] msk_ins_pred;
   wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   wire [    PV_TAG_W-1:0] msk_ins_tag;
   wire                    msk_ins_kill;
@@ -393,6 +396,7 @@ module pv_top (
       .msk_ins_port       (msk_ins_port),
       .msk_ins_line       (msk_ins_line),
       .msk_ins_mask       (msk_ins_mask),
+      .msk_ins_pred       (msk_ins_pred),
       .msk_ins_qos        (msk_ins_qos),
       .msk_ins_tag        (msk_ins_tag),
       .msk_ins_kill       (msk_ins_kill),
@@ -423,6 +427,7 @@ module pv_top (
       .msk_ins_port       (msk_ins_port),
       .msk_ins_line       (msk_ins_line),
       .msk_ins_mask       (msk_ins_mask),
+      .msk_ins_pred       (msk_ins_pred),
       .msk_ins_qos        (msk_ins_qos),
       .msk_ins_tag        (msk_ins_tag),
       .msk_ins_kill       (msk_ins_kill),
@@ -435,6 +440,7 @@ module pv_top (
       .que_rins_slot      (que_rins_slot),
       .que_rins_new       (que_rins_new),
       .que_rins_mask      (que_rins_mask),
+      .que_rins_dram      (que_rins_dram),
       .rdp_free_valid     (rdp_free_valid),
       .rdp_free_slot      (rdp_free_slot),
       .rdp_port_room      (rdp_port_room),
@@ -473,6 +479,7 @@ module pv_top (
       .que_rq_row         (que_rq_row),
       .que_rq_col         (que_rq_col),
       .que_rq_mask        (que_rq_mask),
+      .que_rq_pred        (que_rq_pred),
       .que_rq_slot        (que_rq_slot),
       .que_rq_qos         (que_rq_qos),
       .que_wq_valid       (que_wq_valid),
@@ -537,6 +544,7 @@ module pv_top (
       .que_rins_slot  (que_rins_slot),
       .que_rins_new   (que_rins_new),
       .que_rins_mask  (que_rins_mask),
+      .que_rins_dram  (que_rins_dram),
       .rdp_free_valid (rdp_free_valid),
       .rdp_free_slot  (rdp_free_slot),
       .rdp_port_room  (rdp_port_room),
@@ -625,6 +633,7 @@ module pv_top (
       .que_rq_row      (que_rq_row),
       .que_rq_col      (que_rq_col),
       .que_rq_mask     (que_rq_mask),
+      .que_rq_pred     (que_rq_pred),
       .que_rq_slot     (que_rq_slot),
       .que_rq_qos      (que_rq_qos),
       .que_wq_valid    (que_wq_valid),

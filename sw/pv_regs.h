@@ -148,6 +148,8 @@
 
 #define PV_QOS_PRIO_SHIFT(p)  (4 * (p))
 #define PV_QOS_PRIO_MASK(p)   (0xFu << (4 * (p)))
+#define PV_QOS_CLASS_THR_SHIFT  16
+#define PV_QOS_CLASS_THR_MASK   (0xFu << 16)
 
 #define PV_SCHED_WM_HIGH_SHIFT  0
 #define PV_SCHED_WM_HIGH_MASK   (0x3Fu << 0)

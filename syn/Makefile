@@ -1,19 +1,38 @@
-# Synthesis and layout through the OpenROAD flow in FLOW_HOME
+# Synthesis and layout through the OpenROAD flow in FLOW_HOME.
+# `make synth` maps each unit as its own design (four at once), then pv_top,
+# and times every netlist at both corners; syn/report.sh collects the figures.
 
 BUILD  ?= $(CURDIR)/../build/syn
-DESIGN ?= pv_top
-WORK    = $(BUILD)/$(DESIGN)
-ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk DESIGN_NAME=$(DESIGN) \
-          WORK_HOME=$(WORK) NUM_CORES=$(shell nproc)
+UNITS  ?= pv_port pv_msk pv_que pv_wdp pv_rdp pv_sch pv_bnk pv_act pv_bst pv_phy pv_pwr pv_reg
+JOBS   ?= 4
+PLAT    = $(FLOW_HOME)/platforms/asap7
+ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk ABC_AREA=1
 
-.PHONY: synth pnr
+.PHONY: synth synth-units synth-top pnr check-flow $(addprefix unit-,$(UNITS))
 
-synth:
+synth: synth-units
+	$(MAKE) synth-top
+	sh report.sh $(BUILD) $(UNITS) pv_top
+
+check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(ORFS) synth
-	NETLIST=$(WORK)/results/asap7/$(DESIGN)/base/1_synth.v PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  SDC_FILE=$(CURDIR)/constraint.sdc sta -no_init -exit sta.tcl | tee $(WORK)/sta.log
 
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(ORFS) finish
+synth-units: check-flow
+	$(MAKE) -j $(JOBS) $(addprefix unit-,$(UNITS))
+
+# unit-<name>: map one unit flat with the unit SDC, then time it
+$(addprefix unit-,$(UNITS)): unit-%:
+	mkdir -p $(BUILD)/$*
+	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/$* SYNTH_HIERARCHICAL=0 \
+	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=2 synth > $(BUILD)/$*/flow.log 2>&1
+	DESIGN=$* NETLIST=$(BUILD)/$*/results/asap7/$*/base/1_synth.v PLATFORM_DIR=$(PLAT) \
+	  SDC_FILE=$(CURDIR)/unit.sdc sta -no_init -exit sta.tcl > $(BUILD)/$*/sta.log 2>&1
+
+synth-top: check-flow
+	mkdir -p $(BUILD)/pv_top
+	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 synth > $(BUILD)/pv_top/flow.log 2>&1
+	DESIGN=pv_top NETLIST=$(BUILD)/pv_top/results/asap7/pv_top/base/1_synth.v PLATFORM_DIR=$(PLAT) \
+	  SDC_FILE=$(CURDIR)/constraint.sdc sta -no_init -exit sta.tcl > $(BUILD)/pv_top/sta.log 2>&1
+
+pnr: check-flow
+	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 finish

@@ -8,13 +8,13 @@ export DESIGN_NICKNAME  = $(DESIGN_NAME)
 export VERILOG_FILES        = $(addprefix $(ROOT)/,$(filter %.v,$(shell cat $(ROOT)/rtl/pv_top.f)))
 export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl/include
 export VERILOG_DEFINES      = -D PV_ASAP7_MACROS
-export SDC_FILE             = $(ROOT)/syn/constraint.sdc
+export SDC_FILE            ?= $(ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
 # Units are mapped one by one, because ABC on the flat design does not finish within an hour.
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE    :=
 
 # Register-file macros behind pv_ram_1r1w

@@ -141,6 +141,7 @@ package pv_tb_pkg;
     int pd_idle = 64;
     int mr2 = 0, mr3 = 0;
     int prio[4] = '{0, 0, 0, 0};
+    int class_thr = 0;
     int wm_high = 32, wm_low = 8, age_cap = 256;
     bit fullrow = 0, pd_en = 0, pred_en = 1, coal_en = 1, scrub_en = 1, ref_en = 1;
     int phy_rd_delay = 0, phy_wr_delay = 0;
@@ -203,7 +204,7 @@ package pv_tb_pkg;
         PV_REG_TIM7:  return {8'(tcke), 8'(txp), 4'd0, 12'(txpr)};
         PV_REG_PWR:   return {16'd0, 16'(pd_idle)};
         PV_REG_MR:    return {16'(mr3), 16'(mr2)};
-        PV_REG_QOS:   return {16'd0, 4'(prio[3]), 4'(prio[2]), 4'(prio[1]), 4'(prio[0])};
+        PV_REG_QOS:   return {12'd0, 4'(class_thr), 4'(prio[3]), 4'(prio[2]), 4'(prio[1]), 4'(prio[0])};
         PV_REG_SCHED: return {6'd0, 10'(age_cap), 2'd0, 6'(wm_low), 2'd0, 6'(wm_high)};
         default:      return 0;
       endcase

@@ -101,7 +101,8 @@ localparam PV_CFG_PRED_EN = 328;
 localparam PV_CFG_COAL_EN = 329;
 localparam PV_CFG_SCRUB_EN = 330;
 localparam PV_CFG_REF_EN  = 331;
-localparam PV_CFG_W       = 332;
+localparam PV_CFG_QOS_THR = 332;   // 4 bits, scheduler class threshold
+localparam PV_CFG_W       = 336;
 
 localparam PV_T12_W = 12;
 localparam PV_T16_W = 16;
