@@ -9,8 +9,15 @@ create_clock -name pclk -period $apb_period  [get_ports pclk]
 set_clock_groups -asynchronous -group {clk} -group {pclk}
 
 # PORT DELAYS
-set core_in  [remove_from_collection [all_inputs] [get_ports {clk pclk rst_n presetn pclk apb_*}]]
-set core_out [remove_from_collection [all_outputs] [get_ports {apb_*}]]
+set core_in  {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {![string match apb_* $name] && [lsearch -exact {clk pclk rst_n presetn} $name] < 0} { lappend core_in $port }
+}
+set core_out {}
+foreach port [all_outputs] {
+  if {![string match apb_* [get_full_name $port]]} { lappend core_out $port }
+}
 set_input_delay  -max [expr 0.30 * $core_period] -clock clk $core_in
 set_input_delay  -min [expr 0.05 * $core_period] -clock clk $core_in
 set_output_delay -max [expr 0.30 * $core_period] -clock clk $core_out
