@@ -1,4 +1,4 @@
-// Read arbitration, predictor stage and per-port replay of reads that must wait
+// Read arbitration, sector predictor and per-port replay of reads that must wait
 module pv_msk (
     clk,
     rst_n,
@@ -21,6 +21,8 @@ module pv_msk (
     que_ins_fail,
     que_ins_wait,
     que_ins_wait_entry,
+    que_rins_valid,
+    que_rins_mask,
     que_wq_valid,
     wdp_fill_done,
     wdp_fill_done_entry,
@@ -35,16 +37,14 @@ module pv_msk (
   // stages behind it, go to the replay FIFO, so three entries are enough.
   localparam HOLD_DEPTH = 3;
   localparam HOLD_PTR_W = 2;
-  localparam REQ_W = PV_LINE_W + PV_MASK_W + PV_AXI_QOS_W + PV_TAG_W;
+  localparam REQ_W = PV_PRED_W + PV_LINE_W + PV_MASK_W + PV_AXI_QOS_W + PV_TAG_W;
 
   input wire clk;
   input wire rst_n;
-  // Only the age cap is used, because this build has no predictor.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PV_CFG_W-1:0] reg_cfg;
-  // The signature indexes the predictor, which this build does not contain.
-  input wire [PV_PORTS*PV_SIG_W-1:0] port_ar_sig;
+  input wire [PV_CFG_W-1:0] reg_cfg;  // age cap and PRED_EN
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PV_PORTS*PV_SIG_W-1:0] port_ar_sig;
   input wire [PV_PORTS-1:0] port_ar_valid;
   input wire [PV_PORTS*PV_LINE_W-1:0] port_ar_line;
   input wire [PV_PORTS*PV_MASK_W-1:0] port_ar_mask;
@@ -62,6 +62,8 @@ module pv_msk (
   input wire que_ins_fail;
   input wire que_ins_wait;
   input wire [PV_WQ_W-1:0] que_ins_wait_entry;
+  input wire que_rins_valid;  // the read in the entry-write stage is inserted
+  input wire [PV_MASK_W-1:0] que_rins_mask;  // and this is its delivered mask
   input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
   input wire wdp_fill_done;
   input wire [PV_WQ_W-1:0] wdp_fill_done_entry;
@@ -73,6 +75,7 @@ module pv_msk (
   reg msk_replay_s2;
   reg [PV_PORT_W-1:0] msk_port_s2;
   reg [REQ_W-1:0] msk_req_s2;
+  wire [PV_PRED_W-1:0] msk_idx_s2;
   reg msk_valid_s3;
   reg msk_replay_s3;
   reg [PV_PORT_W-1:0] msk_port_s3;
@@ -90,6 +93,7 @@ module pv_msk (
   reg [PV_PORTS-1:0] msk_cand_valid;
   reg [PV_PORTS*REQ_W-1:0] msk_cand_req;
   reg [PV_PORTS*PV_AXI_QOS_W-1:0] msk_cand_qos;
+  reg [PV_PORTS*PV_PRED_W-1:0] msk_cand_idx;
   wire [PV_PORTS-1:0] msk_grant;
   reg [PV_PORT_W-1:0] msk_grant_port;
   reg [REQ_W-1:0] msk_grant_req;
@@ -155,8 +159,12 @@ module pv_msk (
   end
 
   // ARBITRATION CANDIDATES
+  // The predictor index is folded from the signature here, so that the CAM stage holds
+  // only the table read.
   always @(*) begin
     for (port = 0; port < PV_PORTS; port = port + 1) begin
+      msk_cand_idx[port*PV_PRED_W+:PV_PRED_W] = port_ar_sig[port*PV_SIG_W+:PV_PRED_W] ^
+          {2'b00, port_ar_sig[port*PV_SIG_W+PV_PRED_W+:PV_SIG_W-PV_PRED_W]};
       if (msk_hold_valid[port]) begin
         msk_cand_valid[port] = !msk_inflight_q[port] && !msk_wait_q[port] &&
             rdp_port_room[port] && rdp_free_valid;
@@ -164,6 +172,7 @@ module pv_msk (
       end else begin
         msk_cand_valid[port] = port_ar_valid[port];
         msk_cand_req[port*REQ_W+:REQ_W] = {
+          msk_cand_idx[port*PV_PRED_W+:PV_PRED_W],
           port_ar_line[port*PV_LINE_W+:PV_LINE_W],
           port_ar_mask[port*PV_MASK_W+:PV_MASK_W],
           port_ar_qos[port*PV_AXI_QOS_W+:PV_AXI_QOS_W],
@@ -199,7 +208,6 @@ module pv_msk (
   end
 
   // PIPELINE
-  // The predictor stage passes the demand mask through unchanged.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msk_valid_s2  <= 1'b0;
@@ -225,12 +233,31 @@ module pv_msk (
 
   assign msk_ins_valid = msk_valid_s2;
   assign msk_ins_port = msk_port_s2;
-  assign {msk_ins_line, msk_ins_mask, msk_ins_qos, msk_ins_tag} = msk_req_s2;
+  assign {msk_idx_s2, msk_ins_line, msk_ins_mask, msk_ins_qos, msk_ins_tag} = msk_req_s2;
 
   // Reads of a port enter the queue in AR order, so a read is turned back
   // while an older read of its port sits in the replay FIFO.
   assign msk_ins_kill = msk_valid_s3 && !msk_replay_s3 && msk_hold_valid[msk_port_s3];
 
-  assign msk_ins_pred = {PV_MASK_W{1'b0}};
+  // PREDICTOR
+  // The table is read in the CAM stage and trained from the insertion report, when the
+  // delivered mask is known.
+  wire [PV_PRED_W-1:0] msk_idx_s3 = msk_req_s3[REQ_W-1-:PV_PRED_W];
+  wire [PV_LINE_W-1:0] msk_line_s3 = msk_req_s3[REQ_W-PV_PRED_W-1-:PV_LINE_W];
+  wire [PV_MASK_W-1:0] msk_mask_s3 = msk_req_s3[PV_TAG_W+PV_AXI_QOS_W+:PV_MASK_W];
+
+  pv_msk_pred u_pred (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pred_en         (reg_cfg[PV_CFG_PRED_EN]),
+      .pred_look_idx   (msk_idx_s2),
+      .pred_look_demand(msk_ins_mask),
+      .pred_look_words (msk_ins_pred),
+      .pred_ins_valid  (que_rins_valid),
+      .pred_ins_line   (msk_line_s3),
+      .pred_ins_idx    (msk_idx_s3),
+      .pred_ins_demand (msk_mask_s3),
+      .pred_ins_dlv    (que_rins_mask)
+  );
 
 endmodule

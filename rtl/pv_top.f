@@ -12,6 +12,8 @@ rtl/pv_bnk.v
 rtl/pv_bst.v
 rtl/pv_msk.v
 rtl/pv_msk_arb.v
+rtl/pv_msk_hist.v
+rtl/pv_msk_pred.v
 rtl/pv_phy.v
 rtl/pv_phy_rd.v
 rtl/pv_phy_wr.v

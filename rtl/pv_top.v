@@ -403,6 +403,8 @@ module pv_top (
       .que_ins_fail       (que_ins_fail),
       .que_ins_wait       (que_ins_wait),
       .que_ins_wait_entry (que_ins_wait_entry),
+      .que_rins_valid     (que_rins_valid),
+      .que_rins_mask      (que_rins_mask),
       .que_wq_valid       (que_wq_valid),
       .wdp_fill_done      (wdp_fill_done),
       .wdp_fill_done_entry(wdp_fill_done_entry),
