@@ -109,9 +109,7 @@ module pv_que (
   input wire [PV_PORT_W-1:0] msk_ins_port;
   input wire [PV_LINE_W-1:0] msk_ins_line;
   input wire [PV_MASK_W-1:0] msk_ins_mask;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PV_MASK_W-1:0] msk_ins_pred;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   input wire [PV_TAG_W-1:0] msk_ins_tag;
   input wire msk_ins_kill;
@@ -198,9 +196,11 @@ module pv_que (
 
   // READ INSERTION STAGE
   wire que_ri_alloc;
+  wire que_ri_show;
   wire [PV_RQ_W-1:0] que_ri_entry;
   wire [PV_LINE_W-1:0] que_ri_line;
   wire [PV_MASK_W-1:0] que_ri_mask;
+  wire [PV_MASK_W-1:0] que_ri_pred;
   wire [PV_AXI_QOS_W-1:0] que_ri_qos;
   wire que_ri_war;
   wire [PV_WQ_W-1:0] que_ri_war_entry;
@@ -209,11 +209,14 @@ module pv_que (
   wire [PV_RQ_W-1:0] que_ri_join_entry;
   wire que_ri_join_try;
   wire que_ri_join_valid;
+  wire [PV_MASK_W-1:0] que_ri_join_demand;
+  wire [PV_MASK_W-1:0] que_ri_join_pred;
   wire que_rq_rd_look_hit;
   wire [PV_RQ_W-1:0] que_rq_rd_look_entry;
   wire que_rq_join_live;
   wire [PV_SLOT_W-1:0] que_rq_join_slot;
   wire [PV_MASK_W-1:0] que_rq_join_dlv;
+  wire [PV_MASK_W-1:0] que_rq_join_dram;
 
   // WRITE INSERTION STAGE
   wire que_wi_go;
@@ -254,6 +257,7 @@ module pv_que (
       .msk_ins_port        (msk_ins_port),
       .msk_ins_line        (msk_ins_line),
       .msk_ins_mask        (msk_ins_mask),
+      .msk_ins_pred        (msk_ins_pred),
       .msk_ins_qos         (msk_ins_qos),
       .msk_ins_tag         (msk_ins_tag),
       .msk_ins_kill        (msk_ins_kill),
@@ -263,10 +267,12 @@ module pv_que (
       .que_rq_join_live    (que_rq_join_live),
       .que_rq_join_slot    (que_rq_join_slot),
       .que_rq_join_dlv     (que_rq_join_dlv),
+      .que_rq_join_dram    (que_rq_join_dram),
       .que_ri_join_entry   (que_ri_join_entry),
       .que_ri_join_try     (que_ri_join_try),
       .que_ri_join_valid   (que_ri_join_valid),
-      .que_ri_dlv          (que_ri_dlv),
+      .que_ri_join_demand  (que_ri_join_demand),
+      .que_ri_join_pred    (que_ri_join_pred),
       .que_wq_rd_look_hit  (que_wq_rd_look_hit),
       .que_wq_rd_look_entry(que_wq_rd_look_entry),
       .que_rq_free_any     (que_rq_free_any),
@@ -290,9 +296,12 @@ module pv_que (
       .que_ins_wait        (que_ins_wait),
       .que_ins_wait_entry  (que_ins_wait_entry),
       .que_ri_alloc        (que_ri_alloc),
+      .que_ri_show         (que_ri_show),
       .que_ri_entry        (que_ri_entry),
       .que_ri_line         (que_ri_line),
       .que_ri_mask         (que_ri_mask),
+      .que_ri_pred         (que_ri_pred),
+      .que_ri_dlv          (que_ri_dlv),
       .que_ri_qos          (que_ri_qos),
       .que_ri_war          (que_ri_war),
       .que_ri_war_entry    (que_ri_war_entry),
@@ -303,6 +312,7 @@ module pv_que (
       .que_rins_slot       (que_rins_slot),
       .que_rins_new        (que_rins_new),
       .que_rins_mask       (que_rins_mask),
+      .que_rins_dram       (que_rins_dram),
       .que_cpy_valid       (que_cpy_valid),
       .que_cpy_entry       (que_cpy_entry),
       .que_cpy_slot        (que_cpy_slot),
@@ -368,6 +378,8 @@ module pv_que (
       .que_rq_ins_entry    (que_ri_entry),
       .que_rq_ins_line     (que_ri_line),
       .que_rq_ins_mask     (que_ri_mask),
+      .que_rq_ins_pred     (que_ri_pred),
+      .que_rq_ins_show     (que_ri_show),
       .que_rq_ins_slot     (rdp_free_slot),
       .que_rq_ins_qos      (que_ri_qos),
       .que_rq_ins_war      (que_ri_war),
@@ -380,9 +392,11 @@ module pv_que (
       .que_rq_join_live    (que_rq_join_live),
       .que_rq_join_slot    (que_rq_join_slot),
       .que_rq_join_dlv     (que_rq_join_dlv),
+      .que_rq_join_dram    (que_rq_join_dram),
       .que_rq_join_try     (que_ri_join_try),
       .que_rq_join_valid   (que_ri_join_valid),
-      .que_rq_join_mask    (que_ri_dlv),
+      .que_rq_join_mask    (que_ri_join_demand),
+      .que_rq_join_pred    (que_ri_join_pred),
       .que_rq_resv_valid   (que_ri_resv),
       .que_rq_resv_entry   (que_ri_entry),
       .que_rq_free_any     (que_rq_free_any),
@@ -406,6 +420,7 @@ module pv_que (
       .que_rq_row          (que_rq_row),
       .que_rq_col          (que_rq_col),
       .que_rq_mask         (que_rq_mask),
+      .que_rq_pred         (que_rq_pred),
       .que_rq_slot         (que_rq_slot),
       .que_rq_qos          (que_rq_qos)
   );
@@ -468,8 +483,5 @@ module pv_que (
   end
 
   assign que_rank_pend = que_rank_pend_q;
-
-  assign que_rins_dram = {PV_MASK_W{1'b0}};
-  assign que_rq_pred   = {(PV_RQ_DEPTH * PV_MASK_W) {1'b0}};
 
 endmodule

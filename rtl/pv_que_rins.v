@@ -6,6 +6,7 @@ module pv_que_rins (
     msk_ins_port,
     msk_ins_line,
     msk_ins_mask,
+    msk_ins_pred,
     msk_ins_qos,
     msk_ins_tag,
     msk_ins_kill,
@@ -15,10 +16,12 @@ module pv_que_rins (
     que_rq_join_live,
     que_rq_join_slot,
     que_rq_join_dlv,
+    que_rq_join_dram,
     que_ri_join_entry,
     que_ri_join_try,
     que_ri_join_valid,
-    que_ri_dlv,
+    que_ri_join_demand,
+    que_ri_join_pred,
     que_wq_rd_look_hit,
     que_wq_rd_look_entry,
     que_rq_free_any,
@@ -42,9 +45,12 @@ module pv_que_rins (
     que_ins_wait,
     que_ins_wait_entry,
     que_ri_alloc,
+    que_ri_show,
     que_ri_entry,
     que_ri_line,
     que_ri_mask,
+    que_ri_pred,
+    que_ri_dlv,
     que_ri_qos,
     que_ri_war,
     que_ri_war_entry,
@@ -55,6 +61,7 @@ module pv_que_rins (
     que_rins_slot,
     que_rins_new,
     que_rins_mask,
+    que_rins_dram,
     que_cpy_valid,
     que_cpy_entry,
     que_cpy_slot,
@@ -70,6 +77,7 @@ module pv_que_rins (
   input wire [PV_PORT_W-1:0] msk_ins_port;
   input wire [PV_LINE_W-1:0] msk_ins_line;
   input wire [PV_MASK_W-1:0] msk_ins_mask;
+  input wire [PV_MASK_W-1:0] msk_ins_pred;
   input wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   input wire [PV_TAG_W-1:0] msk_ins_tag;
   input wire msk_ins_kill;
@@ -79,10 +87,12 @@ module pv_que_rins (
   input wire que_rq_join_live;
   input wire [PV_SLOT_W-1:0] que_rq_join_slot;
   input wire [PV_MASK_W-1:0] que_rq_join_dlv;
+  input wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
   output wire [PV_RQ_W-1:0] que_ri_join_entry;
   output wire que_ri_join_try;
   output wire que_ri_join_valid;
-  output wire [PV_MASK_W-1:0] que_ri_dlv;
+  output wire [PV_MASK_W-1:0] que_ri_join_demand;
+  output wire [PV_MASK_W-1:0] que_ri_join_pred;
   input wire que_wq_rd_look_hit;
   input wire [PV_WQ_W-1:0] que_wq_rd_look_entry;
   input wire que_rq_free_any;
@@ -106,9 +116,12 @@ module pv_que_rins (
   output wire que_ins_wait;
   output wire [PV_WQ_W-1:0] que_ins_wait_entry;
   output wire que_ri_alloc;
+  output wire que_ri_show;  // the entry shows in the view of this cycle
   output wire [PV_RQ_W-1:0] que_ri_entry;
   output wire [PV_LINE_W-1:0] que_ri_line;
-  output wire [PV_MASK_W-1:0] que_ri_mask;
+  output wire [PV_MASK_W-1:0] que_ri_mask;  // demand words from DRAM
+  output wire [PV_MASK_W-1:0] que_ri_pred;  // predicted words from DRAM
+  output wire [PV_MASK_W-1:0] que_ri_dlv;  // delivered mask of the new slot
   output wire [PV_AXI_QOS_W-1:0] que_ri_qos;
   output wire que_ri_war;
   output wire [PV_WQ_W-1:0] que_ri_war_entry;
@@ -119,6 +132,7 @@ module pv_que_rins (
   output wire [PV_SLOT_W-1:0] que_rins_slot;
   output wire que_rins_new;
   output wire [PV_MASK_W-1:0] que_rins_mask;
+  output wire [PV_MASK_W-1:0] que_rins_dram;
   output wire que_cpy_valid;
   output wire [PV_WQ_W-1:0] que_cpy_entry;
   output wire [PV_SLOT_W-1:0] que_cpy_slot;
@@ -129,6 +143,7 @@ module pv_que_rins (
   reg [PV_PORT_W-1:0] que_ri_port_s3;
   reg [PV_LINE_W-1:0] que_ri_line_s3;
   reg [PV_MASK_W-1:0] que_ri_mask_s3;
+  reg [PV_MASK_W-1:0] que_ri_pred_s3;
   reg [PV_AXI_QOS_W-1:0] que_ri_qos_s3;
   reg [PV_TAG_W-1:0] que_ri_tag_s3;
   reg que_ri_hit_s3;
@@ -148,6 +163,7 @@ module pv_que_rins (
       que_ri_port_s3       <= {PV_PORT_W{1'b0}};
       que_ri_line_s3       <= {PV_LINE_W{1'b0}};
       que_ri_mask_s3       <= {PV_MASK_W{1'b0}};
+      que_ri_pred_s3       <= {PV_MASK_W{1'b0}};
       que_ri_qos_s3        <= {PV_AXI_QOS_W{1'b0}};
       que_ri_tag_s3        <= {PV_TAG_W{1'b0}};
       que_ri_hit_s3        <= 1'b0;
@@ -165,6 +181,7 @@ module pv_que_rins (
       que_ri_port_s3       <= msk_ins_port;
       que_ri_line_s3       <= msk_ins_line;
       que_ri_mask_s3       <= msk_ins_mask;
+      que_ri_pred_s3       <= msk_ins_pred;
       que_ri_qos_s3        <= msk_ins_qos;
       que_ri_tag_s3        <= msk_ins_tag;
       que_ri_hit_s3        <= que_wq_rd_look_hit;
@@ -188,17 +205,26 @@ module pv_que_rins (
   wire que_ri_wq_hit = (que_ri_last_hit || que_ri_hit_s3) && que_wq_valid[que_ri_wq_entry];
 
   // FORWARDING CHECK
-  wire [PV_MASK_W-1:0] que_ri_full = wdp_word_full[que_ri_wq_entry*PV_WORDS+:PV_WORDS];
-  wire [PV_MASK_W-1:0] que_ri_part = wdp_word_part[que_ri_wq_entry*PV_WORDS+:PV_WORDS];
-  wire [PV_MASK_W-1:0] que_ri_cover = que_ri_mask_s3 & que_ri_full & {PV_WORDS{que_ri_wq_hit}};
-  wire [PV_MASK_W-1:0] que_ri_overlap = que_ri_mask_s3 & que_ri_part & {PV_WORDS{que_ri_wq_hit}};
-  wire [PV_MASK_W-1:0] que_ri_dram = que_ri_mask_s3 & ~que_ri_cover;
+  // A predicted word that the write covers in part is dropped, so that a prediction never
+  // makes the read wait. Predicted words from DRAM are dropped too when every demand word
+  // is forwarded, because the read then makes no DRAM access.
+  wire [PV_MASK_W-1:0] que_ri_full = wdp_word_full[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
+      {PV_WORDS{que_ri_wq_hit}};
+  wire [PV_MASK_W-1:0] que_ri_part = wdp_word_part[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
+      {PV_WORDS{que_ri_wq_hit}};
+  wire [PV_MASK_W-1:0] que_ri_overlap = que_ri_mask_s3 & que_ri_part;
+  wire [PV_MASK_W-1:0] que_ri_dram_demand = que_ri_mask_s3 & ~que_ri_full;
+  wire que_ri_need_dram = |que_ri_dram_demand;
+  wire [PV_MASK_W-1:0] que_ri_pred_kept = que_ri_pred_s3 & ~que_ri_part &
+      (que_ri_full | {PV_WORDS{que_ri_need_dram}});
+  wire [PV_MASK_W-1:0] que_ri_new_dlv = que_ri_mask_s3 | que_ri_pred_kept;
+  wire [PV_MASK_W-1:0] que_ri_cover = que_ri_new_dlv & que_ri_full;
+  wire [PV_MASK_W-1:0] que_ri_dram_pred = que_ri_pred_kept & ~que_ri_full;
   wire que_ri_need_copy = |que_ri_cover;
-  wire que_ri_need_dram = |que_ri_dram;
 
   // COALESCING
-  // A read joins an unissued read of its line when no write entry holds the
-  // line. The lookup missed the entry written in the previous cycle.
+  // A read joins an unissued read of its line when no write entry holds the line. The
+  // lookup missed the entry written in the previous cycle.
   assign que_ri_join_entry = que_ri_prev_match_s3 ? que_ri_prev_entry_s3 : que_ri_coal_entry_s3;
   wire que_ri_join_pick = sch_col_valid && (sch_col_kind == PV_KIND_RD) &&
       (sch_col_entry == que_ri_join_entry);
@@ -206,9 +232,9 @@ module pv_que_rins (
       (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
 
   // INSERT OR TURN BACK
-  // A read whose join target is picked in this cycle is turned back rather
-  // than given an entry of its own. The entry write then does not depend on
-  // sch_col, which pv_sch derives from the same cycle's read queue view.
+  // A read whose join target is picked in this cycle takes an entry of its own. The view
+  // of this cycle must not depend on sch_col, which pv_sch derives from that view, so
+  // the entry is written now but shown from the next cycle.
   wire que_ri_partial = |que_ri_overlap;
   wire que_ri_blocked_join = msk_ins_kill || !rdp_port_room[que_ri_port_s3];
   wire que_ri_blocked_new = que_ri_blocked_join || que_ri_partial || !rdp_free_valid ||
@@ -216,7 +242,8 @@ module pv_que_rins (
       (que_ri_need_copy && (que_ri_drain_q || !rdp_cfifo_ready));
   wire que_ri_join_go = que_ri_join_try && !que_ri_join_pick && !que_ri_blocked_join;
   wire que_ri_new_go = que_ri_valid_s3 && !que_ri_join_try && !que_ri_blocked_new;
-  wire que_ri_insert = que_ri_join_go || que_ri_new_go;
+  wire que_ri_own_go = que_ri_join_try && que_ri_join_pick && !que_ri_blocked_new;
+  wire que_ri_insert = que_ri_join_go || que_ri_new_go || que_ri_own_go;
 
   assign que_ins_fail       = que_ri_valid_s3 && !que_ri_insert;
   assign que_ins_wait       = que_ri_valid_s3 && que_ri_partial && !msk_ins_kill;
@@ -224,12 +251,16 @@ module pv_que_rins (
 
   // READ QUEUE ENTRY
   // A write to the line inserted in the same cycle is younger and waits for this read.
-  assign que_ri_alloc       = que_ri_new_go && que_ri_need_dram;
+  assign que_ri_alloc       = (que_ri_new_go || que_ri_own_go) && que_ri_need_dram;
+  assign que_ri_show        = que_ri_new_go && que_ri_need_dram;
   assign que_ri_join_valid  = que_ri_join_go;
+  assign que_ri_join_demand = que_ri_mask_s3;
+  assign que_ri_join_pred   = que_ri_pred_s3;
   assign que_ri_entry       = que_ri_free_entry_s3;
   assign que_ri_line        = que_ri_line_s3;
-  assign que_ri_mask        = que_ri_dram;
-  assign que_ri_dlv         = que_ri_mask_s3;
+  assign que_ri_mask        = que_ri_dram_demand;
+  assign que_ri_pred        = que_ri_dram_pred;
+  assign que_ri_dlv         = que_ri_new_dlv;
   assign que_ri_qos         = que_ri_qos_s3;
   assign que_ri_war         = que_wi_go && (que_wi_go_line == que_ri_line_s3);
   assign que_ri_war_entry   = que_wi_go_entry;
@@ -239,9 +270,12 @@ module pv_que_rins (
   assign que_rins_valid     = que_ri_insert;
   assign que_rins_port      = que_ri_port_s3;
   assign que_rins_tag       = que_ri_tag_s3;
-  assign que_rins_slot      = que_ri_join_try ? que_rq_join_slot : rdp_free_slot;
-  assign que_rins_new       = !que_ri_join_try;
-  assign que_rins_mask      = que_ri_join_try ? (que_rq_join_dlv | que_ri_mask_s3) : que_ri_mask_s3;
+  assign que_rins_slot      = que_ri_join_go ? que_rq_join_slot : rdp_free_slot;
+  assign que_rins_new       = !que_ri_join_go;
+  assign que_rins_mask      = que_ri_join_go ?
+      (que_rq_join_dlv | que_ri_mask_s3 | que_ri_pred_s3) : que_ri_new_dlv;
+  assign que_rins_dram      = que_ri_join_go ? que_rq_join_dram :
+      (que_ri_dram_demand | que_ri_dram_pred);
 
   assign que_cpy_valid      = que_ri_new_go && que_ri_need_copy;
   assign que_cpy_entry      = que_ri_wq_entry;

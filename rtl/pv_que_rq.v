@@ -7,6 +7,8 @@ module pv_que_rq (
     que_rq_ins_entry,
     que_rq_ins_line,
     que_rq_ins_mask,
+    que_rq_ins_pred,
+    que_rq_ins_show,
     que_rq_ins_slot,
     que_rq_ins_qos,
     que_rq_ins_war,
@@ -19,9 +21,11 @@ module pv_que_rq (
     que_rq_join_live,
     que_rq_join_slot,
     que_rq_join_dlv,
+    que_rq_join_dram,
     que_rq_join_try,
     que_rq_join_valid,
     que_rq_join_mask,
+    que_rq_join_pred,
     que_rq_resv_valid,
     que_rq_resv_entry,
     que_rq_free_any,
@@ -45,6 +49,7 @@ module pv_que_rq (
     que_rq_row,
     que_rq_col,
     que_rq_mask,
+    que_rq_pred,
     que_rq_slot,
     que_rq_qos
 );
@@ -60,7 +65,9 @@ module pv_que_rq (
   input wire que_rq_ins_valid;  // insertion stage writes an entry
   input wire [PV_RQ_W-1:0] que_rq_ins_entry;
   input wire [PV_LINE_W-1:0] que_rq_ins_line;
-  input wire [PV_MASK_W-1:0] que_rq_ins_mask;
+  input wire [PV_MASK_W-1:0] que_rq_ins_mask;  // demand words from DRAM
+  input wire [PV_MASK_W-1:0] que_rq_ins_pred;  // predicted words from DRAM
+  input wire que_rq_ins_show;  // shown in this cycle's view, else from the next cycle
   input wire [PV_SLOT_W-1:0] que_rq_ins_slot;
   input wire [PV_AXI_QOS_W-1:0] que_rq_ins_qos;
   input wire que_rq_ins_war;  // a write to the line is inserted in the same cycle
@@ -73,9 +80,11 @@ module pv_que_rq (
   output wire que_rq_join_live;
   output wire [PV_SLOT_W-1:0] que_rq_join_slot;
   output wire [PV_MASK_W-1:0] que_rq_join_dlv;
+  output wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
   input wire que_rq_join_try;  // the entry sits out the next pick
   input wire que_rq_join_valid;  // the read joins and widens the entry
-  input wire [PV_MASK_W-1:0] que_rq_join_mask;
+  input wire [PV_MASK_W-1:0] que_rq_join_mask;  // demand words of the joining read
+  input wire [PV_MASK_W-1:0] que_rq_join_pred;  // and its predicted words
   input wire que_rq_resv_valid;  // entry promised to the read in the insertion stage
   input wire [PV_RQ_W-1:0] que_rq_resv_entry;
   output wire que_rq_free_any;
@@ -99,6 +108,7 @@ module pv_que_rq (
   output reg [N*PV_ROW_W-1:0] que_rq_row;
   output reg [N*PV_COL_W-1:0] que_rq_col;
   output reg [N*PV_MASK_W-1:0] que_rq_mask;
+  output reg [N*PV_MASK_W-1:0] que_rq_pred;
   output reg [N*PV_SLOT_W-1:0] que_rq_slot;
   output reg [N*PV_AXI_QOS_W-1:0] que_rq_qos;
 
@@ -106,6 +116,7 @@ module pv_que_rq (
   reg [N-1:0] que_rq_valid_q;
   reg [N*PV_LINE_W-1:0] que_rq_line_q;
   reg [N*PV_MASK_W-1:0] que_rq_mask_q;
+  reg [N*PV_MASK_W-1:0] que_rq_pred_q;
   reg [N*PV_SLOT_W-1:0] que_rq_slot_q;
   reg [N*PV_AXI_QOS_W-1:0] que_rq_qos_q;
   reg [N-1:0] que_rq_war_q;  // a younger write waits for this read
@@ -115,15 +126,32 @@ module pv_que_rq (
   reg [N-1:0] que_rq_both_q;
   reg [N*PV_MASK_W-1:0] que_rq_dlv_q;
   reg [N-1:0] que_rq_widened_q;  // widened in the previous cycle
+  reg [N-1:0] que_rq_late_q;  // written in the previous cycle, not shown yet
   reg [N-1:0] que_rq_rd_match;
 
   wire que_rq_col_rd = sch_col_valid && (sch_col_kind == PV_KIND_RD);
   wire [N-1:0] que_rq_ins_dec = {{(N - 1) {1'b0}}, que_rq_ins_valid} << que_rq_ins_entry;
+  wire [N-1:0] que_rq_show_dec = {{(N - 1) {1'b0}}, que_rq_ins_show} << que_rq_ins_entry;
   wire [N-1:0] que_rq_rd_dec = {{(N - 1) {1'b0}}, que_rq_col_rd} << sch_col_entry;
   wire [N-1:0] que_rq_resv_dec = {{(N - 1) {1'b0}}, que_rq_resv_valid} << que_rq_resv_entry;
   wire [N-1:0] que_rq_join_dec = {{(N - 1) {1'b0}}, que_rq_join_valid} << que_rq_join_entry;
   wire [N-1:0] que_rq_try_dec = {{(N - 1) {1'b0}}, que_rq_join_try} << que_rq_join_entry;
+
+  // JOIN MASKS
+  // Only words not yet delivered to the slot are added to the burst. A demanded word
+  // that the entry only predicted becomes a demand word, and words the slot gets by
+  // copy stay out of the burst.
   wire [PV_MASK_W-1:0] que_rq_join_old = que_rq_mask_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] que_rq_join_old_pred =
+      que_rq_pred_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] que_rq_join_copied = que_rq_join_dlv & ~que_rq_join_old &
+      ~que_rq_join_old_pred;
+  wire [PV_MASK_W-1:0] que_rq_join_new = que_rq_join_old | (que_rq_join_mask & ~que_rq_join_copied);
+  wire [PV_MASK_W-1:0] que_rq_join_new_pred = (que_rq_join_old_pred |
+      (que_rq_join_pred & ~que_rq_join_dlv)) & ~que_rq_join_new;
+
+  assign que_rq_join_dram = que_rq_join_new | que_rq_join_new_pred;
+
   reg [N-1:0] que_rq_taken;
   reg [PV_LINE_W-1:0] que_rq_line;
   integer entry;
@@ -134,6 +162,7 @@ module pv_que_rq (
       que_rq_valid_q     <= {N{1'b0}};
       que_rq_line_q      <= {(N * PV_LINE_W) {1'b0}};
       que_rq_mask_q      <= {(N * PV_MASK_W) {1'b0}};
+      que_rq_pred_q      <= {(N * PV_MASK_W) {1'b0}};
       que_rq_slot_q      <= {(N * PV_SLOT_W) {1'b0}};
       que_rq_qos_q       <= {(N * PV_AXI_QOS_W) {1'b0}};
       que_rq_war_q       <= {N{1'b0}};
@@ -143,13 +172,16 @@ module pv_que_rq (
       que_rq_both_q      <= {N{1'b0}};
       que_rq_dlv_q       <= {(N * PV_MASK_W) {1'b0}};
       que_rq_widened_q   <= {N{1'b0}};
+      que_rq_late_q      <= {N{1'b0}};
     end else begin
       que_rq_widened_q <= que_rq_join_dec;
+      que_rq_late_q    <= que_rq_ins_dec & ~que_rq_show_dec;
       for (entry = 0; entry < N; entry = entry + 1) begin
         if (que_rq_ins_dec[entry]) begin
           que_rq_valid_q[entry] <= 1'b1;
           que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] <= que_rq_ins_line;
           que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_ins_mask;
+          que_rq_pred_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_ins_pred;
           que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W] <= que_rq_ins_slot;
           que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_rq_ins_qos;
           que_rq_war_q[entry] <= que_rq_ins_war;
@@ -160,11 +192,11 @@ module pv_que_rq (
           if (que_rq_rd_dec[entry]) begin
             que_rq_valid_q[entry] <= 1'b0;
           end
-          // Only words not yet delivered to the slot are added to the burst.
           if (que_rq_join_dec[entry]) begin
-            que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_old |
-                (que_rq_join_mask & ~que_rq_join_dlv);
-            que_rq_dlv_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_dlv | que_rq_join_mask;
+            que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_new;
+            que_rq_pred_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_new_pred;
+            que_rq_dlv_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_join_dlv | que_rq_join_mask |
+                que_rq_join_pred;
           end
           if (que_rq_war_set[entry]) begin
             que_rq_war_q[entry] <= 1'b1;
@@ -225,20 +257,23 @@ module pv_que_rq (
   assign que_rq_join_dlv = que_rq_dlv_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
 
   // SCHEDULER VIEW
-  // The entry written in this cycle is shown from the insertion stage.
+  // The entry written in this cycle is shown from the insertion stage, and a late entry
+  // from its flops one cycle on, with its allocation pulse then.
   always @(*) begin
     que_rq_rank_busy = {PV_RANKS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
-      que_rq_alloc[entry] = que_rq_ins_dec[entry];
-      que_rq_valid[entry] = que_rq_valid_q[entry] || que_rq_alloc[entry];
-      if (que_rq_alloc[entry]) begin
+      que_rq_alloc[entry] = que_rq_show_dec[entry] || que_rq_late_q[entry];
+      que_rq_valid[entry] = que_rq_valid_q[entry] || que_rq_show_dec[entry];
+      if (que_rq_show_dec[entry]) begin
         que_rq_line = que_rq_ins_line;
         que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_mask;
+        que_rq_pred[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_pred;
         que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_ins_slot;
         que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] = que_rq_ins_qos;
       end else begin
         que_rq_line = que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W];
         que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W];
+        que_rq_pred[entry*PV_MASK_W+:PV_MASK_W] = que_rq_pred_q[entry*PV_MASK_W+:PV_MASK_W];
         que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W];
         que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] =
             que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W];

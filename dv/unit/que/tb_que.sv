@@ -35,6 +35,7 @@ module tb_que;
   wire [PV_PORT_W-1:0]    msk_ins_port;
   wire [PV_LINE_W-1:0]    msk_ins_line;
   wire [PV_MASK_W-1:0]    msk_ins_mask;
+  wire [PV_MASK_W-1:0]    msk_ins_pred;
   wire [PV_AXI_QOS_W-1:0] msk_ins_qos;
   wire [PV_TAG_W-1:0]     msk_ins_tag;
   wire                    msk_ins_kill;
@@ -49,6 +50,7 @@ module tb_que;
   wire [PV_SLOT_W-1:0]    que_rins_slot;
   wire                    que_rins_new;
   wire [PV_MASK_W-1:0]    que_rins_mask;
+  wire [PV_MASK_W-1:0]    que_rins_dram;
   logic                   rdp_free_valid;
   logic [PV_SLOT_W-1:0]   rdp_free_slot;
   logic [PV_PORTS-1:0]    rdp_port_room;
@@ -93,6 +95,7 @@ module tb_que;
   wire [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
   wire [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
   wire [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_mask;
+  wire [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_pred;
   wire [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
   wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
   wire [PV_WQ_DEPTH-1:0]               que_wq_valid;
@@ -138,6 +141,9 @@ module tb_que;
   int phyerr_percent = 0;
   int scrub_percent = 0;
   int read_latency = 6;
+  int pred_drop_percent = 30;  // predicted words a column command leaves out
+  int pick_target_percent = 0;  // join targets picked in the joining read's entry-write cycle
+  int sig_count = 16;  // distinct signatures
   bit same_cycle_pairs = 1'b0;
   bit trace = 1'b0;
 
@@ -272,6 +278,7 @@ module tb_que;
   bit         slot_used  [PV_SLOTS];
   bit [7:0]   slot_mask  [PV_SLOTS];
   bit [7:0]   slot_got   [PV_SLOTS];
+  bit [7:0]   slot_dram  [PV_SLOTS];  // words DRAM is to bring, as last reported
   bit         slot_issued[PV_SLOTS];
   bit [511:0] slot_data  [PV_SLOTS];
   bit [7:0]   slot_poison[PV_SLOTS];
@@ -299,6 +306,10 @@ module tb_que;
   int rq_alloc_at[PV_RQ_DEPTH];
   int wq_picked_at[PV_WQ_DEPTH];
   bit prev_col_wr;
+  bit rq_joined[PV_RQ_DEPTH];  // widened in the previous cycle
+  bit target_picked;  // this cycle's RD is on a join target held for the first cycle
+  int target_slot;
+  int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
   int reads_issued, writes_issued, rmws_issued, copies;
 
   // DRIVE ONE CYCLE
@@ -379,6 +390,23 @@ module tb_que;
   function automatic void pick_column();
     int choice = $urandom_range(99, 0);
     int start;
+    target_picked = 1'b0;
+    // An entry held for the first cycle is the target of a read in its entry-write stage.
+    // Its mask in the view is still the one a pick of the previous cycle saw.
+    if ($urandom_range(99, 0) < pick_target_percent) begin
+      for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+        if (que_rq_valid[e] && que_rq_hold[e] && !rq_joined[e] && !que_rq_alloc[e] &&
+            rq_picked_at[e] < rq_alloc_at[e] && cycle - rq_alloc_at[e] > 1) begin
+          sch_col_valid = 1'b1;
+          sch_col_kind = PV_KIND_RD;
+          sch_col_entry = e;
+          target_picked = 1'b1;
+          target_slot = que_rq_slot[7*e+:7];
+          targets_picked++;
+          return;
+        end
+      end
+    end
     if (choice < pick_read_percent) begin
       start = $urandom_range(PV_RQ_DEPTH - 1, 0);
       for (int i = 0; i < PV_RQ_DEPTH; i++) begin
@@ -450,6 +478,17 @@ module tb_que;
         read_expect_unknown[id] = ref_unknown.exists(read_line[id]) ? ref_unknown[read_line[id]] : '0;
         if ((que_rins_mask & read_demand[id]) != read_demand[id])
           fail($sformatf("delivered mask %02h lacks demand %02h", que_rins_mask, read_demand[id]));
+        if ((que_rins_dram & ~que_rins_mask) != 8'd0)
+          fail($sformatf("DRAM words %02h outside the delivered mask %02h", que_rins_dram,
+                         que_rins_mask));
+        if (que_rins_new && que_rins_dram != (que_rins_mask & ~(que_cpy_valid ? que_cpy_mask : 8'd0)))
+          fail($sformatf("new slot: DRAM words %02h, delivered %02h, copied %02h", que_rins_dram,
+                         que_rins_mask, que_cpy_valid ? que_cpy_mask : 8'd0));
+        if (target_picked) begin
+          if (!que_rins_new || s == target_slot)
+            fail($sformatf("read joined slot %0d whose entry is picked in this cycle", s));
+          else own_entries++;
+        end
         if (que_rins_new) begin
           if (!rdp_free_valid || s != rdp_free_slot)
             fail($sformatf("new slot %0d is not the offered free slot", s));
@@ -472,11 +511,18 @@ module tb_que;
         end
         if (!rdp_port_room[p]) fail($sformatf("insertion for port %0d without room", p));
         slot_mask[s] = que_rins_mask;
+        slot_dram[s] = que_rins_dram;
         slot_readers[s].push_back(id);
         slot_ports[s].push_back(p);
         port_slots[p]++;
       end
     end
+
+    else if (target_picked && que_ins_fail) targets_turned_back++;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) rq_joined[e] = 1'b0;
+    if (que_rins_valid && !que_rins_new)
+      for (int e = 0; e < PV_RQ_DEPTH; e++)
+        if (que_rq_valid[e] && que_rq_slot[7*e+:7] == que_rins_slot) rq_joined[e] = 1'b1;
 
     // Copy
     if (que_cpy_valid) begin
@@ -613,13 +659,34 @@ module tb_que;
       case (sch_col_kind)
         PV_KIND_RD: begin
           int s = que_rq_slot[7*e+:7];
-          bit [7:0] mask = que_rq_mask[8*e+:8];
+          bit [7:0] demand = que_rq_mask[8*e+:8];
+          bit [7:0] pred = que_rq_pred[8*e+:8];
+          bit [7:0] mask = demand;
           bit [28:0] line = rq_line(e);
           return_t ret;
           rq_picked_at[e] = cycle;
           reads_issued++;
-          if (trace) $display("cycle %0d: RD entry %0d slot %0d mask %02h line %h", cycle, e, s, mask, line);
+          // Predicted words in sectors that are not open stay out of the burst
+          for (int w = 0; w < PV_WORDS; w++)
+            if (pred[w] && $urandom_range(99, 0) >= pred_drop_percent) mask[w] = 1'b1;
+          if (trace) $display("cycle %0d: RD entry %0d slot %0d mask %02h pred %02h line %h", cycle,
+                              e, s, demand, pred, line);
+          if (demand == 8'd0) fail($sformatf("RD of entry %0d with no demand word", e));
+          if ((demand & pred) != 8'd0)
+            fail($sformatf("entry %0d predicts demand words, %02h and %02h", e, demand, pred));
           if (!slot_used[s]) fail($sformatf("RD of entry %0d into free slot %0d", e, s));
+          else if ((demand | pred) != slot_dram[s])
+            fail($sformatf("entry %0d brings %02h, its slot %0d was told %02h", e, demand | pred, s,
+                           slot_dram[s]));
+          else begin
+            // The read path drops what the slot was told DRAM brings and the burst leaves out
+            slot_mask[s] &= ~(pred & ~mask);
+            pred_words_dropped += $countones(pred & ~mask);
+            foreach (slot_readers[s][i])
+              if ((slot_mask[s] & read_demand[slot_readers[s][i]]) != read_demand[slot_readers[s][i]])
+                fail($sformatf("slot %0d keeps %02h, a reader demands %02h", s, slot_mask[s],
+                               read_demand[slot_readers[s][i]]));
+          end
           if ((slot_got[s] & mask) != 8'd0) fail($sformatf("RD of words %02h already in slot %0d",
                                                            slot_got[s] & mask, s));
           ret.due = cycle + read_latency;
@@ -857,7 +924,7 @@ module tb_que;
     read_req_t request;
     request.line = line;
     request.mask = $urandom_range(3, 0) == 0 ? 8'hFF : 8'($urandom_range(255, 1));
-    request.sig = $urandom_range(15, 0);
+    request.sig = $urandom_range(sig_count - 1, 0);
     request.qos = $urandom_range(15, 0);
     read_offer[port].push_back(request);
   endfunction
@@ -1005,6 +1072,13 @@ module tb_que;
     $display("%0d write allocations showed in the view after their que_wm cycle, %0d fills lost",
              alloc_view_late, fills_lost);
     $display("%0d cycles inserted a read and a write of one line", same_cycle_hits);
+    $display("%0d predicted words left out of bursts", pred_words_dropped);
+    if (pick_target_percent > 0) begin
+      $display("%0d join targets picked in the entry-write cycle, %0d own entries, %0d turned back",
+               targets_picked, own_entries, targets_turned_back);
+      if (own_entries == 0) fail("no read took its own entry beside a picked join target");
+      if (targets_turned_back != 0) fail("reads turned back beside a picked join target");
+    end
     if (scrub_percent > 0 && fresh_entries + scrubs_dropped < fresh_scrub.num())
       fail($sformatf("%0d scrubs of unwritten lines, %0d allocated and %0d scrubs dropped",
                      fresh_scrub.num(), fresh_entries, scrubs_dropped));
@@ -1082,6 +1156,12 @@ module tb_que;
         partial_percent = 30;
         scrub_percent = 3;
         phyerr_percent = 5;
+      end
+      "join_target_picked": begin
+        line_count = 3;
+        read_percent = 100;
+        pick_read_percent = 20;
+        pick_target_percent = 90;
       end
       "random_traffic": begin
         line_count = 24;
