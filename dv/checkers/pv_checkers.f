@@ -1,6 +1,7 @@
 +incdir+rtl/include
 dv/checkers/pv_port_chk.sv
 dv/checkers/pv_msk_chk.sv
+dv/checkers/pv_pred_chk.sv
 dv/checkers/pv_que_chk.sv
 dv/checkers/pv_wdp_chk.sv
 dv/checkers/pv_rdp_chk.sv
