@@ -1,4 +1,4 @@
-// Arbitration, replay and read order checks of pv_msk, bound into the unit
+// Arbitration, replay, read order and prediction checks of pv_msk, bound into the unit
 module pv_msk_chk (
     clk,
     rst_n,
@@ -9,6 +9,12 @@ module pv_msk_chk (
     ins_port,
     ins_tag,
     que_ins_fail,
+    pred_en,
+    look_mask,
+    look_pred,
+    ins_demand,
+    que_rins_valid,
+    que_rins_mask,
     hold_valid,
     hold_push,
     hold_count
@@ -28,6 +34,12 @@ module pv_msk_chk (
   input logic [PV_PORT_W-1:0] ins_port;
   input logic [PV_TAG_W-1:0] ins_tag;
   input logic que_ins_fail;
+  input logic pred_en;
+  input logic [PV_MASK_W-1:0] look_mask;  // the read in the CAM stage
+  input logic [PV_MASK_W-1:0] look_pred;
+  input logic [PV_MASK_W-1:0] ins_demand;  // the read in the entry-write stage
+  input logic que_rins_valid;
+  input logic [PV_MASK_W-1:0] que_rins_mask;
   input logic [PV_PORTS-1:0] hold_valid;
   input logic [PV_PORTS-1:0] hold_push;
   input logic [PV_PORTS*HOLD_COUNT_W-1:0] hold_count;
@@ -90,6 +102,16 @@ module pv_msk_chk (
   a_insert_in_order :
   assert property (inserted |-> ins_tag == order_tag_q[ins_port][order_head_q[ins_port]]);
 
+  // PREDICTION
+  a_pred_outside_demand :
+  assert property ((look_pred & look_mask) == '0);
+  a_no_pred_when_off :
+  assert property (!pred_en |-> look_pred == '0);
+  a_report_in_stage :
+  assert property (que_rins_valid |-> ins_valid && !que_ins_fail);
+  a_delivered_covers_demand :
+  assert property (que_rins_valid |-> (que_rins_mask & ins_demand) == ins_demand);
+
   for (genvar port = 0; port < PV_PORTS; port++) begin : g_port
     // A port with a read waiting for replay takes no new read.
     a_no_new_read :
@@ -110,6 +132,12 @@ bind pv_msk pv_msk_chk u_msk_chk (
     .ins_port(msk_port_s3),
     .ins_tag(msk_req_s3[PV_TAG_W-1:0]),
     .que_ins_fail(que_ins_fail),
+    .pred_en(reg_cfg[PV_CFG_PRED_EN]),
+    .look_mask(msk_ins_mask),
+    .look_pred(msk_ins_pred),
+    .ins_demand(msk_mask_s3),
+    .que_rins_valid(que_rins_valid),
+    .que_rins_mask(que_rins_mask),
     .hold_valid(msk_hold_valid),
     .hold_push(msk_hold_push),
     .hold_count({

@@ -5,6 +5,9 @@ module pv_que_chk (
     que_rins_valid,
     que_rins_port,
     que_rins_new,
+    que_rins_mask,
+    que_rins_dram,
+    ins_demand,
     rdp_free_valid,
     rdp_port_room,
     rdp_cfifo_ready,
@@ -25,7 +28,10 @@ module pv_que_chk (
     sch_col_entry,
     que_wq_valid,
     que_wq_line,
-    que_wq_lost
+    que_wq_lost,
+    que_rq_valid,
+    que_rq_mask,
+    que_rq_pred
 );
 
   `include "pv_cfg.vh"
@@ -36,6 +42,9 @@ module pv_que_chk (
   input logic que_rins_valid;
   input logic [PV_PORT_W-1:0] que_rins_port;
   input logic que_rins_new;
+  input logic [PV_MASK_W-1:0] que_rins_mask;
+  input logic [PV_MASK_W-1:0] que_rins_dram;
+  input logic [PV_MASK_W-1:0] ins_demand;  // demand of the read in the entry-write stage
   input logic rdp_free_valid;
   input logic [PV_PORTS-1:0] rdp_port_room;
   input logic rdp_cfifo_ready;
@@ -57,6 +66,9 @@ module pv_que_chk (
   input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
   input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
   input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
+  input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
+  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -79,6 +91,7 @@ module pv_que_chk (
   logic [PV_WQ_DEPTH-1:0] rmw_open_q;
   logic [PV_WQ_W+1:0] rmw_count_q;
   logic line_twice;
+  logic rq_pred_bad;
 
   assign col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   assign col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
@@ -115,6 +128,26 @@ module pv_que_chk (
 
   a_one_entry_per_line :
   assert property (!line_twice);
+
+  // DEMAND AND PREDICTED WORDS OF READ ENTRIES
+  always_comb begin
+    rq_pred_bad = 1'b0;
+    for (int entry = 0; entry < PV_RQ_DEPTH; entry++) begin
+      if (que_rq_valid[entry] && ((que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] == '0) ||
+          ((que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] & que_rq_pred[entry*PV_MASK_W+:PV_MASK_W]) != '0))) begin
+        rq_pred_bad = 1'b1;
+      end
+    end
+  end
+
+  a_entry_demand_apart :
+  assert property (!rq_pred_bad);
+  a_delivered_covers_demand :
+  assert property (que_rins_valid |-> (que_rins_mask & ins_demand) == ins_demand);
+  a_dram_words_delivered :
+  assert property (que_rins_valid |-> (que_rins_dram & ~que_rins_mask) == '0);
+  a_dram_words_not_copied :
+  assert property (que_rins_valid && que_cpy_valid |-> (que_rins_dram & que_cpy_mask) == '0);
 
   // READ INSERTION
   a_new_slot_free :
@@ -165,6 +198,9 @@ bind pv_que pv_que_chk u_que_chk (
     .que_rins_valid     (que_rins_valid),
     .que_rins_port      (que_rins_port),
     .que_rins_new       (que_rins_new),
+    .que_rins_mask      (que_rins_mask),
+    .que_rins_dram      (que_rins_dram),
+    .ins_demand         (u_rins.que_ri_mask_s3),
     .rdp_free_valid     (rdp_free_valid),
     .rdp_port_room      (rdp_port_room),
     .rdp_cfifo_ready    (rdp_cfifo_ready),
@@ -185,5 +221,8 @@ bind pv_que pv_que_chk u_que_chk (
     .sch_col_entry      (sch_col_entry),
     .que_wq_valid       (que_wq_valid),
     .que_wq_line        (u_wq.que_wq_line_q),
-    .que_wq_lost        (u_wq.que_wq_lost_q)
+    .que_wq_lost        (u_wq.que_wq_lost_q),
+    .que_rq_valid       (que_rq_valid),
+    .que_rq_mask        (que_rq_mask),
+    .que_rq_pred        (que_rq_pred)
 );

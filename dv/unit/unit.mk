@@ -10,7 +10,8 @@ UNIT_TBS     := que rdp sch bst pred
 
 # Sources of each testbench
 UNIT_COMMON := $(shell sed -n '/^[^+]/p' rtl/pv_common.f 2>/dev/null)
-UNIT_RTL_que := $(wildcard rtl/pv_msk*.v) $(wildcard rtl/pv_que*.v)
+UNIT_RTL_que := $(wildcard rtl/pv_msk*.v) $(wildcard rtl/pv_que*.v) dv/checkers/pv_msk_chk.sv \
+                dv/checkers/pv_pred_chk.sv dv/checkers/pv_que_chk.sv
 UNIT_RTL_rdp := $(wildcard rtl/pv_rdp*.v)
 UNIT_RTL_sch := $(wildcard rtl/pv_sch*.v) rtl/pv_bnk.v rtl/pv_act.v rtl/pv_bst.v
 UNIT_RTL_bst := rtl/pv_bst.v
@@ -19,7 +20,7 @@ UNIT_RTL_pred := rtl/pv_msk_pred.v rtl/pv_msk_hist.v dv/checkers/pv_pred_chk.sv
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
                   rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
-                  scrub_vs_newer_write join_target_picked random_traffic
+                  scrub_vs_newer_write pred_beside_write join_target_picked random_traffic
 UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \
                   slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \

@@ -144,6 +144,8 @@ module tb_que;
   int pred_drop_percent = 30;  // predicted words a column command leaves out
   int pick_target_percent = 0;  // join targets picked in the joining read's entry-write cycle
   int sig_count = 16;  // distinct signatures
+  bit one_word_reads = 1'b0;  // every read demands a single word
+  bit one_word_writes = 1'b0;  // every write touches a single word
   bit same_cycle_pairs = 1'b0;
   bit trace = 1'b0;
 
@@ -310,6 +312,8 @@ module tb_que;
   bit target_picked;  // this cycle's RD is on a join target held for the first cycle
   int target_slot;
   int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
+  bit [7:0] pred_s3;  // predicted words of the read in the entry-write stage
+  int pred_offered, pred_kept, pred_forwarded, pred_partial_dropped;
   int reads_issued, writes_issued, rmws_issued, copies;
 
   // DRIVE ONE CYCLE
@@ -484,6 +488,30 @@ module tb_que;
         if (que_rins_new && que_rins_dram != (que_rins_mask & ~(que_cpy_valid ? que_cpy_mask : 8'd0)))
           fail($sformatf("new slot: DRAM words %02h, delivered %02h, copied %02h", que_rins_dram,
                          que_rins_mask, que_cpy_valid ? que_cpy_mask : 8'd0));
+        if (que_rins_new) begin
+          // Predicted words beside a queued write: full ones are forwarded, partial ones dropped
+          bit [7:0] kept = que_rins_mask & ~read_demand[id];
+          bit [7:0] partial = 8'd0;
+          bit [7:0] full = 8'd0;
+          for (int e = 0; e < PV_WQ_DEPTH; e++)
+            if (que_wq_valid[e] && !wb_picked[e] && wb_line[e] == read_line[id]) begin
+              full = word_full(e);
+              partial = word_any(e) & ~full;
+            end
+          if ((kept & ~pred_s3) != 8'd0)
+            fail($sformatf("new slot mask %02h has words %02h neither demanded nor predicted",
+                           que_rins_mask, kept & ~pred_s3));
+          if ((kept & partial) != 8'd0)
+            fail($sformatf("predicted words %02h kept, a queued write covers them in part",
+                           kept & partial));
+          if (((read_demand[id] & ~full) != 8'd0) && ((pred_s3 & ~partial & ~kept) != 8'd0))
+            fail($sformatf("predicted words %02h dropped, no write covers them in part",
+                           pred_s3 & ~partial & ~kept));
+          pred_offered += $countones(pred_s3);
+          pred_kept += $countones(kept);
+          pred_forwarded += $countones(kept & full);
+          pred_partial_dropped += $countones(pred_s3 & partial);
+        end
         if (target_picked) begin
           if (!que_rins_new || s == target_slot)
             fail($sformatf("read joined slot %0d whose entry is picked in this cycle", s));
@@ -795,6 +823,7 @@ module tb_que;
           $display("cycle %0d:   entry %0d ready %0b rmw %0b rmw_mask %02h mask %02h", cycle, e,
                    que_wq_ready[e], que_wq_rmw[e], que_wq_rmw_mask[8*e+:8], que_wq_mask[8*e+:8]);
     check_view();
+    pred_s3 = msk_ins_valid ? msk_ins_pred : 8'd0;
   endfunction
 
   // One mergeable entry per line, RMW entries stay, picked entries leave
@@ -911,6 +940,13 @@ module tb_que;
       bit [7:0] words = $urandom_range(255, 1);
       for (int w = 0; w < PV_WORDS; w++) if (words[w]) strb[8*w+:8] = 8'hFF;
     end
+    if (one_word_writes) begin
+      int w = $urandom_range(7, 0);
+      bit [7:0] bytes = strb[8*w+:8];
+      if (bytes == 8'd0) bytes = 8'hFF;
+      strb = '0;
+      strb[8*w+:8] = bytes;
+    end
     return strb;
   endfunction
 
@@ -924,6 +960,7 @@ module tb_que;
     read_req_t request;
     request.line = line;
     request.mask = $urandom_range(3, 0) == 0 ? 8'hFF : 8'($urandom_range(255, 1));
+    if (one_word_reads) request.mask = 8'd1 << $urandom_range(7, 0);
     request.sig = $urandom_range(sig_count - 1, 0);
     request.qos = $urandom_range(15, 0);
     read_offer[port].push_back(request);
@@ -1072,7 +1109,11 @@ module tb_que;
     $display("%0d write allocations showed in the view after their que_wm cycle, %0d fills lost",
              alloc_view_late, fills_lost);
     $display("%0d cycles inserted a read and a write of one line", same_cycle_hits);
+    $display("%0d predicted words on new slots, %0d kept, %0d of them forwarded, %0d dropped beside a partial write",
+             pred_offered, pred_kept, pred_forwarded, pred_partial_dropped);
     $display("%0d predicted words left out of bursts", pred_words_dropped);
+    if (test_name == "pred_beside_write" && (pred_forwarded == 0 || pred_partial_dropped == 0))
+      fail("no predicted word was forwarded or dropped beside a partial write");
     if (pick_target_percent > 0) begin
       $display("%0d join targets picked in the entry-write cycle, %0d own entries, %0d turned back",
                targets_picked, own_entries, targets_turned_back);
@@ -1156,6 +1197,16 @@ module tb_que;
         partial_percent = 30;
         scrub_percent = 3;
         phyerr_percent = 5;
+      end
+      "pred_beside_write": begin
+        line_count = 3;
+        sig_count = 1;
+        one_word_reads = 1'b1;
+        one_word_writes = 1'b1;
+        partial_percent = 50;
+        pick_write_percent = 10;
+        fill_latency_min = 10;
+        fill_latency_max = 30;
       end
       "join_target_picked": begin
         line_count = 3;
