@@ -95,6 +95,57 @@ Write lines skip pv_msk. They go from the ports to the 4:1 write arbiter and
 the write-queue CAM in pv_que, and a burst's B waits until every one of its
 lines is merged or allocated.
 
+Sector predictor
+~~~~~~~~~~~~~~~~
+
+The predictor sits in pv_msk as pv_msk_pred, with its training history in
+pv_msk_hist. Its table of 512 masks is held in flops. pv_msk folds the
+signature of each arbitration candidate into the 9-bit index in cycle 1, so
+cycle 2 holds only the 512:1 read of 8 bits beside the queue CAMs. The entry's
+words outside the demand mask go to pv_que as msk_ins_pred. A replayed read
+looks the table up again.
+
+Training needs the delivered mask, and that is decided in the entry-write
+stage of pv_que, after it has dropped predicted words that a queued write
+covers in part. pv_que therefore reports every insertion back to pv_msk
+(que_rins_valid and que_rins_mask), and training runs in two stages behind the
+entry write, off the read's path:
+
+=====  ============================================================================
+cycle  stage
+=====  ============================================================================
+3      pv_msk registers the report with the read's line, index and demand mask
+4      line CAM over the 16 history lines, with the bypass from cycle 5
+5      history line read, one table write and the history update
+=====  ============================================================================
+
+In cycle 5 a read found in the history is a follow-up. Its demand words that
+the line had not fetched are ORed into the entry of the line's index, and the
+line adds the read's delivered words to its fetched words and its demand words
+to its used words. A read that is not found enters at the tail. Once the
+history is full the tail holds the oldest line, which leaves in the same
+cycle, and its fetched words that were never used are cleared from the entry
+of its index. A read thus either trains or decays, never both, but the table
+still gives a training OR precedence over a decay clear on one word. The write
+lands at the end of cycle 5, so a lookup in cycle 5 reads the old entry.
+
+The CAM in cycle 4 sees the history before the update of the read in cycle 5,
+and two cases are settled there:
+
+- When the read in cycle 5 has the same line, the read in cycle 4 is a
+  follow-up at the position that read writes, its own hit position or the tail.
+- When the read in cycle 5 enters, a match on the tail line is ignored,
+  because that line is leaving.
+
+Cycle 5 reads the history line from the flops, which already hold the update
+of the previous cycle, so it needs no bypass of its own.
+
+While ``CTRL.PRED_EN`` is clear, lookups return zero, no report is registered
+and the table and history are cleared every cycle. A read trains only when
+PRED_EN is set in cycles 3, 4 and 5. The longest training stage is cycle 4, a
+16-entry 29-bit CAM with one more line compare, and cycle 5 holds a 16:1 mux,
+the training mask and the 9-bit decode of the table write.
+
 Return pipeline
 ~~~~~~~~~~~~~~~
 
@@ -185,6 +236,7 @@ write buffer         48 lines             eight word lanes of fakeregfile_64x64,
 read buffer          128 lines            eight word lanes of fakeregfile_128x64, one read
                                           and one write port. Word error bits in flops.
 predictor            512 x 8 bits         flops, a zero mask is empty
+predictor history    16 lines             flops, line CAM
 response tables      64 tags per port     flops in pv_port, linked per ID
 copy FIFO            4 lines              flops in pv_rdp
 RMW fill FIFO        4 lines              flops in pv_wdp
@@ -349,13 +401,28 @@ que_rins_port, _tag       2, 6       who asked
 que_rins_slot             7          read-buffer slot that will hold the line
 que_rins_new              1          1: a new slot, equal to rdp_free_slot this cycle;
                                      0: the read joined the slot of a coalesced entry
-que_rins_mask             8          the slot's delivered mask after this insertion
+que_rins_mask             8          the slot's delivered mask after this insertion:
+                                     demand, surviving predicted words and, on a join,
+                                     what the slot already had
+que_rins_dram             8          the words of the slot that DRAM will bring, the
+                                     delivered mask less the forwarded words. For a
+                                     join, the entry's DRAM words after the join.
 ========================  =========  ==================================================
 
 pv_que asserts que_rins_new only while rdp_free_valid is high and inserts for a
 port only while its rdp_port_room bit is high. Every report adds one reference
 of port ``que_rins_port`` to the slot. A fully forwarded read is reported like
 any other and makes no DRAM access.
+
+pv_que keeps the demand and predicted words of a read apart. In the forwarding
+check a predicted word that the line's write entry covers in part is dropped,
+so a prediction never makes a read wait, and one that it covers fully is
+forwarded with the demand words. When every demand word is forwarded, the
+predicted words that would need DRAM are dropped as well, and the read makes no
+DRAM access. A join adds the joining read's demand words to the entry's demand
+mask and its predicted words to the predicted mask, less the words that the
+slot already has. A word that the entry only predicted and the joining read
+demands moves to the demand mask, because pv_sch may drop predicted words.
 
 =========================  ========  =========================================================
 rdp_free_valid             1         a slot is free
@@ -443,7 +510,8 @@ Queue view, pv_que to pv_sch
 Per read-queue entry: que_rq_valid (holds an unissued read), que_rq_hold (not
 pickable this cycle), que_rq_capped (age cap reached), que_rq_both (eligible in
 both modes), que_rq_alloc (pulse on allocation, for the age order), bank
-(``{rank, bg, ba}``), row, col, mask, slot and qos.
+(``{rank, bg, ba}``), row, col, mask (demand words from DRAM, never empty), pred
+(predicted words from DRAM, apart from mask), slot and qos.
 
 Per write-queue entry: que_wq_valid (holds a write not yet issued),
 que_wq_ready (the write may be issued), que_wq_rmw (an RMW or scrub read of
@@ -454,7 +522,9 @@ queued request.
 
 que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
 the view of the entry already shows its new contents, taken from the insertion
-pipeline register. pv_sch computes readiness in that same cycle, which keeps
+pipeline register. The one exception is the entry of a read whose join target
+is picked in its entry-write cycle (see "Inside the insertion path"). It is
+shown from its flops in the cycle after, with its que_rq_alloc pulse then. pv_sch computes readiness in that same cycle, which keeps
 the idle row-hit read within six cycles. The write-queue view is built from
 flops alone, so que_wq_alloc pulses in the cycle after the merge that allocated
 the entry, the first cycle in which que_wq_valid shows it. A widened entry
@@ -526,19 +596,31 @@ Inside the insertion path
 =========================  ========  =========================================================
 msk_ins_valid ... _tag     .         the granted read in the CAM stage: port, line, mask, QoS
                                      and tag, all flops
+msk_ins_pred               8         predicted words outside the demand, read from the table in
+                                     the CAM stage (combinational)
 msk_ins_kill               1         an older read of the same port waits to be replayed, so
                                      this one is turned back too (combinational)
 que_ins_fail               1         the read in the entry-write stage was turned back
 que_ins_wait               1         it waits on the RMW fill of entry que_ins_wait_entry
+que_rins_valid, _mask      1, 8      the insertion report, also taken by pv_msk for training
 =========================  ========  =========================================================
 
 A read that is turned back goes into a replay FIFO of three entries at its
 port in pv_msk. While that FIFO holds a read, the port is offered no new read
 and younger reads of the port that reach the entry-write stage are turned back
 behind it. Replays go one at a time, oldest first, and a read that waits on a
-fill stays parked until the fill completes or its entry is freed. A read whose
-join target is picked in its entry-write cycle is also turned back, which
-keeps the join decision off the scheduler's same-cycle pick.
+fill stays parked until the fill completes or its entry is freed.
+
+An entry picked in the CAM cycle is no longer valid in the entry-write cycle,
+so it is never a join target. A read whose join target is picked in its
+entry-write cycle is not joined either. It takes an entry and a slot of its
+own, under the same conditions as any new read. sch_col of that cycle depends
+on the queue view, so the view must not depend on sch_col. The entry is
+therefore written in that cycle but shown from the next, with its que_rq_alloc
+pulse then, which costs the read one cycle. The present pv_sch drops a column
+command whose entry is held, and a join target is held in the join cycle, so
+at the top level the case needs a scheduler that does not recheck
+que_rq_hold. The queue testbench covers it.
 
 Inside the command group
 ~~~~~~~~~~~~~~~~~~~~~~~~
