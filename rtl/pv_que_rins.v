@@ -220,6 +220,7 @@ module pv_que_rins (
   wire [PV_MASK_W-1:0] que_ri_new_dlv = que_ri_mask_s3 | que_ri_pred_kept;
   wire [PV_MASK_W-1:0] que_ri_cover = que_ri_new_dlv & que_ri_full;
   wire [PV_MASK_W-1:0] que_ri_dram_pred = que_ri_pred_kept & ~que_ri_full;
+  wire [PV_MASK_W-1:0] que_ri_new_dram = que_ri_dram_demand | que_ri_dram_pred;
   wire que_ri_need_copy = |que_ri_cover;
 
   // COALESCING
@@ -230,6 +231,7 @@ module pv_que_rins (
       (sch_col_entry == que_ri_join_entry);
   assign que_ri_join_try = que_ri_valid_s3 && que_ri_coal_en &&
       (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
+  wire [PV_MASK_W-1:0] que_ri_join_dlv = que_rq_join_dlv | que_ri_mask_s3 | que_ri_pred_s3;
 
   // INSERT OR TURN BACK
   // A read whose join target is picked in this cycle takes an entry of its own. The view
@@ -272,10 +274,8 @@ module pv_que_rins (
   assign que_rins_tag       = que_ri_tag_s3;
   assign que_rins_slot      = que_ri_join_go ? que_rq_join_slot : rdp_free_slot;
   assign que_rins_new       = !que_ri_join_go;
-  assign que_rins_mask      = que_ri_join_go ?
-      (que_rq_join_dlv | que_ri_mask_s3 | que_ri_pred_s3) : que_ri_new_dlv;
-  assign que_rins_dram      = que_ri_join_go ? que_rq_join_dram :
-      (que_ri_dram_demand | que_ri_dram_pred);
+  assign que_rins_mask      = que_ri_join_go ? que_ri_join_dlv : que_ri_new_dlv;
+  assign que_rins_dram      = que_ri_join_go ? que_rq_join_dram : que_ri_new_dram;
 
   assign que_cpy_valid      = que_ri_new_go && que_ri_need_copy;
   assign que_cpy_entry      = que_ri_wq_entry;

@@ -142,8 +142,7 @@ module pv_que_rq (
   // that the entry only predicted becomes a demand word, and words the slot gets by
   // copy stay out of the burst.
   wire [PV_MASK_W-1:0] que_rq_join_old = que_rq_mask_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
-  wire [PV_MASK_W-1:0] que_rq_join_old_pred =
-      que_rq_pred_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] que_rq_join_old_pred = que_rq_pred_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
   wire [PV_MASK_W-1:0] que_rq_join_copied = que_rq_join_dlv & ~que_rq_join_old &
       ~que_rq_join_old_pred;
   wire [PV_MASK_W-1:0] que_rq_join_new = que_rq_join_old | (que_rq_join_mask & ~que_rq_join_copied);

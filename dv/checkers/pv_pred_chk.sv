@@ -119,15 +119,31 @@ module pv_pred_chk (
   a_no_training_when_off :
   assert property (!pred_en |-> !train_valid && !decay_valid);
   a_train_only_adds :
-  assert property (pred_en && train_valid && !same_entry |=>
-      table_q[$past(train_idx)*PV_MASK_W+:PV_MASK_W] == ($past(train_old) | $past(train_mask)));
+  assert property (pred_en && train_valid && !same_entry |=> table_q[$past(
+      train_idx
+  )*PV_MASK_W+:PV_MASK_W] == ($past(
+      train_old
+  ) | $past(
+      train_mask
+  )));
   a_decay_only_clears :
-  assert property (pred_en && decay_valid && !same_entry |=>
-      table_q[$past(decay_idx)*PV_MASK_W+:PV_MASK_W] == ($past(decay_old) & ~$past(decay_mask)));
+  assert property (pred_en && decay_valid && !same_entry |=> table_q[$past(
+      decay_idx
+  )*PV_MASK_W+:PV_MASK_W] == ($past(
+      decay_old
+  ) & ~$past(
+      decay_mask
+  )));
   a_train_wins_over_decay :
-  assert property (pred_en && same_entry |=>
-      table_q[$past(train_idx)*PV_MASK_W+:PV_MASK_W] ==
-      (($past(train_old) & ~$past(decay_mask)) | $past(train_mask)));
+  assert property (pred_en && same_entry |=> table_q[$past(
+      train_idx
+  )*PV_MASK_W+:PV_MASK_W] == (($past(
+      train_old
+  ) & ~$past(
+      decay_mask
+  )) | $past(
+      train_mask
+  )));
   a_no_other_change :
   assert property (!other_change);
   a_empty_when_off :
