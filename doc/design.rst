@@ -522,14 +522,15 @@ queued request.
 
 que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
 the view of the entry already shows its new contents, taken from the insertion
-pipeline register. The one exception is the entry of a read whose join target
-is picked in its entry-write cycle (see "Inside the insertion path"). It is
-shown from its flops in the cycle after, with its que_rq_alloc pulse then. pv_sch computes readiness in that same cycle, which keeps
-the idle row-hit read within six cycles. The write-queue view is built from
-flops alone, so que_wq_alloc pulses in the cycle after the merge that allocated
-the entry, the first cycle in which que_wq_valid shows it. A widened entry
-shows que_rq_hold in the cycle of the join and in the cycle after, because a
-pick made from the old mask would leave out the new words.
+pipeline register. pv_sch computes readiness in that same cycle, which keeps
+the idle row-hit read within six cycles. The one exception is the entry of a
+read whose join target is picked in its entry-write cycle (see "Inside the
+insertion path"), which is shown from its flops in the cycle after, with its
+que_rq_alloc pulse then. The write-queue view is built from flops alone, so
+que_wq_alloc pulses in the cycle after the merge that allocated the entry, the
+first cycle in which que_wq_valid shows it. A widened entry shows que_rq_hold
+in the cycle of the join and in the cycle after, because a pick made from the
+old mask would leave out the new words.
 
 The read report (que_rins_*), the copy request (que_cpy_*) and the merge
 (que_wm_*) come out of the entry-write stage combinationally. que_rins_slot
