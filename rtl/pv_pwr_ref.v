@@ -272,7 +272,7 @@ module pv_pwr_ref (
       end
 
       ST_PRE_WAIT: begin
-        if (settle_q == 2'd0) begin
+        if ((settle_q == 2'd0) && cur_closed) begin
           state_next = ST_CLOSE;
         end
       end
