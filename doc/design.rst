@@ -88,7 +88,9 @@ cycle  stage
 =====  ============================================================================
 
 This meets the target of 6 cycles with no slack, so no unit may add a stage
-on this path. The queue view shows a new entry in its allocation cycle,
+on this path. The split register of pv_port takes a new AR in the cycle its
+last line is granted, so ARREADY depends on the grant of pv_msk in that cycle
+and a port accepts a single-line burst every cycle. The queue view shows a new entry in its allocation cycle,
 straight from the pipeline register, so that readiness is computed in cycle 3.
 
 Write lines skip pv_msk. They go from the ports to the 4:1 write arbiter and
@@ -103,16 +105,41 @@ When the last beat of a read is on ``dfi_rddata`` in cycle T:
 =====  ============================================================================
 cycle  stage
 =====  ============================================================================
-T+1    pv_phy alignment register, burst handed to pv_rdp
-T+2    SECDED decode of the eight lanes
-T+3    read buffer write, with a bypass of the whole line into the port's R
-       register
+T+1    pv_phy capture register, holding the lanes of cycle T and every burst that
+       ended in it, each with the lane of its first beat
+T+2    SECDED decode of the eight lanes, registered next to the decoded lanes of
+       cycle T-1
+T+3    word assembly of each burst, read buffer write, and a bypass of the whole
+       line into the port's R register
 T+4    RVALID
 =====  ============================================================================
 
-This meets the target of 4 cycles. The bypass is taken when the completing
-slot holds the line the port sends next. Otherwise the port reads the slot
-back later through its own read request.
+This meets the target of 4 cycles for every burst, also when several end in one
+DFI cycle. The bypass is taken when the completing slot holds the line the port
+sends next. Otherwise the port reads the slot back later through its own read
+request.
+
+A burst takes at least one device clock, so up to four bursts can end in one
+DFI cycle. We handle all of them in the same cycle:
+
+- pv_phy keeps the descriptors of the bursts in flight in four FIFOs filled in
+  turn, so the four oldest bursts sit at the FIFO heads. Every burst is handed
+  over in the cycle after its last beat, and the beats stay in their lanes.
+- pv_rdp decodes each captured DFI cycle once, with eight decoders, and keeps
+  the previous cycle. A burst spans at most two cycles, so each burst picks its
+  words from these sixteen lanes by its start lane and mask.
+- Each burst that carries every word of its slot goes to the ports on its own
+  completion channel. Bursts for different ports that end together therefore
+  all reach RVALID by T+4.
+
+The read buffer has one write port per word lane, and bursts that end together
+can share a lane. The buffer write, the slot state, the ECC events, the fill
+and the scrub request therefore take one burst a cycle, and the later bursts of
+a cycle wait in a return queue of four entries. pv_sch issues at most one
+column command a cycle, so no more than two bursts wait, and nothing on the
+return path stalls. A slot whose burst is still queued is not handed out
+again. The port keeps a bypassed line's release until the slot is done, which
+keeps the rule that a slot is released only once its buffer write is complete.
 
 Command issue
 -------------
@@ -371,11 +398,13 @@ Line delivery, pv_rdp and the ports
 rdp_slot_done              128       slot holds every word of its delivered mask. Set on the
                                      edge that writes the last word, cleared on the edge that
                                      allocates the slot.
-rdp_cpl_valid              1         pulse: a slot completed with one write that carried all
-                                     of its words, shown here in the same cycle as that write
-rdp_cpl_slot, _data                  7, 512 the slot and its whole line
-rdp_cpl_err                8         per word: uncorrectable, poisoned or lost to a PHY error
-rdp_cpl_mask               8         the slot's delivered mask
+rdp_cpl_valid              4         per channel, pulse: a slot completed with one DRAM burst
+                                     that carried all of its words, in T+3 of that burst, or
+                                     (channel 0 only) with one copy, in the cycle of its write
+rdp_cpl_slot, _data        4x7,      per channel, the slot and its whole line
+                           4x512
+rdp_cpl_err                4x8       per word: uncorrectable, poisoned or lost to a PHY error
+rdp_cpl_mask               4x8       the slot's delivered mask
 port_lrd_valid/_slot       1, 7      a port asks to read a done slot
 rdp_lrd_ready              1         combinational grant, one port a cycle
 rdp_lrd_valid              1         data of the granted read, exactly one cycle after the grant
@@ -383,9 +412,20 @@ rdp_lrd_data/_err/_mask              shared by the four ports, as for rdp_cpl
 port_rel_valid/_slot       1, 7      the port drops one reference to a slot
 =========================  ========  =========================================================
 
-A port takes a line either from rdp_cpl, when the completing slot is the one
-its next line waits on, or through port_lrd. It releases its reference once it
-holds the data. A slot is free again when every reference is released.
+A port takes a line either from a rdp_cpl channel, when the completing slot is
+the one its next line waits on, or through port_lrd. It releases its reference
+once it holds the data and the slot is done, in the order it took the lines. A
+slot is free again when every reference is released.
+
+The insertion report also carries que_rins_dram, the words of the slot that
+DRAM will bring after that insertion. When the slot's burst is written, every
+word of que_rins_dram that the burst does not carry leaves the delivered mask.
+These are predicted words that the scheduler dropped because their sectors were
+not open, so the slot completes without them, and rdp_cpl_mask and
+rdp_lrd_mask show only the delivered words. A demand word is never dropped.
+The port clears RUSER and zeroes the data outside the delivered mask and
+raises SLVERR only for demand words, so both stay right. A slot with
+que_rins_dram zero completes as before.
 
 Write buffer, pv_que and pv_wdp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,7 +456,9 @@ RMW fill and scrub, pv_rdp to pv_wdp and pv_que
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =========================  ========  =========================================================
-rdp_fill_valid             1         decoded data of an RMW or scrub read for entry rdp_fill_entry
+rdp_fill_valid             1         decoded data of an RMW or scrub read for entry
+                                     rdp_fill_entry. Every rdp_fill signal is combinational
+                                     from the word assembly of pv_rdp.
 rdp_fill_mask              8         words read
 rdp_fill_data              512       corrected data
 rdp_fill_ue                8         per word: uncorrectable or poisoned
@@ -509,12 +551,14 @@ wdp_wb_valid/_beats        1, 576    encoded beats of one WR, beat k in slice k,
                                      after its sch_col. The valid is a flop and the beats are
                                      the RAM output through the encoder, so pv_phy registers
                                      them. pv_phy pairs them with WR commands in order.
-phy_rd_valid               1         one read burst, in command order, the cycle after its last
-                                     beat was on dfi_rddata. When two or three bursts end
-                                     in one DFI cycle the later ones follow one a cycle.
-phy_rd_kind, _dest, _mask  .         as on sch_col, with phy_rd_line            
-phy_rd_beats               576       beat k in slice k
-phy_rd_err                 1         beats missing or out of place, or flushed after an error
+phy_rd_valid               4         read bursts, in command order from bit 0, each the cycle
+                                     after its last beat was on dfi_rddata
+phy_rd_kind, _dest, _mask  4x.       per burst, as on sch_col, with phy_rd_line
+phy_rd_start               4x4       per burst, lane of its first beat: 0 to 7 in the DFI
+                                     cycle before the one captured, 8 to 15 in that cycle
+phy_rd_err                 4         per burst: beats missing or out of place, or flushed after
+                                     an error
+phy_rd_lanes               576       the lanes of the DFI cycle captured, every cycle
 phy_err_event              1         pulse: a missing or unexpected beat was seen
 phy_rd_pause               1         from an error until every read in flight has been flushed
 phy_idle                   1         no read in flight and no write beat waiting
@@ -591,3 +635,10 @@ reg_init_start             1         pulse: software set CTRL.INIT
 reg_upd_stop               1         hold issue, the shadow registers are copied once
                                      sch_quiet, pwr_quiet and phy_idle are all high
 =========================  ========  =========================================================
+
+For a refresh, a power-down or a self-refresh entry, pv_pwr blocks the rank
+and waits three cycles for the commands that pv_sch picked before the block.
+It then issues one PREA unless bnk_rank_closed is already high, and issues the
+REF, PDE or SRE once the rank reads closed. bnk_rank_closed also waits for tRC,
+so a rank whose banks were all closed by pv_sch a moment earlier still gets
+its PREA, which closes nothing and costs one command cycle.

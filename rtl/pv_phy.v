@@ -33,8 +33,9 @@ module pv_phy (
     phy_rd_dest,
     phy_rd_mask,
     phy_rd_line,
-    phy_rd_beats,
+    phy_rd_start,
     phy_rd_err,
+    phy_rd_lanes,
     phy_err_event,
     phy_rd_pause,
     phy_idle,
@@ -46,6 +47,9 @@ module pv_phy (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
+
+  localparam RET_BURSTS = 4;  // read bursts handed to pv_rdp in one cycle
+  localparam RET_POS_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -85,13 +89,14 @@ module pv_phy (
   input wire dfi_init_complete;
 
   // READ RETURN AND STATUS
-  output wire phy_rd_valid;
-  output wire [PV_KIND_W-1:0] phy_rd_kind;
-  output wire [PV_DEST_W-1:0] phy_rd_dest;
-  output wire [PV_MASK_W-1:0] phy_rd_mask;
-  output wire [PV_LINE_W-1:0] phy_rd_line;
-  output wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_beats;
-  output wire phy_rd_err;
+  output wire [RET_BURSTS-1:0] phy_rd_valid;
+  output wire [RET_BURSTS*PV_KIND_W-1:0] phy_rd_kind;
+  output wire [RET_BURSTS*PV_DEST_W-1:0] phy_rd_dest;
+  output wire [RET_BURSTS*PV_MASK_W-1:0] phy_rd_mask;
+  output wire [RET_BURSTS*PV_LINE_W-1:0] phy_rd_line;
+  output wire [RET_BURSTS*RET_POS_W-1:0] phy_rd_start;
+  output wire [RET_BURSTS-1:0] phy_rd_err;
+  output wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_lanes;
   output wire phy_err_event;
   output wire phy_rd_pause;
   output reg phy_idle;
@@ -203,8 +208,9 @@ module pv_phy (
       .phy_rd_dest     (phy_rd_dest),
       .phy_rd_mask     (phy_rd_mask),
       .phy_rd_line     (phy_rd_line),
-      .phy_rd_beats    (phy_rd_beats),
+      .phy_rd_start    (phy_rd_start),
       .phy_rd_err      (phy_rd_err),
+      .phy_rd_lanes    (phy_rd_lanes),
       .phy_err_event   (phy_err_event),
       .phy_rd_pause    (phy_rd_pause),
       .phy_rd_beat_cnt (phy_rd_beat_cnt),

@@ -17,8 +17,9 @@ module pv_phy_rd (
     phy_rd_dest,
     phy_rd_mask,
     phy_rd_line,
-    phy_rd_beats,
+    phy_rd_start,
     phy_rd_err,
+    phy_rd_lanes,
     phy_err_event,
     phy_rd_pause,
     phy_rd_beat_cnt,
@@ -28,6 +29,19 @@ module pv_phy_rd (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
+
+  localparam RET_BURSTS = 4;  // bursts that can end in one DFI cycle, one a device clock
+  localparam RET_POS_W = 4;  // beat position in the previous and the current DFI cycle
+  localparam SPAN = 64;  // future cycles of read enables, covers RDLAT up to 255 nCK
+  localparam INFLIGHT = 64;  // read bursts between command and delivery
+  localparam INFLIGHT_W = 6;
+  localparam BANK_DEPTH = INFLIGHT / RET_BURSTS;
+  localparam BANK_PTR_W = 4;
+  localparam BANK_SEL_W = 2;
+  localparam STAMP_W = 8;
+  localparam COUNT_W = 4;
+  localparam LANE_SEL_W = 3;
+  localparam DESC_W = PV_KIND_W + PV_DEST_W + PV_MASK_W + PV_LINE_W + LANE_SEL_W + 2 + STAMP_W;
 
   input wire clk;
   input wire rst_n;
@@ -44,28 +58,18 @@ module pv_phy_rd (
   input wire [PV_DFI_BEATS*PV_BEAT_W-1:0] dfi_rddata;
   input wire [PV_DFI_BEATS-1:0] dfi_rddata_valid;
   output reg [PV_DFI_BEATS-1:0] dfi_rddata_en;
-  output reg phy_rd_valid;
-  output reg [PV_KIND_W-1:0] phy_rd_kind;
-  output reg [PV_DEST_W-1:0] phy_rd_dest;
-  output reg [PV_MASK_W-1:0] phy_rd_mask;
-  output reg [PV_LINE_W-1:0] phy_rd_line;
-  output reg [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_beats;
-  output reg phy_rd_err;
+  output reg [RET_BURSTS-1:0] phy_rd_valid;
+  output reg [RET_BURSTS*PV_KIND_W-1:0] phy_rd_kind;
+  output reg [RET_BURSTS*PV_DEST_W-1:0] phy_rd_dest;
+  output reg [RET_BURSTS*PV_MASK_W-1:0] phy_rd_mask;
+  output reg [RET_BURSTS*PV_LINE_W-1:0] phy_rd_line;
+  output reg [RET_BURSTS*RET_POS_W-1:0] phy_rd_start;
+  output reg [RET_BURSTS-1:0] phy_rd_err;
+  output reg [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_lanes;
   output reg phy_err_event;
   output reg phy_rd_pause;
   output reg [3:0] phy_rd_beat_cnt;
   output wire phy_rd_busy;
-
-  localparam SPAN = 64;  // future cycles of read enables, covers RDLAT up to 255 nCK
-  localparam INFLIGHT = 64;  // read bursts between command and delivery
-  localparam INFLIGHT_W = 6;
-  localparam STAMP_W = 8;
-  localparam COUNT_W = 4;
-  localparam LANE_W = PV_BEAT_W;
-  localparam LINE_W = PV_DFI_BEATS * PV_BEAT_W;
-  localparam HISTORY = 3;  // captured cycles kept behind the current one
-  localparam WIN_LANES = (HISTORY + 2) * PV_DFI_BEATS;
-  localparam DESC_W = PV_KIND_W + PV_DEST_W + PV_MASK_W + PV_LINE_W + 2 + COUNT_W + 2 + STAMP_W;
 
   integer               lane;
   integer               stage;
@@ -152,115 +156,154 @@ module pv_phy_rd (
   end
 
   // BURSTS IN FLIGHT
-  wire                desc_out_valid;
-  wire [  DESC_W-1:0] desc_out_data;
-  // Deep enough for every read in flight up to an RDLAT of 236 nCK.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                desc_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [INFLIGHT_W:0] desc_count;
-  wire                desc_pop;
+  // Descriptors go round-robin into four banks, so the four oldest bursts sit at
+  // the bank heads and up to four can be delivered in one cycle.
+  reg [BANK_SEL_W-1:0] desc_wr_bank_q;
+  reg [BANK_SEL_W-1:0] desc_rd_bank_q;
+  wire [RET_BURSTS-1:0] bank_valid;
+  wire [RET_BURSTS*DESC_W-1:0] bank_head;
+  wire [RET_BURSTS*(BANK_PTR_W+1)-1:0] bank_count;
+  wire [RET_BURSTS-1:0] bank_pop;
+  reg [INFLIGHT_W:0] desc_count;
+  genvar bank_idx;
 
-  pv_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(INFLIGHT),
-      .PTR_W(INFLIGHT_W)
-  ) u_desc_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(phy_rcmd_valid),
-      .fifo_in_ready(desc_in_ready),
-      .fifo_in_data({
-        phy_rcmd_kind,
-        phy_rcmd_dest,
-        phy_rcmd_mask,
-        phy_rcmd_line,
-        rcmd_lane[2:1],
-        rcmd_count,
-        rcmd_first,
-        rcmd_last
-      }),
-      .fifo_out_valid(desc_out_valid),
-      .fifo_out_ready(desc_pop),
-      .fifo_out_data(desc_out_data),
-      .fifo_count(desc_count)
-  );
+  wire [DESC_W-1:0] rcmd_desc = {
+    phy_rcmd_kind, phy_rcmd_dest, phy_rcmd_mask, phy_rcmd_line, rcmd_lane, rcmd_first, rcmd_last
+  };
 
-  wire [PV_KIND_W-1:0] head_kind;
-  wire [PV_DEST_W-1:0] head_dest;
-  wire [PV_MASK_W-1:0] head_mask;
-  wire [PV_LINE_W-1:0] head_line;
-  wire [          1:0] head_pair;  // first lane of the burst, in lane pairs
-  wire [  COUNT_W-1:0] head_count;
-  wire [          1:0] head_first;  // low bits of the cycle of the first beat
-  wire [  STAMP_W-1:0] head_last;
+  // Each bank holds a quarter of the bursts in flight, and the round-robin
+  // fill keeps them within one entry of each other.
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (bank_idx = 0; bank_idx < RET_BURSTS; bank_idx = bank_idx + 1) begin : g_bank
+      localparam [BANK_SEL_W-1:0] BANK_ID = bank_idx;
 
-  assign {head_kind, head_dest, head_mask, head_line, head_pair, head_count, head_first, head_last} =
-      desc_out_data;
+      pv_fifo #(
+          .WIDTH(DESC_W),
+          .DEPTH(BANK_DEPTH),
+          .PTR_W(BANK_PTR_W)
+      ) u_desc_fifo (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .fifo_in_valid (phy_rcmd_valid && (desc_wr_bank_q == BANK_ID)),
+          .fifo_in_ready (),
+          .fifo_in_data  (rcmd_desc),
+          .fifo_out_valid(bank_valid[bank_idx]),
+          .fifo_out_ready(bank_pop[bank_idx]),
+          .fifo_out_data (bank_head[bank_idx*DESC_W+:DESC_W]),
+          .fifo_count    (bank_count[bank_idx*(BANK_PTR_W+1)+:BANK_PTR_W+1])
+      );
+    end
+  endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(*) begin : b_desc_count
+    integer idx;
+
+    desc_count = {(INFLIGHT_W + 1) {1'b0}};
+    for (idx = 0; idx < RET_BURSTS; idx = idx + 1) begin
+      desc_count = desc_count + {2'd0, bank_count[idx*(BANK_PTR_W+1)+:BANK_PTR_W+1]};
+    end
+  end
+
+  // OLDEST BURSTS
+  // Head h is the h-th oldest burst in flight, taken from bank desc_rd_bank_q + h.
+  reg [RET_BURSTS-1:0] head_valid;
+  reg [RET_BURSTS*DESC_W-1:0] head_desc;
+  reg [BANK_SEL_W-1:0] head_bank;
+  integer head;
+
+  always @(*) begin
+    for (head = 0; head < RET_BURSTS; head = head + 1) begin
+      head_bank = desc_rd_bank_q + head[BANK_SEL_W-1:0];
+      head_valid[head] = bank_valid[head_bank];
+      head_desc[head*DESC_W+:DESC_W] = bank_head[head_bank*DESC_W+:DESC_W];
+    end
+  end
 
   // BEAT CHECK
   // The PHY must return exactly the lanes that were enabled. Further errors are
   // not reported while the return path is being flushed.
   wire beat_error = (dfi_rddata_valid != dfi_rddata_en);
   wire flushing = phy_rd_pause | beat_error;
-  wire [STAMP_W-1:0] head_wait = head_last - rd_cycle_q;
-  wire head_due = desc_out_valid && (head_wait[STAMP_W-1] || (head_wait == {STAMP_W{1'b0}}));
 
-  assign desc_pop = desc_out_valid && (flushing || head_due);
+  // DELIVERY PICK
+  // Bursts end in command order, so the due heads form a prefix. Every burst is
+  // delivered in the cycle after its last beat, and a flush takes every head.
+  reg [RET_BURSTS-1:0] head_pop;
+  reg [RET_BURSTS-1:0] head_now;  // first beat in the current cycle
+  reg [RET_BURSTS*LANE_SEL_W-1:0] head_lane;
+  reg [STAMP_W-1:0] head_wait;
+  reg [1:0] head_first;
+  reg [BANK_SEL_W:0] pop_count;
+  reg pop_chain;
 
-  // CAPTURE HISTORY
-  reg [LINE_W-1:0] history_q[1:HISTORY];
-
-  always @(posedge clk) begin
-    history_q[1] <= dfi_rddata;
-    for (stage = 2; stage <= HISTORY; stage = stage + 1) begin
-      history_q[stage] <= history_q[stage-1];
+  always @(*) begin
+    pop_chain = 1'b1;
+    pop_count = {(BANK_SEL_W + 1) {1'b0}};
+    for (head = 0; head < RET_BURSTS; head = head + 1) begin
+      head_wait = head_desc[head*DESC_W+:STAMP_W] - rd_cycle_q;
+      head_first = head_desc[head*DESC_W+STAMP_W+:2];
+      head_lane[head*LANE_SEL_W+:LANE_SEL_W] = head_desc[head*DESC_W+STAMP_W+2+:LANE_SEL_W];
+      head_now[head] = (head_first == rd_cycle_q[1:0]);
+      pop_chain = pop_chain && head_valid[head] &&
+          (flushing || head_wait[STAMP_W-1] || (head_wait == {STAMP_W{1'b0}}));
+      head_pop[head] = pop_chain;
+      pop_count = pop_count + {{BANK_SEL_W{1'b0}}, pop_chain};
     end
   end
 
-  // REALIGN
-  // A burst is delivered at most two cycles after its last beat, so its first
-  // beat lies in the current cycle or one of the three before it.
-  wire [WIN_LANES*LANE_W-1:0] window = {
-    {LINE_W{1'b0}}, dfi_rddata, history_q[1], history_q[2], history_q[3]
-  };
-  wire [1:0] head_age = head_first - rd_cycle_q[1:0] + HISTORY[1:0];
-  wire [3:0] head_pick = {head_age, head_pair};
-  wire [LINE_W-1:0] head_beats = window[head_pick*2*LANE_W+:LINE_W];
-  reg [LINE_W-1:0] head_beats_used;
+  // Bank b holds head (b - desc_rd_bank_q).
+  generate
+    for (bank_idx = 0; bank_idx < RET_BURSTS; bank_idx = bank_idx + 1) begin : g_pop
+      localparam [BANK_SEL_W-1:0] BANK_ID = bank_idx;
+      wire [BANK_SEL_W-1:0] bank_head_idx = BANK_ID - desc_rd_bank_q;
 
-  always @(*) begin
-    for (lane = 0; lane < PV_DFI_BEATS; lane = lane + 1) begin
-      head_beats_used[lane*LANE_W+:LANE_W] =
-          (lane < head_count) ? head_beats[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}};
+      assign bank_pop[bank_idx] = head_pop[bank_head_idx];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_wr_bank_q <= {BANK_SEL_W{1'b0}};
+      desc_rd_bank_q <= {BANK_SEL_W{1'b0}};
+    end else begin
+      if (phy_rcmd_valid) begin
+        desc_wr_bank_q <= desc_wr_bank_q + 1'b1;
+      end
+      desc_rd_bank_q <= desc_rd_bank_q + pop_count[BANK_SEL_W-1:0];
     end
   end
 
   // DELIVERY
+  // The beats stay in their lanes. pv_rdp decodes each captured cycle once and
+  // assembles every burst from the previous and the current cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phy_rd_valid <= 1'b0;
-      phy_rd_err   <= 1'b0;
-      phy_rd_kind  <= {PV_KIND_W{1'b0}};
-      phy_rd_dest  <= {PV_DEST_W{1'b0}};
-      phy_rd_mask  <= {PV_MASK_W{1'b0}};
-      phy_rd_line  <= {PV_LINE_W{1'b0}};
+      phy_rd_valid <= {RET_BURSTS{1'b0}};
+      phy_rd_err   <= {RET_BURSTS{1'b0}};
+      phy_rd_kind  <= {(RET_BURSTS * PV_KIND_W) {1'b0}};
+      phy_rd_dest  <= {(RET_BURSTS * PV_DEST_W) {1'b0}};
+      phy_rd_mask  <= {(RET_BURSTS * PV_MASK_W) {1'b0}};
+      phy_rd_line  <= {(RET_BURSTS * PV_LINE_W) {1'b0}};
+      phy_rd_start <= {(RET_BURSTS * RET_POS_W) {1'b0}};
     end else begin
-      phy_rd_valid <= desc_pop;
-      if (desc_pop) begin
-        phy_rd_err  <= flushing;
-        phy_rd_kind <= head_kind;
-        phy_rd_dest <= head_dest;
-        phy_rd_mask <= head_mask;
-        phy_rd_line <= head_line;
+      phy_rd_valid <= head_pop;
+      for (head = 0; head < RET_BURSTS; head = head + 1) begin
+        if (head_pop[head]) begin
+          phy_rd_err[head] <= flushing;
+          {phy_rd_kind[head*PV_KIND_W+:PV_KIND_W], phy_rd_dest[head*PV_DEST_W+:PV_DEST_W],
+           phy_rd_mask[head*PV_MASK_W+:PV_MASK_W], phy_rd_line[head*PV_LINE_W+:PV_LINE_W]} <=
+              head_desc[head*DESC_W+STAMP_W+2+LANE_SEL_W+:DESC_W-STAMP_W-2-LANE_SEL_W];
+          phy_rd_start[head*RET_POS_W+:RET_POS_W] <=
+              {head_now[head], head_lane[head*LANE_SEL_W+:LANE_SEL_W]};
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (desc_pop) begin
-      phy_rd_beats <= head_beats_used;
-    end
+    phy_rd_lanes <= dfi_rddata;
   end
 
   // ERROR AND PAUSE
@@ -297,6 +340,6 @@ module pv_phy_rd (
     end
   end
 
-  assign phy_rd_busy = !rd_empty || phy_rd_valid;
+  assign phy_rd_busy = !rd_empty || (phy_rd_valid != {RET_BURSTS{1'b0}});
 
 endmodule

@@ -88,6 +88,7 @@ module pv_port #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PORT_ID_IDX_W = 4;  // index into the read ID table
+  localparam RET_BURSTS = 4;  // completion channels from pv_rdp
   localparam [1:0] PORT_BURST_RESERVED = 2'b11;
   localparam [2:0] PORT_SIZE_MAX = 3'd5;  // log2 of the bus width in bytes
 
@@ -179,11 +180,11 @@ module pv_port #(
 
   // LINE DELIVERY
   input wire [PV_SLOTS-1:0] rdp_slot_done;
-  input wire rdp_cpl_valid;
-  input wire [PV_SLOT_W-1:0] rdp_cpl_slot;
-  input wire [PV_LINE_DATA_W-1:0] rdp_cpl_data;
-  input wire [PV_MASK_W-1:0] rdp_cpl_err;
-  input wire [PV_MASK_W-1:0] rdp_cpl_mask;
+  input wire [RET_BURSTS-1:0] rdp_cpl_valid;
+  input wire [RET_BURSTS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  input wire [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
+  input wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
+  input wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
   output wire port_lrd_valid;
   output wire [PV_SLOT_W-1:0] port_lrd_slot;
   input wire rdp_lrd_ready;
@@ -214,7 +215,11 @@ module pv_port #(
   wire                     rd_cam_ok;
   wire [PORT_ID_IDX_W-1:0] rd_cam_idx;
 
-  assign axi_arready = port_run_q & ~split_valid_q;
+  // The split register takes a new AR in the cycle its last line goes to pv_msk, so
+  // ARREADY follows the grant of that cycle and single-line bursts flow at one a cycle.
+  wire split_free;
+
+  assign axi_arready = port_run_q & split_free;
 
   wire ar_accept = axi_arvalid & axi_arready;
   wire ar_wrap = (axi_arburst == PV_BURST_WRAP);
@@ -327,13 +332,17 @@ module pv_port #(
   end
 
   // SPLIT CONTROL
-  wire split_valid_d = ar_accept | (split_valid_q & ~(split_go & split_last));
+  wire split_done = split_go & split_last;
+  wire split_valid_d = ar_accept | (split_valid_q & ~split_done);
   wire split_err_d = ar_accept ? ar_err : split_err_q;
+
+  assign split_free = ~split_valid_q | split_done;
 
   // An AR with a new ID is taken while the ID table is full and waits here for
   // a free entry. This keeps ARID out of the ARREADY path.
-  wire [PV_AXI_ID_W-1:0] cam_id = split_valid_q ? split_id_q : axi_arid;
-  wire cam_alloc = ar_accept | (split_valid_q & ~split_idx_ok_q);
+  wire split_id_wait = split_valid_q & ~split_idx_ok_q;
+  wire [PV_AXI_ID_W-1:0] cam_id = split_id_wait ? split_id_q : axi_arid;
+  wire cam_alloc = ar_accept | split_id_wait;
   wire split_idx_ok_d = cam_alloc ? rd_cam_ok : split_idx_ok_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -56,6 +56,10 @@ module pv_port_rd #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PORT_ID_IDX_W = 4;
+  localparam RET_BURSTS = 4;  // completion channels from pv_rdp
+  localparam REL_DEPTH = 8;  // releases waiting for their slot to be done
+  localparam REL_PTR_W = 3;
+  localparam [REL_PTR_W:0] REL_LIMIT = 4'd5;
   localparam RB_DEPTH = 2;  // lines picked and not yet sent
   localparam HALF_WORDS = PV_MASK_W / 2;  // words in one AXI beat
 
@@ -98,11 +102,11 @@ module pv_port_rd #(
   input wire [PV_TAG_W-1:0] que_rins_tag;
   input wire [PV_SLOT_W-1:0] que_rins_slot;
   input wire [PV_SLOTS-1:0] rdp_slot_done;
-  input wire rdp_cpl_valid;
-  input wire [PV_SLOT_W-1:0] rdp_cpl_slot;
-  input wire [PV_LINE_DATA_W-1:0] rdp_cpl_data;
-  input wire [PV_MASK_W-1:0] rdp_cpl_err;
-  input wire [PV_MASK_W-1:0] rdp_cpl_mask;
+  input wire [RET_BURSTS-1:0] rdp_cpl_valid;
+  input wire [RET_BURSTS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  input wire [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
+  input wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
+  input wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
   output wire port_lrd_valid;
   output wire [PV_SLOT_W-1:0] port_lrd_slot;
   input wire rdp_lrd_ready;
@@ -201,6 +205,7 @@ module pv_port_rd #(
   reg  [  PV_PORT_IDS-1:0] second_rins;
   reg  [  PV_PORT_IDS-1:0] id_fixed;
   reg  [  PV_PORT_IDS-1:0] id_cpl_hit;
+  reg  [PV_PORT_IDS*RET_BURSTS-1:0] id_cpl_sel;  // channel that completes the head
   reg  [  PV_PORT_IDS-1:0] id_req;
 
   // A line taken straight from rdp_cpl or with no data enters the line buffer
@@ -209,10 +214,15 @@ module pv_port_rd #(
 
   always @(*) begin : b_ready
     integer idx;
+    integer chan;
 
     for (idx = 0; idx < PV_PORT_IDS; idx = idx + 1) begin
       id_fixed[idx] = id_info_q[idx][INFO_FIXED];
-      id_cpl_hit[idx] = rdp_cpl_valid & id_ins_q[idx] & (id_slot_q[idx] == rdp_cpl_slot);
+      for (chan = 0; chan < RET_BURSTS; chan = chan + 1) begin
+        id_cpl_sel[idx*RET_BURSTS+chan] = rdp_cpl_valid[chan] & id_ins_q[idx] &
+            (id_slot_q[idx] == rdp_cpl_slot[chan*PV_SLOT_W+:PV_SLOT_W]);
+      end
+      id_cpl_hit[idx] = |id_cpl_sel[idx*RET_BURSTS+:RET_BURSTS];
       id_req[idx] = (id_count_q[idx] != {(PV_TAG_W + 1) {1'b0}}) &
           ~(pick_valid_q & (pick_idx_q == idx[PORT_ID_IDX_W-1:0])) &
           ((bypass_ok & (id_fixed[idx] | id_cpl_hit[idx])) |
@@ -222,7 +232,8 @@ module pv_port_rd #(
 
   // PICK
   wire [PV_PORT_IDS-1:0] id_grant;
-  wire credit_ok = (rb_credit_q != RB_DEPTH[1:0]) | rb_pop;
+  wire [REL_PTR_W:0] rel_count;
+  wire credit_ok = ((rb_credit_q != RB_DEPTH[1:0]) | rb_pop) & (rel_count <= REL_LIMIT);
   wire pick_fire = (|id_req) & credit_ok;
 
   pv_arb_rr #(
@@ -242,6 +253,7 @@ module pv_port_rd #(
   reg [INFO_W-1:0] pick_info;
   reg [PV_SLOT_W-1:0] pick_slot;
   reg pick_bypass;
+  reg [RET_BURSTS-1:0] pick_cpl_sel;
 
   // A line linked in the pick cycle behind a lone head becomes the second line
   // that the head advance reads, so it is taken from the link port.
@@ -255,6 +267,7 @@ module pv_port_rd #(
     pick_info   = {INFO_W{1'b0}};
     pick_slot   = {PV_SLOT_W{1'b0}};
     pick_bypass = 1'b0;
+    pick_cpl_sel = {RET_BURSTS{1'b0}};
     for (idx = 0; idx < PV_PORT_IDS; idx = idx + 1) begin
       if (id_grant[idx]) begin
         pick_idx = pick_idx | idx[PORT_ID_IDX_W-1:0];
@@ -264,6 +277,7 @@ module pv_port_rd #(
         pick_info = pick_info | id_info_q[idx];
         pick_slot = pick_slot | id_slot_q[idx];
         pick_bypass = pick_bypass | id_fixed[idx] | id_cpl_hit[idx];
+        pick_cpl_sel = pick_cpl_sel | id_cpl_sel[idx*RET_BURSTS+:RET_BURSTS];
       end
     end
   end
@@ -461,14 +475,34 @@ module pv_port_rd #(
   assign port_lrd_valid = lrd_req_q;
   assign port_lrd_slot  = lrd_slot_q;
 
+  // COMPLETION CHANNEL OF THE PICK
+  reg [PV_LINE_DATA_W-1:0] cpl_data;
+  reg [PV_MASK_W-1:0] cpl_err;
+  reg [PV_MASK_W-1:0] cpl_mask;
+
+  always @(*) begin : b_cpl_mux
+    integer chan;
+
+    cpl_data = {PV_LINE_DATA_W{1'b0}};
+    cpl_err  = {PV_MASK_W{1'b0}};
+    cpl_mask = {PV_MASK_W{1'b0}};
+    for (chan = 0; chan < RET_BURSTS; chan = chan + 1) begin
+      if (pick_cpl_sel[chan]) begin
+        cpl_data = cpl_data | rdp_cpl_data[chan*PV_LINE_DATA_W+:PV_LINE_DATA_W];
+        cpl_err  = cpl_err | rdp_cpl_err[chan*PV_MASK_W+:PV_MASK_W];
+        cpl_mask = cpl_mask | rdp_cpl_mask[chan*PV_MASK_W+:PV_MASK_W];
+      end
+    end
+  end
+
   // LINE BUFFER WRITE
   wire rb_push = bypass_push | lrd_wait_q;
   wire [INFO_W-1:0] push_info = lrd_wait_q ? lrd_info_q : pick_info;
   wire push_fixed = push_info[INFO_FIXED];
   wire [PV_MASK_W-1:0] push_demand = push_info[INFO_DEMAND+:PV_MASK_W];
-  wire [PV_LINE_DATA_W-1:0] push_data = lrd_wait_q ? rdp_lrd_data : rdp_cpl_data;
-  wire [PV_MASK_W-1:0] push_err = lrd_wait_q ? rdp_lrd_err : rdp_cpl_err;
-  wire [PV_MASK_W-1:0] push_mask = lrd_wait_q ? rdp_lrd_mask : rdp_cpl_mask;
+  wire [PV_LINE_DATA_W-1:0] push_data = lrd_wait_q ? rdp_lrd_data : cpl_data;
+  wire [PV_MASK_W-1:0] push_err = lrd_wait_q ? rdp_lrd_err : cpl_err;
+  wire [PV_MASK_W-1:0] push_mask = lrd_wait_q ? rdp_lrd_mask : cpl_mask;
 
   // Bad words outside the demand are dropped from the delivered mask.
   wire [PV_MASK_W-1:0] push_lost = push_err & ~push_demand;
@@ -476,16 +510,46 @@ module pv_port_rd #(
   wire [PV_MASK_W-1:0] push_bad = {PV_MASK_W{~push_fixed}} & push_err & push_demand;
 
   // RELEASE
+  // A bypassed line can reach the port before pv_rdp has written its burst to the
+  // buffer, when the burst waits for the write port behind others. Releases
+  // therefore wait here in order until their slot is done.
+  wire rel_push = lrd_wait_q | (bypass_push & ~pick_fixed);
+  wire [PV_SLOT_W-1:0] rel_push_slot = lrd_wait_q ? lrd_slot_q : pick_slot;
+  wire rel_head_valid;
+  wire [PV_SLOT_W-1:0] rel_head;
+  wire rel_pop = rel_head_valid & rdp_slot_done[rel_head];
+
+  // The pick keeps room for its own push and one line read in flight.
+  /* verilator lint_off PINCONNECTEMPTY */
+  pv_fifo #(
+      .WIDTH(PV_SLOT_W),
+      .DEPTH(REL_DEPTH),
+      .PTR_W(REL_PTR_W)
+  ) u_rel_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (rel_push),
+      .fifo_in_ready (),
+      .fifo_in_data  (rel_push_slot),
+      .fifo_out_valid(rel_head_valid),
+      .fifo_out_ready(rel_pop),
+      .fifo_out_data (rel_head),
+      .fifo_count    (rel_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_rel_valid <= 1'b0;
     end else begin
-      port_rel_valid <= lrd_wait_q | (bypass_push & ~pick_fixed);
+      port_rel_valid <= rel_pop;
     end
   end
 
   always @(posedge clk) begin
-    port_rel_slot <= lrd_wait_q ? lrd_slot_q : pick_slot;
+    if (rel_pop) begin
+      port_rel_slot <= rel_head;
+    end
   end
 
   // LINE BUFFER

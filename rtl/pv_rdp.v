@@ -23,8 +23,9 @@ module pv_rdp (
     phy_rd_dest,
     phy_rd_mask,
     phy_rd_line,
-    phy_rd_beats,
+    phy_rd_start,
     phy_rd_err,
+    phy_rd_lanes,
     rdp_slot_done,
     rdp_cpl_valid,
     rdp_cpl_slot,
@@ -66,6 +67,13 @@ module pv_rdp (
   localparam [WAIT_W-1:0] SKIP_WAIT = 3'd4;  // copy wait that raises rdp_skip_rd
   localparam INFO_W = 16;
   localparam WORD_SEL_W = 3;
+  localparam RET_BURSTS = 4;  // read bursts that can arrive in one cycle
+  localparam RET_POS_W = 4;
+  localparam WIN_LANES = 2 * PV_DFI_BEATS;
+  localparam ITEM_W = PV_KIND_W + PV_DEST_W + PV_MASK_W + PV_LINE_W + 1 + PV_LINE_DATA_W +
+      3 * PV_MASK_W + PV_WORDS * PV_CHECK_W;
+  localparam RQ_DEPTH = 4;
+  localparam RQ_PTR_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -76,9 +84,7 @@ module pv_rdp (
   input wire [PV_SLOT_W-1:0] que_rins_slot;
   input wire que_rins_new;
   input wire [PV_MASK_W-1:0] que_rins_mask;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PV_MASK_W-1:0] que_rins_dram;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire rdp_free_valid;
   output wire [PV_SLOT_W-1:0] rdp_free_slot;
   output wire [PV_PORTS-1:0] rdp_port_room;
@@ -93,21 +99,22 @@ module pv_rdp (
   output wire rdp_skip_rd;
 
   // READ BURSTS FROM PHY
-  input wire phy_rd_valid;
-  input wire [PV_KIND_W-1:0] phy_rd_kind;
-  input wire [PV_DEST_W-1:0] phy_rd_dest;
-  input wire [PV_MASK_W-1:0] phy_rd_mask;
-  input wire [PV_LINE_W-1:0] phy_rd_line;
-  input wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_beats;
-  input wire phy_rd_err;
+  input wire [RET_BURSTS-1:0] phy_rd_valid;
+  input wire [RET_BURSTS*PV_KIND_W-1:0] phy_rd_kind;
+  input wire [RET_BURSTS*PV_DEST_W-1:0] phy_rd_dest;
+  input wire [RET_BURSTS*PV_MASK_W-1:0] phy_rd_mask;
+  input wire [RET_BURSTS*PV_LINE_W-1:0] phy_rd_line;
+  input wire [RET_BURSTS*RET_POS_W-1:0] phy_rd_start;
+  input wire [RET_BURSTS-1:0] phy_rd_err;
+  input wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_lanes;
 
   // LINE DELIVERY
   output wire [PV_SLOTS-1:0] rdp_slot_done;
-  output wire rdp_cpl_valid;
-  output wire [PV_SLOT_W-1:0] rdp_cpl_slot;
-  output wire [PV_LINE_DATA_W-1:0] rdp_cpl_data;
-  output wire [PV_MASK_W-1:0] rdp_cpl_err;
-  output wire [PV_MASK_W-1:0] rdp_cpl_mask;
+  output reg [RET_BURSTS-1:0] rdp_cpl_valid;
+  output reg [RET_BURSTS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  output reg [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
+  output reg [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
+  output reg [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
   input wire [PV_PORTS-1:0] port_lrd_valid;
   input wire [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
   output wire [PV_PORTS-1:0] rdp_lrd_ready;
@@ -142,6 +149,8 @@ module pv_rdp (
   genvar lane_idx;
 
   // SLOT REFERENCES
+  wire [PV_SLOTS-1:0] rq_hold;
+
   pv_rdp_slot u_slot (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -151,70 +160,215 @@ module pv_rdp (
       .que_rins_new  (que_rins_new),
       .port_rel_valid(port_rel_valid),
       .port_rel_slot (port_rel_slot),
+      .slot_hold     (rq_hold),
       .rdp_free_valid(rdp_free_valid),
       .rdp_free_slot (rdp_free_slot),
       .rdp_port_room (rdp_port_room)
   );
 
-  // DECODE, CYCLE T+1
-  wire [PV_LINE_DATA_W-1:0] dec_line_data;
-  wire [PV_MASK_W-1:0] dec_word_ce;
-  wire [PV_MASK_W-1:0] dec_word_ue;
-  wire [PV_MASK_W-1:0] dec_word_poison;
-  wire [PV_WORDS*PV_CHECK_W-1:0] dec_word_syndrome;
+  // LANE DECODE, CYCLE T+1
+  // Every captured cycle is decoded once, whatever bursts it holds. A burst that
+  // ends in this cycle may have started in the one before, so two decoded cycles
+  // are kept.
+  wire [PV_DFI_BEATS*PV_WORD_W-1:0] lane_data;
+  wire [PV_DFI_BEATS-1:0] lane_ce;
+  wire [PV_DFI_BEATS-1:0] lane_ue;
+  wire [PV_DFI_BEATS-1:0] lane_poison;
+  wire [PV_DFI_BEATS*PV_CHECK_W-1:0] lane_syndrome;
 
-  pv_rdp_dec u_dec (
-      .dec_beats        (phy_rd_beats),
-      .dec_mask         (phy_rd_mask),
-      .dec_line_data    (dec_line_data),
-      .dec_word_ce      (dec_word_ce),
-      .dec_word_ue      (dec_word_ue),
-      .dec_word_poison  (dec_word_poison),
-      .dec_word_syndrome(dec_word_syndrome)
-  );
+  generate
+    for (lane_idx = 0; lane_idx < PV_DFI_BEATS; lane_idx = lane_idx + 1) begin : g_dec
+      pv_secded_dec u_secded (
+          .dec_beat    (phy_rd_lanes[lane_idx*PV_BEAT_W+:PV_BEAT_W]),
+          .dec_data    (lane_data[lane_idx*PV_WORD_W+:PV_WORD_W]),
+          .dec_ce      (lane_ce[lane_idx]),
+          .dec_ue      (lane_ue[lane_idx]),
+          .dec_poison  (lane_poison[lane_idx]),
+          .dec_syndrome(lane_syndrome[lane_idx*PV_CHECK_W+:PV_CHECK_W])
+      );
+    end
+  endgenerate
 
-  // DECODE REGISTER, CYCLE T+2
-  reg                           ret_valid_s2;
-  reg [          PV_KIND_W-1:0] ret_kind_s2;
-  reg [          PV_DEST_W-1:0] ret_dest_s2;
-  reg [          PV_MASK_W-1:0] ret_mask_s2;
-  reg [          PV_LINE_W-1:0] ret_line_s2;
-  reg                           ret_err_s2;
-  reg [     PV_LINE_DATA_W-1:0] ret_data_s2;
-  reg [          PV_MASK_W-1:0] ret_ce_s2;
-  reg [          PV_MASK_W-1:0] ret_ue_s2;
-  reg [          PV_MASK_W-1:0] ret_poison_s2;
-  reg [PV_WORDS*PV_CHECK_W-1:0] ret_syndrome_s2;
+  // DECODED WINDOW, CYCLE T+2
+  // Lanes 0 to 7 hold the previous DFI cycle and lanes 8 to 15 the current one.
+  reg [WIN_LANES*PV_WORD_W-1:0] win_data_s2;
+  reg [WIN_LANES-1:0] win_ce_s2;
+  reg [WIN_LANES-1:0] win_ue_s2;
+  reg [WIN_LANES-1:0] win_poison_s2;
+  reg [WIN_LANES*PV_CHECK_W-1:0] win_syndrome_s2;
+
+  always @(posedge clk) begin
+    win_data_s2 <= {lane_data, win_data_s2[WIN_LANES*PV_WORD_W-1:PV_DFI_BEATS*PV_WORD_W]};
+    win_ce_s2 <= {lane_ce, win_ce_s2[WIN_LANES-1:PV_DFI_BEATS]};
+    win_ue_s2 <= {lane_ue, win_ue_s2[WIN_LANES-1:PV_DFI_BEATS]};
+    win_poison_s2 <= {lane_poison, win_poison_s2[WIN_LANES-1:PV_DFI_BEATS]};
+    win_syndrome_s2 <= {
+      lane_syndrome, win_syndrome_s2[WIN_LANES*PV_CHECK_W-1:PV_DFI_BEATS*PV_CHECK_W]
+    };
+  end
+
+  // ARRIVALS, CYCLE T+2
+  reg [RET_BURSTS-1:0] arr_valid_s2;
+  reg [RET_BURSTS*PV_KIND_W-1:0] arr_kind_s2;
+  reg [RET_BURSTS*PV_DEST_W-1:0] arr_dest_s2;
+  reg [RET_BURSTS*PV_MASK_W-1:0] arr_mask_s2;
+  reg [RET_BURSTS*PV_LINE_W-1:0] arr_line_s2;
+  reg [RET_BURSTS*RET_POS_W-1:0] arr_start_s2;
+  reg [RET_BURSTS-1:0] arr_err_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid_s2    <= 1'b0;
-      ret_kind_s2     <= PV_KIND_RD;
-      ret_dest_s2     <= {PV_DEST_W{1'b0}};
-      ret_mask_s2     <= {PV_MASK_W{1'b0}};
-      ret_line_s2     <= {PV_LINE_W{1'b0}};
-      ret_err_s2      <= 1'b0;
-      ret_data_s2     <= {PV_LINE_DATA_W{1'b0}};
-      ret_ce_s2       <= {PV_MASK_W{1'b0}};
-      ret_ue_s2       <= {PV_MASK_W{1'b0}};
-      ret_poison_s2   <= {PV_MASK_W{1'b0}};
-      ret_syndrome_s2 <= {(PV_WORDS * PV_CHECK_W) {1'b0}};
+      arr_valid_s2 <= {RET_BURSTS{1'b0}};
+      arr_kind_s2  <= {(RET_BURSTS * PV_KIND_W) {1'b0}};
+      arr_dest_s2  <= {(RET_BURSTS * PV_DEST_W) {1'b0}};
+      arr_mask_s2  <= {(RET_BURSTS * PV_MASK_W) {1'b0}};
+      arr_line_s2  <= {(RET_BURSTS * PV_LINE_W) {1'b0}};
+      arr_start_s2 <= {(RET_BURSTS * RET_POS_W) {1'b0}};
+      arr_err_s2   <= {RET_BURSTS{1'b0}};
     end else begin
-      ret_valid_s2 <= phy_rd_valid;
-      if (phy_rd_valid) begin
-        ret_kind_s2     <= phy_rd_kind;
-        ret_dest_s2     <= phy_rd_dest;
-        ret_mask_s2     <= phy_rd_mask;
-        ret_line_s2     <= phy_rd_line;
-        ret_err_s2      <= phy_rd_err;
-        ret_data_s2     <= dec_line_data;
-        ret_ce_s2       <= dec_word_ce;
-        ret_ue_s2       <= dec_word_ue;
-        ret_poison_s2   <= dec_word_poison;
-        ret_syndrome_s2 <= dec_word_syndrome;
+      arr_valid_s2 <= phy_rd_valid;
+      if (phy_rd_valid != {RET_BURSTS{1'b0}}) begin
+        arr_kind_s2  <= phy_rd_kind;
+        arr_dest_s2  <= phy_rd_dest;
+        arr_mask_s2  <= phy_rd_mask;
+        arr_line_s2  <= phy_rd_line;
+        arr_start_s2 <= phy_rd_start;
+        arr_err_s2   <= phy_rd_err;
       end
     end
   end
+
+  // WORD ASSEMBLY
+  wire [RET_BURSTS*PV_LINE_DATA_W-1:0] arr_data;
+  wire [RET_BURSTS*PV_MASK_W-1:0] arr_ce;
+  wire [RET_BURSTS*PV_MASK_W-1:0] arr_ue;
+  wire [RET_BURSTS*PV_MASK_W-1:0] arr_poison;
+  wire [RET_BURSTS*PV_WORDS*PV_CHECK_W-1:0] arr_syndrome;
+  wire [RET_BURSTS*ITEM_W-1:0] arr_item;
+  genvar burst_idx;
+
+  generate
+    for (burst_idx = 0; burst_idx < RET_BURSTS; burst_idx = burst_idx + 1) begin : g_asm
+      pv_rdp_dec u_dec (
+          .dec_start        (arr_start_s2[burst_idx*RET_POS_W+:RET_POS_W]),
+          .dec_mask         (arr_mask_s2[burst_idx*PV_MASK_W+:PV_MASK_W]),
+          .win_data         (win_data_s2),
+          .win_ce           (win_ce_s2),
+          .win_ue           (win_ue_s2),
+          .win_poison       (win_poison_s2),
+          .win_syndrome     (win_syndrome_s2),
+          .dec_line_data    (arr_data[burst_idx*PV_LINE_DATA_W+:PV_LINE_DATA_W]),
+          .dec_word_ce      (arr_ce[burst_idx*PV_MASK_W+:PV_MASK_W]),
+          .dec_word_ue      (arr_ue[burst_idx*PV_MASK_W+:PV_MASK_W]),
+          .dec_word_poison  (arr_poison[burst_idx*PV_MASK_W+:PV_MASK_W]),
+          .dec_word_syndrome(arr_syndrome[burst_idx*PV_WORDS*PV_CHECK_W+:PV_WORDS*PV_CHECK_W])
+      );
+
+      assign arr_item[burst_idx*ITEM_W+:ITEM_W] = {
+        arr_kind_s2[burst_idx*PV_KIND_W+:PV_KIND_W],
+        arr_dest_s2[burst_idx*PV_DEST_W+:PV_DEST_W],
+        arr_mask_s2[burst_idx*PV_MASK_W+:PV_MASK_W],
+        arr_line_s2[burst_idx*PV_LINE_W+:PV_LINE_W],
+        arr_err_s2[burst_idx],
+        arr_data[burst_idx*PV_LINE_DATA_W+:PV_LINE_DATA_W],
+        arr_ce[burst_idx*PV_MASK_W+:PV_MASK_W],
+        arr_ue[burst_idx*PV_MASK_W+:PV_MASK_W],
+        arr_poison[burst_idx*PV_MASK_W+:PV_MASK_W],
+        arr_syndrome[burst_idx*PV_WORDS*PV_CHECK_W+:PV_WORDS*PV_CHECK_W]
+      };
+    end
+  endgenerate
+
+  // RETURN QUEUE
+  // The buffer write port, the slot state, the ECC events, the fill and the scrub
+  // take one burst a cycle. When several arrive together, the later ones wait here
+  // in order, while the bypass below hands every one of them to the ports at once.
+  // pv_sch issues one column command a cycle, so no more than two bursts wait.
+  reg [ITEM_W-1:0] rq_mem_q[0:RQ_DEPTH-1];
+  reg [RQ_PTR_W-1:0] rq_rd_q;
+  reg [RQ_PTR_W-1:0] rq_wr_q;
+  reg [RQ_PTR_W:0] rq_count_q;
+  reg [RQ_PTR_W:0] rq_push_count;
+  reg [RQ_DEPTH-1:0] rq_write;
+  reg [PV_SLOTS-1:0] rq_hold_vec;
+  reg [RQ_PTR_W-1:0] rq_entry_off;
+  reg [PV_KIND_W-1:0] rq_entry_kind;
+  reg [PV_SLOT_W-1:0] rq_entry_slot;
+  integer rq_idx;
+
+  wire rq_busy = (rq_count_q != {(RQ_PTR_W + 1) {1'b0}});
+  wire rq_skip = ~rq_busy;  // arrival 0 goes straight to the write stage
+
+  always @(*) begin
+    rq_push_count = {(RQ_PTR_W + 1) {1'b0}};
+    for (rq_idx = 0; rq_idx < RET_BURSTS; rq_idx = rq_idx + 1) begin
+      if (arr_valid_s2[rq_idx] && !(rq_skip && rq_idx == 0)) begin
+        rq_push_count = rq_push_count + 1'b1;
+      end
+    end
+
+    // Entry e takes the arrival that is e - rq_wr_q places into this cycle's pushes.
+    for (rq_idx = 0; rq_idx < RQ_DEPTH; rq_idx = rq_idx + 1) begin
+      rq_entry_off = rq_idx[RQ_PTR_W-1:0] - rq_wr_q;
+      rq_write[rq_idx] = ({1'b0, rq_entry_off} < rq_push_count);
+    end
+
+    // Slots with a burst still queued are not handed out again.
+    rq_hold_vec = {PV_SLOTS{1'b0}};
+    for (rq_idx = 0; rq_idx < RQ_DEPTH; rq_idx = rq_idx + 1) begin
+      rq_entry_off = rq_idx[RQ_PTR_W-1:0] - rq_rd_q;
+      rq_entry_kind = rq_mem_q[rq_idx][ITEM_W-1-:PV_KIND_W];
+      rq_entry_slot = rq_mem_q[rq_idx][ITEM_W-PV_KIND_W-PV_DEST_W+:PV_SLOT_W];
+      if (({1'b0, rq_entry_off} < rq_count_q) && (rq_entry_kind == PV_KIND_RD)) begin
+        rq_hold_vec[rq_entry_slot] = 1'b1;
+      end
+    end
+  end
+
+  assign rq_hold = rq_hold_vec;
+
+  always @(posedge clk) begin : b_rq_mem
+    integer idx;
+    reg [RQ_PTR_W-1:0] off;
+    reg [RQ_PTR_W-1:0] src;
+
+    for (idx = 0; idx < RQ_DEPTH; idx = idx + 1) begin
+      off = idx[RQ_PTR_W-1:0] - rq_wr_q;
+      src = off + {{(RQ_PTR_W - 1) {1'b0}}, rq_skip};
+      if (rq_write[idx]) begin
+        rq_mem_q[idx] <= arr_item[src*ITEM_W+:ITEM_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_rd_q    <= {RQ_PTR_W{1'b0}};
+      rq_wr_q    <= {RQ_PTR_W{1'b0}};
+      rq_count_q <= {(RQ_PTR_W + 1) {1'b0}};
+    end else begin
+      rq_wr_q    <= rq_wr_q + rq_push_count[RQ_PTR_W-1:0];
+      rq_rd_q    <= rq_rd_q + {{(RQ_PTR_W - 1) {1'b0}}, rq_busy};
+      rq_count_q <= rq_count_q + rq_push_count - {{RQ_PTR_W{1'b0}}, rq_busy};
+    end
+  end
+
+  // WRITE-STAGE BURST, CYCLE T+2
+  wire                           ret_valid_s2 = rq_busy | arr_valid_s2[0];
+  wire [             ITEM_W-1:0] ret_item = rq_busy ? rq_mem_q[rq_rd_q] : arr_item[ITEM_W-1:0];
+  wire [          PV_KIND_W-1:0] ret_kind_s2;
+  wire [          PV_DEST_W-1:0] ret_dest_s2;
+  wire [          PV_MASK_W-1:0] ret_mask_s2;
+  wire [          PV_LINE_W-1:0] ret_line_s2;
+  wire                           ret_err_s2;
+  wire [     PV_LINE_DATA_W-1:0] ret_data_s2;
+  wire [          PV_MASK_W-1:0] ret_ce_s2;
+  wire [          PV_MASK_W-1:0] ret_ue_s2;
+  wire [          PV_MASK_W-1:0] ret_poison_s2;
+  wire [PV_WORDS*PV_CHECK_W-1:0] ret_syndrome_s2;
+
+  assign {ret_kind_s2, ret_dest_s2, ret_mask_s2, ret_line_s2, ret_err_s2, ret_data_s2, ret_ce_s2,
+          ret_ue_s2, ret_poison_s2, ret_syndrome_s2} = ret_item;
 
   // RMW FILL
   assign rdp_fill_valid  = ret_valid_s2 & (ret_kind_s2 == PV_KIND_RMW);
@@ -284,14 +438,16 @@ module pv_rdp (
 
   // SLOT STATE
   reg [PV_SLOTS*PV_MASK_W-1:0] slot_mask_q;  // delivered mask
+  reg [PV_SLOTS*PV_MASK_W-1:0] slot_dram_q;  // words expected from DRAM
   reg [PV_SLOTS*PV_MASK_W-1:0] slot_recv_q;  // words written so far
   reg [PV_SLOTS*PV_MASK_W-1:0] slot_err_q;
   reg [PV_SLOTS-1:0] slot_done_q;
 
   // WRITE-PORT PICK
-  // A DRAM return always takes the buffer write port, and a copy waits for a free cycle.
+  // A DRAM return always takes the buffer write port. A copy waits for a cycle with
+  // no burst at all, so that its completion can use bypass channel 0.
   wire dram_wr = ret_valid_s2 & (ret_kind_s2 == PV_KIND_RD);
-  assign cfifo_pop = cfifo_valid & ~dram_wr;
+  assign cfifo_pop = cfifo_valid & ~ret_valid_s2 & (arr_valid_s2 == {RET_BURSTS{1'b0}});
 
   wire [PV_SLOT_W-1:0] pick_slot = dram_wr ? ret_dest_s2[PV_SLOT_W-1:0] : cfifo_slot;
   wire [PV_MASK_W-1:0] pick_wmask = dram_wr ? ret_mask_s2 : cfifo_mask;
@@ -307,33 +463,39 @@ module pv_rdp (
   reg [PV_LINE_DATA_W-1:0] wr_data_s3;
   reg [PV_MASK_W-1:0] wr_err_s3;
   reg wr_done_s3;
-  reg wr_cpl_s3;
-  reg [PV_MASK_W-1:0] wr_cpl_err_s3;
-  reg [PV_MASK_W-1:0] wr_cpl_mask_s3;
+  reg wr_dram_s3;
+  reg [PV_MASK_W-1:0] wr_keep_s3;  // delivered mask once the burst is in
 
   // Completion of the picked slot. The write in the stage ahead and an insertion in this
   // cycle are not in the slot flops yet, so both are folded in here.
   reg [PV_MASK_W-1:0] pick_recv;
   reg [PV_MASK_W-1:0] pick_mask;
+  reg [PV_MASK_W-1:0] pick_dram;
   reg [PV_MASK_W-1:0] pick_old_err;
 
   always @(*) begin
     pick_recv    = {PV_MASK_W{1'b0}};
     pick_mask    = {PV_MASK_W{1'b0}};
+    pick_dram    = {PV_MASK_W{1'b0}};
     pick_old_err = {PV_MASK_W{1'b0}};
     for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
       if (pick_slot == slot_idx[PV_SLOT_W-1:0]) begin
         pick_recv    = slot_recv_q[slot_idx*PV_MASK_W+:PV_MASK_W];
         pick_mask    = slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W];
+        pick_dram    = slot_dram_q[slot_idx*PV_MASK_W+:PV_MASK_W];
         pick_old_err = slot_err_q[slot_idx*PV_MASK_W+:PV_MASK_W];
       end
     end
     if (wr_valid_s3 && wr_slot_s3 == pick_slot) begin
       pick_recv    = pick_recv | wr_mask_s3;
       pick_old_err = pick_old_err | wr_err_s3;
+      if (wr_dram_s3) begin
+        pick_mask = wr_keep_s3;
+      end
     end
     if (que_rins_valid && que_rins_slot == pick_slot) begin
       pick_mask = que_rins_mask;
+      pick_dram = que_rins_dram;
       if (que_rins_new) begin
         pick_recv    = {PV_MASK_W{1'b0}};
         pick_old_err = {PV_MASK_W{1'b0}};
@@ -341,45 +503,116 @@ module pv_rdp (
     end
   end
 
-  wire pick_done = (((pick_recv | pick_wmask) & pick_mask) == pick_mask);
-  wire pick_whole = ((pick_wmask & pick_mask) == pick_mask);
+  // Words the slot expected from DRAM and the burst did not carry were predicted
+  // words that the scheduler dropped. They leave the delivered mask.
+  wire [PV_MASK_W-1:0] pick_keep = dram_wr ? (pick_mask & ~(pick_dram & ~pick_wmask)) : pick_mask;
+  wire pick_done = (((pick_recv | pick_wmask) & pick_keep) == pick_keep);
+  wire pick_whole = ((pick_wmask & pick_keep) == pick_keep);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_valid_s3    <= 1'b0;
-      wr_slot_s3     <= {PV_SLOT_W{1'b0}};
-      wr_mask_s3     <= {PV_MASK_W{1'b0}};
-      wr_data_s3     <= {PV_LINE_DATA_W{1'b0}};
-      wr_err_s3      <= {PV_MASK_W{1'b0}};
-      wr_done_s3     <= 1'b0;
-      wr_cpl_s3      <= 1'b0;
-      wr_cpl_err_s3  <= {PV_MASK_W{1'b0}};
-      wr_cpl_mask_s3 <= {PV_MASK_W{1'b0}};
+      wr_valid_s3 <= 1'b0;
+      wr_slot_s3  <= {PV_SLOT_W{1'b0}};
+      wr_mask_s3  <= {PV_MASK_W{1'b0}};
+      wr_data_s3  <= {PV_LINE_DATA_W{1'b0}};
+      wr_err_s3   <= {PV_MASK_W{1'b0}};
+      wr_done_s3  <= 1'b0;
+      wr_dram_s3  <= 1'b0;
+      wr_keep_s3  <= {PV_MASK_W{1'b0}};
     end else begin
       wr_valid_s3 <= pick_valid;
       wr_done_s3  <= pick_valid & pick_done;
-      wr_cpl_s3   <= pick_valid & pick_whole;
+      wr_dram_s3  <= dram_wr;
       if (pick_valid) begin
-        wr_slot_s3     <= pick_slot;
-        wr_mask_s3     <= pick_wmask;
-        wr_data_s3     <= pick_data;
-        wr_err_s3      <= pick_err;
-        wr_cpl_err_s3  <= pick_old_err | pick_err;
-        wr_cpl_mask_s3 <= pick_mask;
+        wr_slot_s3 <= pick_slot;
+        wr_mask_s3 <= pick_wmask;
+        wr_data_s3 <= pick_data;
+        wr_err_s3  <= pick_err;
+        wr_keep_s3 <= pick_keep;
       end
     end
   end
 
-  assign rdp_cpl_valid = wr_cpl_s3;
-  assign rdp_cpl_slot  = wr_slot_s3;
-  assign rdp_cpl_data  = wr_data_s3;
-  assign rdp_cpl_err   = wr_cpl_err_s3;
-  assign rdp_cpl_mask  = wr_cpl_mask_s3;
+  // BYPASS, CYCLE T+2
+  // Every arriving burst that carries all the words of its slot goes to the ports
+  // on its own channel in T+3, whether or not it takes the write port now. Channel 0
+  // also carries a copy that fills its slot, which only goes in a cycle without
+  // arrivals.
+  reg [RET_BURSTS*PV_MASK_W-1:0] byp_keep;
+  reg [RET_BURSTS-1:0] byp_whole;
+  reg [PV_SLOT_W-1:0] byp_slot;
+  reg [PV_MASK_W-1:0] byp_mask;
+  reg [PV_MASK_W-1:0] byp_dram;
+  reg [PV_MASK_W-1:0] byp_wmask;
+  integer burst;
+
+  always @(*) begin
+    for (burst = 0; burst < RET_BURSTS; burst = burst + 1) begin
+      byp_slot  = arr_dest_s2[burst*PV_DEST_W+:PV_SLOT_W];
+      byp_wmask = arr_mask_s2[burst*PV_MASK_W+:PV_MASK_W];
+      byp_mask  = {PV_MASK_W{1'b0}};
+      byp_dram  = {PV_MASK_W{1'b0}};
+      for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
+        if (byp_slot == slot_idx[PV_SLOT_W-1:0]) begin
+          byp_mask = slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W];
+          byp_dram = slot_dram_q[slot_idx*PV_MASK_W+:PV_MASK_W];
+        end
+      end
+      if (que_rins_valid && que_rins_slot == byp_slot) begin
+        byp_mask = que_rins_mask;
+        byp_dram = que_rins_dram;
+      end
+      byp_keep[burst*PV_MASK_W+:PV_MASK_W] = byp_mask & ~(byp_dram & ~byp_wmask);
+      byp_whole[burst] = arr_valid_s2[burst] &&
+          (arr_kind_s2[burst*PV_KIND_W+:PV_KIND_W] == PV_KIND_RD) &&
+          ((byp_wmask & byp_keep[burst*PV_MASK_W+:PV_MASK_W]) ==
+           byp_keep[burst*PV_MASK_W+:PV_MASK_W]);
+    end
+  end
+
+  wire copy_whole = cfifo_pop & pick_whole;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdp_cpl_valid <= {RET_BURSTS{1'b0}};
+      rdp_cpl_slot  <= {(RET_BURSTS * PV_SLOT_W) {1'b0}};
+      rdp_cpl_err   <= {(RET_BURSTS * PV_MASK_W) {1'b0}};
+      rdp_cpl_mask  <= {(RET_BURSTS * PV_MASK_W) {1'b0}};
+    end else begin
+      rdp_cpl_valid <= byp_whole | {{(RET_BURSTS - 1) {1'b0}}, copy_whole};
+      for (burst = 0; burst < RET_BURSTS; burst = burst + 1) begin
+        if (byp_whole[burst]) begin
+          rdp_cpl_slot[burst*PV_SLOT_W+:PV_SLOT_W] <= arr_dest_s2[burst*PV_DEST_W+:PV_SLOT_W];
+          rdp_cpl_err[burst*PV_MASK_W+:PV_MASK_W] <= arr_err_s2[burst] ? {PV_MASK_W{1'b1}} :
+              arr_ue[burst*PV_MASK_W+:PV_MASK_W];
+          rdp_cpl_mask[burst*PV_MASK_W+:PV_MASK_W] <= byp_keep[burst*PV_MASK_W+:PV_MASK_W];
+        end
+      end
+      if (copy_whole) begin
+        rdp_cpl_slot[PV_SLOT_W-1:0] <= pick_slot;
+        rdp_cpl_err[PV_MASK_W-1:0]  <= pick_old_err | pick_err;
+        rdp_cpl_mask[PV_MASK_W-1:0] <= pick_keep;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (burst = 0; burst < RET_BURSTS; burst = burst + 1) begin
+      if (byp_whole[burst]) begin
+        rdp_cpl_data[burst*PV_LINE_DATA_W+:PV_LINE_DATA_W] <=
+            arr_data[burst*PV_LINE_DATA_W+:PV_LINE_DATA_W];
+      end
+    end
+    if (copy_whole) begin
+      rdp_cpl_data[PV_LINE_DATA_W-1:0] <= pick_data;
+    end
+  end
 
   // SLOT STATE UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_mask_q <= {(PV_SLOTS * PV_MASK_W) {1'b0}};
+      slot_dram_q <= {(PV_SLOTS * PV_MASK_W) {1'b0}};
       slot_recv_q <= {(PV_SLOTS * PV_MASK_W) {1'b0}};
       slot_err_q  <= {(PV_SLOTS * PV_MASK_W) {1'b0}};
       slot_done_q <= {PV_SLOTS{1'b0}};
@@ -387,6 +620,9 @@ module pv_rdp (
       for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
         if (que_rins_valid && que_rins_slot == slot_idx[PV_SLOT_W-1:0]) begin
           slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W] <= que_rins_mask;
+          slot_dram_q[slot_idx*PV_MASK_W+:PV_MASK_W] <= que_rins_dram;
+        end else if (wr_valid_s3 && wr_dram_s3 && wr_slot_s3 == slot_idx[PV_SLOT_W-1:0]) begin
+          slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W] <= wr_keep_s3;
         end
         if (que_rins_valid && que_rins_new && que_rins_slot == slot_idx[PV_SLOT_W-1:0]) begin
           slot_recv_q[slot_idx*PV_MASK_W+:PV_MASK_W] <= {PV_MASK_W{1'b0}};

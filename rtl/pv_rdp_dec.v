@@ -1,7 +1,12 @@
-// SECDED decode of one read burst and line assembly by mask
+// Word assembly of one read burst from the decoded lanes of two DFI cycles
 module pv_rdp_dec (
-    dec_beats,
+    dec_start,
     dec_mask,
+    win_data,
+    win_ce,
+    win_ue,
+    win_poison,
+    win_syndrome,
     dec_line_data,
     dec_word_ce,
     dec_word_ue,
@@ -11,43 +16,25 @@ module pv_rdp_dec (
 
   `include "pv_cfg.vh"
 
-  localparam BEAT_SEL_W = 3;
+  localparam WIN_LANES = 2 * PV_DFI_BEATS;
+  localparam POS_W = 4;
 
-  input wire [PV_DFI_BEATS*PV_BEAT_W-1:0] dec_beats;
+  input wire [POS_W-1:0] dec_start;  // window lane of beat 0
   input wire [PV_MASK_W-1:0] dec_mask;
+  input wire [WIN_LANES*PV_WORD_W-1:0] win_data;
+  input wire [WIN_LANES-1:0] win_ce;
+  input wire [WIN_LANES-1:0] win_ue;
+  input wire [WIN_LANES-1:0] win_poison;
+  input wire [WIN_LANES*PV_CHECK_W-1:0] win_syndrome;
   output reg [PV_LINE_DATA_W-1:0] dec_line_data;  // zero outside the mask
   output reg [PV_MASK_W-1:0] dec_word_ce;
-  output reg [PV_MASK_W-1:0] dec_word_ue;  // poison included
+  output reg [PV_MASK_W-1:0] dec_word_ue;
   output reg [PV_MASK_W-1:0] dec_word_poison;
   output reg [PV_WORDS*PV_CHECK_W-1:0] dec_word_syndrome;
 
+  // Word i takes beat k, the count of mask bits below i, from lane start + k.
+  reg [POS_W-1:0] word_pos;
   integer word_idx;
-  genvar beat_idx;
-
-  // PER-BEAT DECODE
-  wire [PV_DFI_BEATS*PV_WORD_W-1:0] beat_data;
-  wire [PV_DFI_BEATS-1:0] beat_ce;
-  wire [PV_DFI_BEATS-1:0] beat_ue;
-  wire [PV_DFI_BEATS-1:0] beat_poison;
-  wire [PV_DFI_BEATS*PV_CHECK_W-1:0] beat_syndrome;
-
-  generate
-    for (beat_idx = 0; beat_idx < PV_DFI_BEATS; beat_idx = beat_idx + 1) begin : g_beat
-      pv_secded_dec u_dec (
-          .dec_beat    (dec_beats[beat_idx*PV_BEAT_W+:PV_BEAT_W]),
-          .dec_data    (beat_data[beat_idx*PV_WORD_W+:PV_WORD_W]),
-          .dec_ce      (beat_ce[beat_idx]),
-          .dec_ue      (beat_ue[beat_idx]),
-          .dec_poison  (beat_poison[beat_idx]),
-          .dec_syndrome(beat_syndrome[beat_idx*PV_CHECK_W+:PV_CHECK_W])
-      );
-    end
-  endgenerate
-
-  // WORD ASSEMBLY
-  // Word i takes the beat numbered by the count of mask bits below it.
-  reg [BEAT_SEL_W-1:0] word_beat;
-  integer sel_idx;
 
   always @(*) begin
     dec_line_data     = {PV_LINE_DATA_W{1'b0}};
@@ -55,19 +42,17 @@ module pv_rdp_dec (
     dec_word_ue       = {PV_MASK_W{1'b0}};
     dec_word_poison   = {PV_MASK_W{1'b0}};
     dec_word_syndrome = {(PV_WORDS * PV_CHECK_W) {1'b0}};
-    word_beat         = {BEAT_SEL_W{1'b0}};
+    word_pos          = dec_start;
     for (word_idx = 0; word_idx < PV_WORDS; word_idx = word_idx + 1) begin
-      for (sel_idx = 0; sel_idx < PV_DFI_BEATS; sel_idx = sel_idx + 1) begin
-        if (dec_mask[word_idx] && word_beat == sel_idx[BEAT_SEL_W-1:0]) begin
-          dec_line_data[word_idx*PV_WORD_W+:PV_WORD_W] = beat_data[sel_idx*PV_WORD_W+:PV_WORD_W];
-          dec_word_ce[word_idx] = beat_ce[sel_idx];
-          dec_word_ue[word_idx] = beat_ue[sel_idx];
-          dec_word_poison[word_idx] = beat_poison[sel_idx];
-          dec_word_syndrome[word_idx*PV_CHECK_W+:PV_CHECK_W] =
-              beat_syndrome[sel_idx*PV_CHECK_W+:PV_CHECK_W];
-        end
+      if (dec_mask[word_idx]) begin
+        dec_line_data[word_idx*PV_WORD_W+:PV_WORD_W] = win_data[word_pos*PV_WORD_W+:PV_WORD_W];
+        dec_word_ce[word_idx] = win_ce[word_pos];
+        dec_word_ue[word_idx] = win_ue[word_pos];
+        dec_word_poison[word_idx] = win_poison[word_pos];
+        dec_word_syndrome[word_idx*PV_CHECK_W+:PV_CHECK_W] =
+            win_syndrome[word_pos*PV_CHECK_W+:PV_CHECK_W];
       end
-      word_beat = word_beat + {{(BEAT_SEL_W - 1) {1'b0}}, dec_mask[word_idx]};
+      word_pos = word_pos + {{(POS_W - 1) {1'b0}}, dec_mask[word_idx]};
     end
   end
 

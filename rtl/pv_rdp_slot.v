@@ -8,6 +8,7 @@ module pv_rdp_slot (
     que_rins_new,
     port_rel_valid,
     port_rel_slot,
+    slot_hold,
     rdp_free_valid,
     rdp_free_slot,
     rdp_port_room
@@ -26,6 +27,7 @@ module pv_rdp_slot (
   input wire que_rins_new;
   input wire [PV_PORTS-1:0] port_rel_valid;
   input wire [PV_PORTS*PV_SLOT_W-1:0] port_rel_slot;
+  input wire [PV_SLOTS-1:0] slot_hold;  // a burst for the slot waits for the write port
   output wire rdp_free_valid;
   output wire [PV_SLOT_W-1:0] rdp_free_slot;
   output wire [PV_PORTS-1:0] rdp_port_room;
@@ -129,7 +131,8 @@ module pv_rdp_slot (
 
   // FREE SLOT PICK
   // The pick uses this cycle's busy set with the slot taken in this cycle removed.
-  // A slot released in this cycle becomes a candidate one cycle later.
+  // A slot released in this cycle becomes a candidate one cycle later. A released
+  // slot whose burst still waits in the return queue stays out until it is written.
   reg [PV_SLOTS-1:0] slot_free;
   reg [PV_SLOT_W-1:0] free_pick;
   reg free_any;
@@ -139,7 +142,7 @@ module pv_rdp_slot (
     for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
       slot_free[slot_idx] = (slot_ref_q[slot_idx*PV_PORTS*REF_W+:PV_PORTS*REF_W] ==
                              {(PV_PORTS * REF_W) {1'b0}}) &
-          ~(alloc_now & (que_rins_slot == slot_idx[PV_SLOT_W-1:0]));
+          ~slot_hold[slot_idx] & ~(alloc_now & (que_rins_slot == slot_idx[PV_SLOT_W-1:0]));
     end
     free_pick = {PV_SLOT_W{1'b0}};
     free_any  = 1'b0;

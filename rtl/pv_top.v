@@ -85,6 +85,9 @@ module pv_top (
 `include "pv_sch_cand.vh"
 `include "pv_timer.vh"
 
+  localparam RET_BURSTS = 4;  // read bursts from pv_phy and completions to the ports a cycle
+  localparam RET_POS_W = 4;
+
   // RESETS
   wire core_rst_n;
   wire apb_rst_n;
@@ -142,11 +145,11 @@ module pv_top (
 
   // LINE DELIVERY, RDP AND PORTS
   wire [     PV_SLOTS-1:0] rdp_slot_done;
-  wire                     rdp_cpl_valid;
-  wire [    PV_SLOT_W-1:0] rdp_cpl_slot;
-  wire [PV_LINE_DATA_W-1:0] rdp_cpl_data;
-  wire [    PV_MASK_W-1:0] rdp_cpl_err;
-  wire [    PV_MASK_W-1:0] rdp_cpl_mask;
+  wire [               RET_BURSTS-1:0] rdp_cpl_valid;
+  wire [     RET_BURSTS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  wire [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
+  wire [     RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
+  wire [     RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
   wire [     PV_PORTS-1:0] port_lrd_valid;
   wire [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
   wire [     PV_PORTS-1:0] rdp_lrd_ready;
@@ -256,13 +259,14 @@ module pv_top (
   // DATA BEATS AND RETURN PATH
   wire                        wdp_wb_valid;
   wire [PV_DFI_BEATS*PV_BEAT_W-1:0] wdp_wb_beats;
-  wire                        phy_rd_valid;
-  wire [       PV_KIND_W-1:0] phy_rd_kind;
-  wire [       PV_DEST_W-1:0] phy_rd_dest;
-  wire [       PV_MASK_W-1:0] phy_rd_mask;
-  wire [       PV_LINE_W-1:0] phy_rd_line;
-  wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_beats;
-  wire                        phy_rd_err;
+  wire [           RET_BURSTS-1:0] phy_rd_valid;
+  wire [ RET_BURSTS*PV_KIND_W-1:0] phy_rd_kind;
+  wire [ RET_BURSTS*PV_DEST_W-1:0] phy_rd_dest;
+  wire [ RET_BURSTS*PV_MASK_W-1:0] phy_rd_mask;
+  wire [ RET_BURSTS*PV_LINE_W-1:0] phy_rd_line;
+  wire [ RET_BURSTS*RET_POS_W-1:0] phy_rd_start;
+  wire [           RET_BURSTS-1:0] phy_rd_err;
+  wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_lanes;
   wire                        phy_err_event;
   wire                        phy_rd_pause;
   wire                        phy_idle;
@@ -560,8 +564,9 @@ module pv_top (
       .phy_rd_dest    (phy_rd_dest),
       .phy_rd_mask    (phy_rd_mask),
       .phy_rd_line    (phy_rd_line),
-      .phy_rd_beats   (phy_rd_beats),
+      .phy_rd_start   (phy_rd_start),
       .phy_rd_err     (phy_rd_err),
+      .phy_rd_lanes   (phy_rd_lanes),
       .rdp_slot_done  (rdp_slot_done),
       .rdp_cpl_valid  (rdp_cpl_valid),
       .rdp_cpl_slot   (rdp_cpl_slot),
@@ -784,8 +789,9 @@ module pv_top (
       .phy_rd_dest      (phy_rd_dest),
       .phy_rd_mask      (phy_rd_mask),
       .phy_rd_line      (phy_rd_line),
-      .phy_rd_beats     (phy_rd_beats),
+      .phy_rd_start     (phy_rd_start),
       .phy_rd_err       (phy_rd_err),
+      .phy_rd_lanes     (phy_rd_lanes),
       .phy_err_event    (phy_err_event),
       .phy_rd_pause     (phy_rd_pause),
       .phy_idle         (phy_idle),

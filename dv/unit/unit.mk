@@ -20,7 +20,8 @@ UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_int
                   rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
                   scrub_vs_newer_write random_traffic
 UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \
-                  slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic
+                  slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic \
+                  bursts_in_one_cycle dram_words_dropped
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate

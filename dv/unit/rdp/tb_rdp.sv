@@ -5,6 +5,7 @@ module tb_rdp;
   localparam int READ_LATENCY = 6;  // RD issue to phy_rd_valid in the copy test
   localparam int DONE_BOUND = 40;  // model complete to rdp_slot_done
   localparam int EVENT_BOUND = 12;  // burst to its ECC, fill or scrub event
+  localparam int RET_BURSTS = 4;  // bursts that can end in one DFI cycle
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -17,18 +18,20 @@ module tb_rdp;
   logic [        PV_SLOT_W-1:0] que_rins_slot;
   logic                         que_rins_new;
   logic [        PV_MASK_W-1:0] que_rins_mask;
+  logic [        PV_MASK_W-1:0] que_rins_dram;
   logic                         wdp_cpy_valid;
   logic [        PV_SLOT_W-1:0] wdp_cpy_slot;
   logic [        PV_MASK_W-1:0] wdp_cpy_mask;
   logic [   PV_LINE_DATA_W-1:0] wdp_cpy_data;
   logic [        PV_MASK_W-1:0] wdp_cpy_poison;
-  logic                         phy_rd_valid;
-  logic [        PV_KIND_W-1:0] phy_rd_kind;
-  logic [        PV_DEST_W-1:0] phy_rd_dest;
-  logic [        PV_MASK_W-1:0] phy_rd_mask;
-  logic [        PV_LINE_W-1:0] phy_rd_line;
-  logic [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_beats;
-  logic                         phy_rd_err;
+  logic [RET_BURSTS-1:0]                 phy_rd_valid;
+  logic [RET_BURSTS-1:0][PV_KIND_W-1:0]  phy_rd_kind;
+  logic [RET_BURSTS-1:0][PV_DEST_W-1:0]  phy_rd_dest;
+  logic [RET_BURSTS-1:0][PV_MASK_W-1:0]  phy_rd_mask;
+  logic [RET_BURSTS-1:0][PV_LINE_W-1:0]  phy_rd_line;
+  logic [RET_BURSTS-1:0][3:0]            phy_rd_start;
+  logic [RET_BURSTS-1:0]                 phy_rd_err;
+  logic [PV_DFI_BEATS*PV_BEAT_W-1:0]     phy_rd_lanes;
   logic [         PV_PORTS-1:0] port_lrd_valid;
   logic [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
   logic [         PV_PORTS-1:0] port_rel_valid;
@@ -41,11 +44,11 @@ module tb_rdp;
   wire                          rdp_cfifo_ready;
   wire                          rdp_skip_rd;
   wire  [         PV_SLOTS-1:0] rdp_slot_done;
-  wire                          rdp_cpl_valid;
-  wire  [        PV_SLOT_W-1:0] rdp_cpl_slot;
-  wire  [   PV_LINE_DATA_W-1:0] rdp_cpl_data;
-  wire  [        PV_MASK_W-1:0] rdp_cpl_err;
-  wire  [        PV_MASK_W-1:0] rdp_cpl_mask;
+  wire  [RET_BURSTS-1:0]                      rdp_cpl_valid;
+  wire  [RET_BURSTS-1:0][PV_SLOT_W-1:0]       rdp_cpl_slot;
+  wire  [RET_BURSTS-1:0][PV_LINE_DATA_W-1:0]  rdp_cpl_data;
+  wire  [RET_BURSTS-1:0][PV_MASK_W-1:0]       rdp_cpl_err;
+  wire  [RET_BURSTS-1:0][PV_MASK_W-1:0]       rdp_cpl_mask;
   wire  [         PV_PORTS-1:0] rdp_lrd_ready;
   wire  [         PV_PORTS-1:0] rdp_lrd_valid;
   wire  [   PV_LINE_DATA_W-1:0] rdp_lrd_data;
@@ -75,6 +78,7 @@ module tb_rdp;
       .que_rins_slot  (que_rins_slot),
       .que_rins_new   (que_rins_new),
       .que_rins_mask  (que_rins_mask),
+      .que_rins_dram  (que_rins_dram),
       .rdp_free_valid (rdp_free_valid),
       .rdp_free_slot  (rdp_free_slot),
       .rdp_port_room  (rdp_port_room),
@@ -90,8 +94,9 @@ module tb_rdp;
       .phy_rd_dest    (phy_rd_dest),
       .phy_rd_mask    (phy_rd_mask),
       .phy_rd_line    (phy_rd_line),
-      .phy_rd_beats   (phy_rd_beats),
+      .phy_rd_start   (phy_rd_start),
       .phy_rd_err     (phy_rd_err),
+      .phy_rd_lanes   (phy_rd_lanes),
       .rdp_slot_done  (rdp_slot_done),
       .rdp_cpl_valid  (rdp_cpl_valid),
       .rdp_cpl_slot   (rdp_cpl_slot),
@@ -224,6 +229,7 @@ module tb_rdp;
   bit        slot_used    [PV_SLOTS];
   int        slot_refs    [PV_SLOTS][PV_PORTS];
   bit [7:0]  slot_mask    [PV_SLOTS];
+  bit [7:0]  slot_dram    [PV_SLOTS];  // words the slot expects from DRAM
   bit [7:0]  slot_got     [PV_SLOTS];
   bit [7:0]  slot_err     [PV_SLOTS];
   bit [7:0]  slot_known   [PV_SLOTS];  // words whose data is defined
@@ -276,6 +282,7 @@ module tb_rdp;
   event_t scrub_expect[$];
   fill_t  fill_expect[$];
   cpl_t   cpl_expect[$];
+  int     cpl_delivered = 0;
 
   // STIMULUS QUEUES
   typedef struct packed {
@@ -317,6 +324,7 @@ module tb_rdp;
   bit [6:0] ins_slot;
   bit       ins_new;
   bit [7:0] ins_mask;
+  bit [7:0] ins_dram;
   int       room_low_since[PV_PORTS];
   int       free_short_since;
 
@@ -332,6 +340,7 @@ module tb_rdp;
     ins_slot  = rdp_free_slot;
     ins_new   = 1'b1;
     ins_mask  = mask;
+    ins_dram  = 8'd0;
     return rdp_free_slot;
   endfunction
 
@@ -350,6 +359,7 @@ module tb_rdp;
     ins_slot  = slot;
     ins_new   = 1'b0;
     ins_mask  = slot_mask[slot] | mask;
+    ins_dram  = 8'd0;
     return 1'b1;
   endfunction
 
@@ -423,23 +433,32 @@ module tb_rdp;
   endfunction
 
   // MODEL OF A DRIVEN BURST
-  function automatic void apply_burst(burst_t burst);
+  // Beat k of a burst in slice k, with its errors injected
+  function automatic bit [575:0] burst_beats(burst_t burst);
+    bit [575:0] beats = '0;
+    int k = 0;
+    for (int w = 0; w < PV_WORDS; w++) begin
+      if (!burst.mask[w]) continue;
+      beats[72*k+:72] = burst.err ? 72'd0 : make_beat(burst.data[64*w+:64], burst.inject[w]);
+      k++;
+    end
+    return beats;
+  endfunction
+
+  function automatic void apply_burst(burst_t burst, bit [575:0] beats);
     int k = 0;
     bit [7:0] corrected = 8'd0, bad = 8'd0, poisoned = 8'd0;
     bit [7:0] corrected_syndrome[PV_WORDS];
     bit [7:0] bad_syndrome[PV_WORDS];
     bit [511:0] decoded = '0;
-    bit [575:0] beats;
     fill_t fill;
     event_t event_item;
 
-    for (int b = 0; b < PV_DFI_BEATS; b++) beats[72*b+:72] = {$urandom(), $urandom(), $urandom()};
     for (int w = 0; w < PV_WORDS; w++) begin
       bit [63:0] word;
       bit [7:0] syndrome;
       int result;
       if (!burst.mask[w]) continue;
-      beats[72*k+:72] = burst.err ? 72'd0 : make_beat(burst.data[64*w+:64], burst.inject[w]);
       result = ecc_decode(beats[72*k+:72], word, syndrome);
       decoded[64*w+:64] = word;
       if (result == CORRECTED) begin
@@ -453,7 +472,6 @@ module tb_rdp;
       end
       k++;
     end
-    phy_rd_beats = beats;
 
     // ECC events, none for a lost burst
     if (!burst.err && corrected != 8'd0) begin
@@ -479,7 +497,10 @@ module tb_rdp;
       fill_expect.push_back(fill);
     end else begin
       int slot = burst.dest;
-      bit whole = (slot_got[slot] == 8'd0) && (burst.mask == slot_mask[slot]);
+      bit whole;
+      // Expected DRAM words that the burst does not carry leave the delivered mask.
+      slot_mask[slot] &= ~(slot_dram[slot] & ~burst.mask);
+      whole = (slot_got[slot] == 8'd0) && ((burst.mask & slot_mask[slot]) == slot_mask[slot]);
       if (!slot_used[slot]) fail($sformatf("test bug: burst to unused slot %0d", slot));
       if ((slot_got[slot] & burst.mask) != 8'd0) fail("test bug: word delivered twice");
       for (int w = 0; w < PV_WORDS; w++) begin
@@ -575,15 +596,22 @@ module tb_rdp;
                      cpl_expect[0].at));
       void'(cpl_expect.pop_front());
     end
-    if (rdp_cpl_valid && slot_used[rdp_cpl_slot] && slot_cpl_due[rdp_cpl_slot] >= cycle) begin
-      slot_cpl_due[rdp_cpl_slot] = -1;
-      compare_line("rdp_cpl", rdp_cpl_slot, rdp_cpl_data, rdp_cpl_err, rdp_cpl_mask);
-    end else if (rdp_cpl_valid) begin
-      if (cpl_expect.size() == 0 || cpl_expect[0].at != cycle || cpl_expect[0].slot != rdp_cpl_slot)
-        fail($sformatf("unexpected rdp_cpl of slot %0d", rdp_cpl_slot));
+    for (int c = 0; c < RET_BURSTS; c++) begin
+      int found = -1;
+      if (!rdp_cpl_valid[c]) continue;
+      if (c == 0 && slot_used[rdp_cpl_slot[c]] && slot_cpl_due[rdp_cpl_slot[c]] >= cycle) begin
+        slot_cpl_due[rdp_cpl_slot[c]] = -1;
+        compare_line("rdp_cpl", rdp_cpl_slot[c], rdp_cpl_data[c], rdp_cpl_err[c], rdp_cpl_mask[c]);
+        continue;
+      end
+      foreach (cpl_expect[i])
+        if (found < 0 && cpl_expect[i].at == cycle && cpl_expect[i].slot == rdp_cpl_slot[c]) found = i;
+      if (found < 0) fail($sformatf("unexpected rdp_cpl of slot %0d on channel %0d", rdp_cpl_slot[c], c));
       else begin
-        cpl_t cpl = cpl_expect.pop_front();
-        compare_line("rdp_cpl", cpl.slot, rdp_cpl_data, rdp_cpl_err, rdp_cpl_mask);
+        cpl_t cpl = cpl_expect[found];
+        cpl_expect.delete(found);
+        cpl_delivered++;
+        compare_line("rdp_cpl", cpl.slot, rdp_cpl_data[c], rdp_cpl_err[c], rdp_cpl_mask[c]);
       end
     end
 
@@ -643,10 +671,9 @@ module tb_rdp;
       if (rdp_lrd_valid[p] && port_state[p] != PORT_WAIT) fail($sformatf("port %0d lrd data not asked for", p));
       case (port_state[p])
         PORT_IDLE:
-        if (!port_stall[p] && port_fifo[p].size() > 0 && port_use_cpl && rdp_cpl_valid &&
-            rdp_cpl_slot == port_fifo[p][0]) begin
-          port_state[p] = PORT_REL;
-        end
+        if (!port_stall[p] && port_fifo[p].size() > 0 && port_use_cpl)
+          for (int c = 0; c < RET_BURSTS; c++)
+            if (rdp_cpl_valid[c] && rdp_cpl_slot[c] == port_fifo[p][0]) port_state[p] = PORT_REL;
         PORT_WAIT: begin
           if (!rdp_lrd_valid[p]) fail($sformatf("port %0d lrd data missing", p));
           else compare_line($sformatf("port %0d lrd", p), port_fifo[p][0], rdp_lrd_data,
@@ -709,9 +736,83 @@ module tb_rdp;
         for (int q = 0; q < PV_PORTS; q++) slot_refs[que_rins_slot][q] = 0;
       end
       slot_mask[que_rins_slot] = que_rins_mask;
+      slot_dram[que_rins_slot] = que_rins_dram;
       slot_refs[que_rins_slot][que_rins_port]++;
       port_fifo[que_rins_port].push_back(que_rins_slot);
     end
+  endfunction
+
+  // DFI LANES
+  // A group of bursts is laid out a cycle before it is handed over. Its first burst
+  // may start in the free lanes of the cycle driven now, and every burst of the
+  // group ends in the next cycle. A credit of one burst a cycle, up to four, stands
+  // in for the scheduler's one column command a cycle.
+  typedef struct {
+    burst_t     burst;
+    bit [575:0] beats;
+    int         start;
+  } planned_t;
+
+  planned_t   group_next[$];
+  bit [575:0] lanes_now;
+  int         used_now;  // lanes of the current cycle taken by the group handed over now
+  int         group_max = RET_BURSTS;
+  int         group_credit;
+  bit         pack_tight = 1'b0;
+  int         group_seen[RET_BURSTS+1];
+
+  function automatic bit [575:0] random_lanes();
+    bit [575:0] lanes;
+    for (int b = 0; b < 18; b++) lanes[32*b+:32] = $urandom();
+    return lanes;
+  endfunction
+
+  function automatic void drive_returns();
+    planned_t   group_now[$];
+    bit [575:0] lanes_next = random_lanes();
+    int         last_end = -1;
+    int         used_next = 0;
+
+    group_now = group_next;
+    group_next.delete();
+    if (group_credit < RET_BURSTS) group_credit++;
+    while (group_next.size() < group_max && group_next.size() < group_credit &&
+           burst_queue.size() > 0 && burst_queue[0].at <= cycle + 1) begin
+      int count = $countones(burst_queue[0].mask);
+      int low = group_next.size() == 0 ? ((used_now > 9 - count) ? used_now : 9 - count) : last_end + 1;
+      int high = 16 - count;
+      planned_t item;
+      if (low > high) break;
+      item.start = (pack_tight || $urandom_range(1, 0)) ? low : $urandom_range(high, low);
+      item.burst = burst_queue.pop_front();
+      item.beats = burst_beats(item.burst);
+      for (int i = 0; i < count; i++) begin
+        int pos = item.start + i;
+        if (pos < 8) lanes_now[72*pos+:72] = item.beats[72*i+:72];
+        else lanes_next[72*(pos-8)+:72] = item.beats[72*i+:72];
+      end
+      last_end = item.start + count - 1;
+      used_next = last_end - 7;
+      group_next.push_back(item);
+    end
+    group_credit -= group_next.size();
+
+    phy_rd_lanes = lanes_now;
+    phy_rd_valid = '0;
+    phy_rd_err = '0;
+    group_seen[group_now.size()]++;
+    foreach (group_now[k]) begin
+      phy_rd_valid[k] = 1'b1;
+      phy_rd_kind[k] = group_now[k].burst.kind;
+      phy_rd_dest[k] = group_now[k].burst.dest;
+      phy_rd_mask[k] = group_now[k].burst.mask;
+      phy_rd_line[k] = group_now[k].burst.line;
+      phy_rd_err[k] = group_now[k].burst.err;
+      phy_rd_start[k] = 4'(group_now[k].start);
+      apply_burst(group_now[k].burst, group_now[k].beats);
+    end
+    lanes_now = lanes_next;
+    used_now = used_next;
   endfunction
 
   // ONE CYCLE
@@ -725,21 +826,8 @@ module tb_rdp;
   endtask
 
   function automatic void drive_inputs();
-    burst_t burst;
-
-    // DRAM return
-    phy_rd_valid = 1'b0;
-    phy_rd_err = 1'b0;
-    if (burst_queue.size() > 0 && burst_queue[0].at <= cycle) begin
-      burst = burst_queue.pop_front();
-      phy_rd_valid = 1'b1;
-      phy_rd_kind = burst.kind;
-      phy_rd_dest = burst.dest;
-      phy_rd_mask = burst.mask;
-      phy_rd_line = burst.line;
-      phy_rd_err = burst.err;
-      apply_burst(burst);
-    end
+    // DRAM returns
+    drive_returns();
 
     // Copy, requested last cycle
     wdp_cpy_valid = 1'b0;
@@ -763,6 +851,7 @@ module tb_rdp;
     que_rins_slot = ins_slot;
     que_rins_new = ins_new;
     que_rins_mask = ins_mask;
+    que_rins_dram = ins_dram;
     ins_valid = 1'b0;
 
     ports_drive();
@@ -787,8 +876,13 @@ module tb_rdp;
     rst_n = 1'b0;
     que_rins_valid = 1'b0;
     wdp_cpy_valid = 1'b0;
-    phy_rd_valid = 1'b0;
-    phy_rd_err = 1'b0;
+    phy_rd_valid = '0;
+    phy_rd_err = '0;
+    phy_rd_lanes = '0;
+    lanes_now = random_lanes();
+    used_now = 0;
+    group_credit = RET_BURSTS;
+    group_next.delete();
     port_lrd_valid = '0;
     port_rel_valid = '0;
     port_lrd_slot = '0;
@@ -816,7 +910,8 @@ module tb_rdp;
   task automatic drain(int bound);
     int start = cycle;
     while (cycle - start < bound) begin
-      bit busy = burst_queue.size() > 0 || copy_queue.size() > 0 || copy_next_valid ||
+      bit busy = burst_queue.size() > 0 || group_next.size() > 0 || copy_queue.size() > 0 ||
+                 copy_next_valid ||
                  fill_expect.size() > 0 || ce_expect.size() > 0 || ue_expect.size() > 0 ||
                  scrub_expect.size() > 0 || cpl_expect.size() > 0;
       for (int p = 0; p < PV_PORTS; p++) busy |= port_fifo[p].size() > 0;
@@ -1068,6 +1163,73 @@ module tb_rdp;
     drain(4000);
   endtask
 
+  // Short bursts to several ports end together, on words that share buffer lanes.
+  // Each one that fills its slot reaches its port on its own channel in T+3.
+  task automatic test_bursts_in_one_cycle();
+    int slots[$];
+    pack_tight = 1'b1;
+    for (int round = 0; round < 400; round++) begin
+      int group = $urandom_range(RET_BURSTS, 2);
+      bit same_word = $urandom_range(1, 0);
+      bit [7:0] word = 8'd1 << $urandom_range(7, 0);
+      int at;
+      if (round % 100 == 50)
+        for (int p = 0; p < PV_PORTS; p++) port_stall[p] = ($urandom_range(3, 0) == 0);
+      slots.delete();
+      while (slots.size() < group) begin
+        int slot;
+        bit [7:0] mask = same_word ? word : (($urandom_range(3, 0) == 0) ? 8'h03 << (2 * $urandom_range(3, 0)) :
+                                              8'd1 << $urandom_range(7, 0));
+        int port = (round + slots.size()) % PV_PORTS;
+        if (port_count(port) >= PV_PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
+        insert_wait(port, mask, slot);
+        slots.push_back(slot);
+        step();
+      end
+      repeat (RET_BURSTS) step();
+      at = cycle + 1;
+      foreach (slots[i]) queue_read(slots[i], slot_mask[slots[i]], at, 5, 1'b0);
+      if ($urandom_range(3, 0) == 0) queue_rmw($urandom_range(47, 0), 8'd1 << $urandom_range(7, 0), at, 5, 1'b0);
+      repeat ($urandom_range(RET_BURSTS + 2, 1)) step();
+    end
+    for (int p = 0; p < PV_PORTS; p++) port_stall[p] = 1'b0;
+    drain(3000);
+    $display("groups handed over: %0d of one, %0d of two, %0d of three, %0d of four, %0d completions",
+             group_seen[1], group_seen[2], group_seen[3], group_seen[4], cpl_delivered);
+    if (group_seen[3] < 50 || group_seen[4] < 50) fail("too few groups of three or four bursts");
+  endtask
+
+  // A slot that expects more words from DRAM than its burst carries drops the missing
+  // ones from its delivered mask and completes. A slot that expects none behaves as before.
+  task automatic test_dram_words_dropped();
+    port_use_cpl = 1'b1;
+    for (int n = 0; n < 1500; n++) begin
+      int slot;
+      bit [7:0] mask = random_mask();
+      bit [7:0] copy_mask = 8'd0;
+      bit [7:0] dram;
+      bit [7:0] carried;
+      if (n % 200 == 100) port_use_cpl = !port_use_cpl;
+      if ($urandom_range(3, 0) == 0 && $countones(mask) > 1) copy_mask = mask & 8'($urandom_range(255, 0));
+      dram = mask & ~copy_mask;
+      if (dram == 8'd0) begin
+        copy_mask = 8'd0;
+        dram = mask;
+      end
+      insert_wait($urandom_range(3, 0), mask, slot);
+      if ($urandom_range(4, 0) != 0) ins_dram = dram;
+      step();
+      carried = dram & 8'($urandom_range(255, 0));
+      if ($urandom_range(2, 0) == 0) carried = dram;
+      if (carried == 8'd0) carried = dram & (~dram + 8'd1);
+      if (slot_dram[slot] == 8'd0) carried = dram;
+      if (copy_mask != 8'd0) queue_copy(slot, copy_mask, cycle + $urandom_range(6, 0), 10);
+      queue_read(slot, carried, cycle + $urandom_range(4, 1), 5, $urandom_range(30, 0) == 0);
+      repeat ($urandom_range(2, 0)) step();
+    end
+    drain(3000);
+  endtask
+
   // MAIN
   initial begin
     automatic int max_cycles = 200000;
@@ -1088,6 +1250,8 @@ module tb_rdp;
           "missing_beat_fails_reads": test_missing_beat_fails_reads();
           "copy_vs_dram_returns": test_copy_vs_dram_returns();
           "random_traffic": test_random_traffic();
+          "bursts_in_one_cycle": test_bursts_in_one_cycle();
+          "dram_words_dropped": test_dram_words_dropped();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
