@@ -559,13 +559,47 @@ sch_pre_row                16        row the issued PRE latched its mask for
 =========================  ========  =========================================================
 
 The readiness stage (cycle 3) classifies every candidate as hit, sector miss,
-row conflict, widening PRE or ACT against the ``_ahead`` codes, and the pick
-stage (cycle 4) chooses one column command, one ACT and one PRE, age-capped
-first and then oldest. The bundle stage (cycle 5) checks every picked command
-against the ``_now`` codes and drops one that no longer fits, which keeps the
-issued stream exact whatever the pick loop assumed. A widening PRE to a closed
-bank is issued only for the row the mask was latched for, or for an age-capped
-request. While an age-capped or both-mode read hits its open row and has met
+row conflict, widening PRE or ACT, and the pick stage (cycle 4) chooses one
+column command, one ACT and one PRE, age-capped first and then oldest.
+Readiness is computed for the bundle two cycles on. It starts from the bank
+state and the ``_ahead`` codes, which leave out the bundles of this cycle and
+the next, and applies the bundle of its own cycle exactly:
+
+- a PRE closes its bank and latches its mask, and starts tRP when the bank was
+  open,
+- an ACT opens its row in the latched sectors and starts tRCD and tRAS,
+- a column command starts tRTP or the write recovery of its bank, and moves the
+  bus and spacing codes of every column class.
+
+The codes of these rules for each phase, and for each burst length where it
+matters, are tabled a cycle early from the timing registers. The pick applies
+the bundle in between, so an ACT or PRE can follow any command to its bank two
+cycles later.
+
+Classification uses the demand words. A read is a hit when its demand words
+are open, and its column command moves the demand words and the predicted
+words that are open, which is the mask on ``sch_col_mask`` and in the RD
+address word. A PRE latches the demand and predicted words of every queued
+request to its bank and row, or 0xFF in full-row mode. A widening PRE to a
+closed bank is issued only for the row the mask was latched for, or for an
+age-capped request. A read whose demand words fit the latched mask widens for
+its predicted words only while tRP still holds the ACT back, so a prediction
+never delays an ACT that could issue.
+
+The bundle stage (cycle 5) checks every picked command against the ``_now``
+codes and drops one that no longer fits, which keeps the issued stream exact
+whatever the pick loop assumed. When the picked PRE widens the latched mask of
+the bank that the picked ACT opens, the PRE goes out in an earlier phase of the
+same bundle and the ACT opens the widened mask. The widened cost is known too
+late to look up, so the pair needs room for eight sectors in the activation
+window, and otherwise the PRE is dropped.
+
+pv_bnk applies the commands of a bundle in phase order, so an ACT after a PRE
+in the same bundle opens the newly latched mask. pv_bst drives both of its
+codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
+when no column command issues in between, like the bank codes.
+
+While an age-capped or both-mode read hits its open row and has met
 tRCD, no write column command goes to its rank until the read has issued,
 because a stream of writes would otherwise keep pushing its write-to-read
 turnaround out.

@@ -162,7 +162,8 @@ module pv_bnk (
           if (cmd_act[cph]) begin
             open_d[bank]      = 1'b1;
             row_d[bank]       = cmd_row[cph];
-            open_mask_d[bank] = lat_valid_q[bank] ? lat_mask_q[bank] : {PV_MASK_W{1'b1}};
+            // A widening PRE in an earlier phase of this bundle has already latched its mask
+            open_mask_d[bank] = lat_valid_d[bank] ? lat_mask_d[bank] : {PV_MASK_W{1'b1}};
             col_t_d[bank]     = timer_max(col_t_d[bank], load_rcd[cph]);
             pre_t_d[bank]     = timer_max(pre_t_d[bank], load_ras[cph]);
             act_t_d[bank]     = timer_max(act_t_d[bank], load_rc[cph]);

@@ -38,7 +38,7 @@ module pv_bst (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // EARLIEST COLUMN PHASE PER CLASS
-  output reg [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;  // two cycles on, without the next bundle
+  output wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;  // two cycles on, without new bundles
   output wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_now;  // this cycle
 
   // RANK SUMMARY FOR PV_PWR
@@ -143,33 +143,33 @@ module pv_bst (
   end
 
   reg [PV_TIMER_W-1:0] class_t_n[PV_COL_CLASSES];
-  reg [PV_COL_CLASSES*PV_CODE_W-1:0] col_ahead_d;
 
   always @(*) begin
     for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
       class_t_n[cls] = timer_step(class_t_d[cls]);
-      col_ahead_d[cls*PV_CODE_W+:PV_CODE_W] = code_ahead(class_t_d[cls]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bst_col_ahead <= {(PV_COL_CLASSES * PV_CODE_W) {1'b0}};
       for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
         class_t_q[cls] <= {PV_TIMER_W{1'b0}};
       end
     end else begin
-      bst_col_ahead <= col_ahead_d;
       for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
         class_t_q[cls] <= class_t_n[cls];
       end
     end
   end
 
+  // CODES FROM THE TIMERS
+  // Both codes come straight from the flops, like the bank codes, so the ahead code is exact
+  // for two cycles on and the readiness stage adds the bundle of its own cycle.
   genvar gc;
   generate
-    for (gc = 0; gc < PV_COL_CLASSES; gc = gc + 1) begin : g_now
-      assign bst_col_now[gc*PV_CODE_W+:PV_CODE_W] = code_now(class_t_q[gc]);
+    for (gc = 0; gc < PV_COL_CLASSES; gc = gc + 1) begin : g_code
+      assign bst_col_now[gc*PV_CODE_W+:PV_CODE_W]   = code_now(class_t_q[gc]);
+      assign bst_col_ahead[gc*PV_CODE_W+:PV_CODE_W] = code_ahead(class_t_q[gc]);
     end
   endgenerate
 

@@ -98,9 +98,7 @@ module pv_sch (
   input wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   input wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
   input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
   input wire [PV_WQ_DEPTH-1:0] que_wq_ready;
@@ -259,14 +257,23 @@ module pv_sch (
   wire out_col_valid;
   wire [PV_CAND_W-1:0] out_col_index;
   wire [PV_BANK_W-1:0] out_col_bank;
+  wire [PV_PHASE_W-1:0] out_col_phase;
+  wire out_col_write;
+  wire [PV_MASK_W-1:0] out_col_mask;
   wire out_act_valid;
   wire [PV_BANK_W-1:0] out_act_bank;
+  wire [PV_PHASE_W-1:0] out_act_phase;
+  wire [PV_ROW_W-1:0] out_act_row;
   wire out_pre_valid;
   wire [PV_BANK_W-1:0] out_pre_bank;
+  wire [PV_PHASE_W-1:0] out_pre_phase;
+  wire [PV_MASK_W-1:0] out_pre_mask;
+  wire [PV_ROW_W-1:0] out_pre_row;
 
   pv_sch_rdy u_rdy (
       .clk           (clk),
       .rst_n         (rst_n),
+      .reg_cfg       (reg_cfg),
       .cand_elig     (cand_elig),
       .cand_capped   (cand_capped),
       .cand_urgent   (cand_urgent),
@@ -274,6 +281,7 @@ module pv_sch (
       .cand_bank     (cand_bank),
       .cand_row      (cand_row),
       .cand_mask     (cand_mask),
+      .que_rq_pred   (que_rq_pred),
       .bnk_open      (bnk_open),
       .bnk_row       (bnk_row),
       .bnk_open_mask (bnk_open_mask),
@@ -283,13 +291,22 @@ module pv_sch (
       .bnk_col_ahead (bnk_col_ahead),
       .bnk_act_ahead (bnk_act_ahead),
       .bnk_pre_ahead (bnk_pre_ahead),
+      .bst_col_ahead (bst_col_ahead),
       .out_col_valid (out_col_valid),
       .out_col_index (out_col_index),
       .out_col_bank  (out_col_bank),
+      .out_col_phase (out_col_phase),
+      .out_col_write (out_col_write),
+      .out_col_mask  (out_col_mask),
       .out_act_valid (out_act_valid),
       .out_act_bank  (out_act_bank),
+      .out_act_phase (out_act_phase),
+      .out_act_row   (out_act_row),
       .out_pre_valid (out_pre_valid),
       .out_pre_bank  (out_pre_bank),
+      .out_pre_phase (out_pre_phase),
+      .out_pre_mask  (out_pre_mask),
+      .out_pre_row   (out_pre_row),
       .rdy_col       (rdy_col),
       .rdy_act       (rdy_act),
       .rdy_pre       (rdy_pre),
@@ -426,7 +443,9 @@ module pv_sch (
       .cand_col       (cand_col),
       .cand_wide_mask (cand_wide_mask),
       .que_rq_slot    (que_rq_slot),
+      .que_rq_pred    (que_rq_pred),
       .bnk_open       (bnk_open),
+      .bnk_open_mask  (bnk_open_mask),
       .bnk_lat_valid  (bnk_lat_valid),
       .bnk_lat_mask   (bnk_lat_mask),
       .bnk_col_now    (bnk_col_now),
@@ -459,10 +478,18 @@ module pv_sch (
       .out_col_valid  (out_col_valid),
       .out_col_index  (out_col_index),
       .out_col_bank   (out_col_bank),
+      .out_col_phase  (out_col_phase),
+      .out_col_write  (out_col_write),
+      .out_col_mask   (out_col_mask),
       .out_act_valid  (out_act_valid),
       .out_act_bank   (out_act_bank),
+      .out_act_phase  (out_act_phase),
+      .out_act_row    (out_act_row),
       .out_pre_valid  (out_pre_valid),
-      .out_pre_bank   (out_pre_bank)
+      .out_pre_bank   (out_pre_bank),
+      .out_pre_phase  (out_pre_phase),
+      .out_pre_mask   (out_pre_mask),
+      .out_pre_row    (out_pre_row)
   );
 
   // UPDATE HANDSHAKE

@@ -24,7 +24,9 @@ module pv_sch_out (
     cand_col,
     cand_wide_mask,
     que_rq_slot,
+    que_rq_pred,
     bnk_open,
+    bnk_open_mask,
     bnk_lat_valid,
     bnk_lat_mask,
     bnk_col_now,
@@ -57,10 +59,18 @@ module pv_sch_out (
     out_col_valid,
     out_col_index,
     out_col_bank,
+    out_col_phase,
+    out_col_write,
+    out_col_mask,
     out_act_valid,
     out_act_bank,
+    out_act_phase,
+    out_act_row,
     out_pre_valid,
-    out_pre_bank
+    out_pre_bank,
+    out_pre_phase,
+    out_pre_mask,
+    out_pre_row
 );
 
   `include "pv_cfg.vh"
@@ -95,7 +105,9 @@ module pv_sch_out (
   input wire [PV_CANDS*PV_COL_W-1:0] cand_col;
   input wire [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;  // every word the request will move
   input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;  // predicted words of each read
   input wire [PV_BANKS-1:0] bnk_open;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
   input wire [PV_BANKS-1:0] bnk_lat_valid;
   input wire [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
   input wire cfg_fullrow;
@@ -134,14 +146,22 @@ module pv_sch_out (
   output wire [PV_MASK_W-1:0] sch_act_mask;
   output wire [PV_ROW_W-1:0] sch_pre_row;
 
-  // ISSUED BANKS FOR THE READINESS STAGE
+  // ISSUED COMMANDS FOR THE READINESS STAGE
   output wire out_col_valid;
   output wire [PV_CAND_W-1:0] out_col_index;
   output wire [PV_BANK_W-1:0] out_col_bank;
+  output wire [PV_PHASE_W-1:0] out_col_phase;
+  output wire out_col_write;
+  output wire [PV_MASK_W-1:0] out_col_mask;
   output wire out_act_valid;
   output wire [PV_BANK_W-1:0] out_act_bank;
+  output wire [PV_PHASE_W-1:0] out_act_phase;
+  output wire [PV_ROW_W-1:0] out_act_row;
   output wire out_pre_valid;
   output wire [PV_BANK_W-1:0] out_pre_bank;
+  output wire [PV_PHASE_W-1:0] out_pre_phase;
+  output wire [PV_MASK_W-1:0] out_pre_mask;
+  output wire [PV_ROW_W-1:0] out_pre_row;
 
   // COLUMN COMMAND
   wire col_from_wq = (pick_col_index >= PV_WQ_FIRST);
@@ -170,6 +190,12 @@ module pv_sch_out (
   wire [PV_COL_W-1:0] col_column = cand_col[pick_col_index*PV_COL_W+:PV_COL_W];
   wire [PV_SLOT_W-1:0] col_slot = que_rq_slot[pick_col_index[PV_RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
 
+  // Words moved: the demand words and the predicted words that are open
+  wire [PV_MASK_W-1:0] col_pred = (col_from_wq || pick_col_write) ? {PV_MASK_W{1'b0}} :
+      que_rq_pred[pick_col_index[PV_RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] col_mask = pick_col_mask |
+      (col_pred & bnk_open_mask[pick_col_bank*PV_MASK_W+:PV_MASK_W]);
+
   // ACT SECTORS
   wire [PV_MASK_W-1:0] act_mask = bnk_lat_valid[pick_act_bank] ?
       bnk_lat_mask[pick_act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
@@ -185,14 +211,25 @@ module pv_sch_out (
   end
 
   wire [PV_COST_W-1:0] act_cost = act_sectors[PV_COST_W-1:0] - 1'b1;
+  wire [PV_CODE_W-1:0] act_bank_code = code_join(
+      code_join({1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]),
+      act_rrd_now[pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]
+  );
   wire [PV_CODE_W-1:0] act_code = code_join(
-      code_join(
-          code_join(
-              {1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]
-          ),
-          act_rrd_now[pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]
-      ),
+      act_bank_code,
       act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], act_cost}*PV_CODE_W+:PV_CODE_W]
+  );
+
+  // PRE AND ACT PAIR
+  // A widening PRE picked with an ACT to the same closed bank goes first, in an earlier phase,
+  // and the ACT opens the widened mask. Dropping the PRE instead would leave its request for a
+  // sector-miss PRE after tRAS. The widened cost is not known early enough, so the pair needs
+  // room for eight sectors in the window.
+  wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed &&
+      !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank);
+  wire [PV_CODE_W-1:0] pair_act_code = code_join(
+      act_bank_code,
+      act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], {PV_COST_W{1'b1}}}*PV_CODE_W+:PV_CODE_W]
   );
 
   // A PRE to a closed bank has no timing of its own
@@ -207,6 +244,11 @@ module pv_sch_out (
   reg [PV_PHASE_W-1:0] pre_phase;
   reg act_placed;
   reg pre_placed;
+  reg pair_go;
+  reg pair_pre_placed;
+  reg [PV_PHASE_W-1:0] pair_pre_phase;
+  reg pair_act_placed;
+  reg [PV_PHASE_W-1:0] pair_act_phase;
   integer ph;
 
   always @(*) begin
@@ -237,11 +279,42 @@ module pv_sch_out (
         rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]] &&
         !(col_go && (pick_pre_bank == pick_col_bank)) &&
         !(act_go && (pick_pre_bank == pick_act_bank));
+
+    // Pair, the PRE at the earliest free phase and the ACT after it
+    pair_pre_placed = 1'b0;
+    pair_pre_phase  = pre_code[PV_PHASE_W-1:0];
+    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
+      if ((ph[PV_PHASE_W-1:0] >= pre_code[PV_PHASE_W-1:0]) &&
+          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
+        pair_pre_placed = 1'b1;
+        pair_pre_phase  = ph[PV_PHASE_W-1:0];
+      end
+    end
+    pair_act_placed = 1'b0;
+    pair_act_phase  = pair_act_code[PV_PHASE_W-1:0];
+    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
+      if ((ph[PV_PHASE_W-1:0] > pair_pre_phase) &&
+          (ph[PV_PHASE_W-1:0] >= pair_act_code[PV_PHASE_W-1:0]) &&
+          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
+        pair_act_placed = 1'b1;
+        pair_act_phase  = ph[PV_PHASE_W-1:0];
+      end
+    end
+    pair_go = pair_try && pair_pre_placed && pair_act_placed && pair_act_code[PV_CODE_OK] &&
+        issue_open && rank_open[pick_act_bank[PV_BANK_W-1-:PV_RANK_W]];
+    if (pair_go) begin
+      act_go    = 1'b1;
+      act_phase = pair_act_phase;
+      pre_go    = 1'b1;
+      pre_phase = pair_pre_phase;
+    end
   end
 
   // PRE MASK
-  // The mask covers every queued request to the bank and row, so the ACT opens all of them.
+  // The mask covers every queued request to the bank and row, predicted words included, so the
+  // ACT opens all of them.
   wire [PV_ROW_W-1:0] pre_row = cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W];
+  reg [PV_CANDS-1:0] pre_same_row;
   reg [PV_MASK_W-1:0] pre_union;
   reg [PV_MASK_W-1:0] pre_mask;
   integer cand;
@@ -249,9 +322,16 @@ module pv_sch_out (
   always @(*) begin
     pre_union = {PV_MASK_W{1'b0}};
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      if (cand_valid[cand] && (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
-          (cand_row[cand*PV_ROW_W+:PV_ROW_W] == pre_row)) begin
+      pre_same_row[cand] = cand_valid[cand] &&
+          (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
+          (cand_row[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
+      if (pre_same_row[cand]) begin
         pre_union = pre_union | cand_wide_mask[cand*PV_MASK_W+:PV_MASK_W];
+      end
+    end
+    for (cand = 0; cand < PV_RQ_DEPTH; cand = cand + 1) begin
+      if (pre_same_row[cand]) begin
+        pre_union = pre_union | que_rq_pred[cand*PV_MASK_W+:PV_MASK_W];
       end
     end
     if (pick_pre_closed) begin
@@ -271,7 +351,7 @@ module pv_sch_out (
     col_addr[PV_DA_BG_LSB+:PV_BG_W] = pick_col_bank[PV_BA_W+:PV_BG_W];
     col_addr[PV_DA_BA_LSB+:PV_BA_W] = pick_col_bank[0+:PV_BA_W];
     col_addr[PV_DA_COL_LSB+:PV_COL_W] = col_column;
-    col_addr[PV_DA_CMASK_LSB+:PV_MASK_W] = pick_col_mask;
+    col_addr[PV_DA_CMASK_LSB+:PV_MASK_W] = col_mask;
 
     act_addr = {PV_DFI_ADDR_W{1'b0}};
     act_addr[PV_DA_OP_LSB+:PV_OP_W] = PV_OP_ACT;
@@ -322,7 +402,7 @@ module pv_sch_out (
   assign sch_col_kind = col_kind;
   assign sch_col_entry = col_from_wq ? col_wq_index : pick_col_index[PV_RQ_W-1:0];
   assign sch_col_dest = col_from_wq ? {1'b0, col_wq_index} : col_slot;
-  assign sch_col_mask = pick_col_mask;
+  assign sch_col_mask = col_mask;
   assign sch_col_line = {
     pick_col_bank[PV_BANK_W-1-:PV_RANK_W],
     col_row,
@@ -331,15 +411,23 @@ module pv_sch_out (
     pick_col_bank[PV_BA_W+:PV_BG_W]
   };
   assign sch_act_valid = act_go;
-  assign sch_act_mask = act_mask;
+  assign sch_act_mask = pair_go ? pre_mask : act_mask;
   assign sch_pre_row = pre_row;
 
   assign out_col_valid = col_go;
   assign out_col_index = pick_col_index;
   assign out_col_bank = pick_col_bank;
+  assign out_col_phase = col_phase;
+  assign out_col_write = pick_col_write;
+  assign out_col_mask = col_mask;
   assign out_act_valid = act_go;
   assign out_act_bank = pick_act_bank;
+  assign out_act_phase = act_phase;
+  assign out_act_row = act_row;
   assign out_pre_valid = pre_go;
   assign out_pre_bank = pick_pre_bank;
+  assign out_pre_phase = pre_phase;
+  assign out_pre_mask = pre_mask;
+  assign out_pre_row = pre_row;
 
 endmodule

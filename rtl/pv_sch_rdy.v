@@ -2,6 +2,7 @@
 module pv_sch_rdy (
     clk,
     rst_n,
+    reg_cfg,
     cand_elig,
     cand_capped,
     cand_urgent,
@@ -9,6 +10,7 @@ module pv_sch_rdy (
     cand_bank,
     cand_row,
     cand_mask,
+    que_rq_pred,
     bnk_open,
     bnk_row,
     bnk_open_mask,
@@ -18,13 +20,22 @@ module pv_sch_rdy (
     bnk_col_ahead,
     bnk_act_ahead,
     bnk_pre_ahead,
+    bst_col_ahead,
     out_col_valid,
     out_col_index,
     out_col_bank,
+    out_col_phase,
+    out_col_write,
+    out_col_mask,
     out_act_valid,
     out_act_bank,
+    out_act_phase,
+    out_act_row,
     out_pre_valid,
     out_pre_bank,
+    out_pre_phase,
+    out_pre_mask,
+    out_pre_row,
     rdy_col,
     rdy_act,
     rdy_pre,
@@ -37,11 +48,26 @@ module pv_sch_rdy (
 );
 
   `include "pv_cfg.vh"
+  `include "pv_regs.vh"
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
+  localparam CLASS_W = 1 + PV_RANK_W + PV_BG_W;  // column class {write, rank, bg}
+  localparam CLOCKS_W = 2;  // burst clocks minus one
+  localparam PRE_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
+  localparam WTR_KEYS = 2 * PRE_KEYS;  // {same bg, phase, clocks}
+  localparam BUS_KEYS = 8 * PRE_KEYS;  // {earlier write, next write, same rank, phase, clocks}
+  localparam KEY_W = CLOCKS_W + PV_PHASE_W + 3;
+  localparam SEL_KEYS = 8;  // {same rank, same bg, next write}
+
   input wire clk;
   input wire rst_n;
+
+  // CONFIGURATION
+  // Each unit reads only its own fields of the configuration bus.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_CFG_W-1:0] reg_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CANDIDATES
   input wire [PV_CANDS-1:0] cand_elig;  // may issue in the current mode
@@ -50,9 +76,10 @@ module pv_sch_rdy (
   input wire [PV_CANDS-1:0] cand_write;
   input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
   input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;
+  input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;  // demand words
+  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;  // predicted words of each read
 
-  // BANK STATE
+  // BANK STATE AND BUS RULES, TWO CYCLES ON
   input wire [PV_BANKS-1:0] bnk_open;
   input wire [PV_BANKS*PV_ROW_W-1:0] bnk_row;
   input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
@@ -62,15 +89,24 @@ module pv_sch_rdy (
   input wire [PV_BANKS*PV_CODE_W-1:0] bnk_col_ahead;
   input wire [PV_BANKS*PV_CODE_W-1:0] bnk_act_ahead;
   input wire [PV_BANKS*PV_CODE_W-1:0] bnk_pre_ahead;
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
 
   // COMMANDS OF THIS CYCLE
   input wire out_col_valid;
   input wire [PV_CAND_W-1:0] out_col_index;
   input wire [PV_BANK_W-1:0] out_col_bank;
+  input wire [PV_PHASE_W-1:0] out_col_phase;
+  input wire out_col_write;
+  input wire [PV_MASK_W-1:0] out_col_mask;
   input wire out_act_valid;
   input wire [PV_BANK_W-1:0] out_act_bank;
+  input wire [PV_PHASE_W-1:0] out_act_phase;
+  input wire [PV_ROW_W-1:0] out_act_row;
   input wire out_pre_valid;
   input wire [PV_BANK_W-1:0] out_pre_bank;
+  input wire [PV_PHASE_W-1:0] out_pre_phase;
+  input wire [PV_MASK_W-1:0] out_pre_mask;
+  input wire [PV_ROW_W-1:0] out_pre_row;
 
   // READINESS FOR THE PICK OF THE NEXT CYCLE
   output reg [PV_CANDS-1:0] rdy_col;
@@ -83,8 +119,198 @@ module pv_sch_rdy (
   output reg [PV_CANDS*PV_COST_W-1:0] rdy_cost;  // ACT cost minus one
   output reg [PV_CANDS*PV_MASK_W-1:0] rdy_mask;  // mask the readiness was computed with
 
+  localparam [PV_CODE_W-1:0] CODE_FREE = {1'b1, {PV_PHASE_W{1'b0}}};
+
+  // TIMING FIELDS
+  wire [PV_TIMER_W-1:0] cfg_trcd = {2'b00, reg_cfg[PV_CFG_TRCD+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tras = {2'b00, reg_cfg[PV_CFG_TRAS+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trp = {2'b00, reg_cfg[PV_CFG_TRP+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtp = {2'b00, reg_cfg[PV_CFG_TRTP+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twr = {2'b00, reg_cfg[PV_CFG_TWR+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tccd_s = {2'b00, reg_cfg[PV_CFG_TCCD_S+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tccd_l = {2'b00, reg_cfg[PV_CFG_TCCD_L+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twtr_s = {2'b00, reg_cfg[PV_CFG_TWTR_S+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twtr_l = {2'b00, reg_cfg[PV_CFG_TWTR_L+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtw = {2'b00, reg_cfg[PV_CFG_TRTW+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtrs = {2'b00, reg_cfg[PV_CFG_TRTRS+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_cl = {2'b00, reg_cfg[PV_CFG_CL+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_cwl = {2'b00, reg_cfg[PV_CFG_CWL+:PV_T_W]};
+
+  // CODE TABLES
+  // A command of this cycle at phase p moves the codes two cycles on to code_ahead(p + t). The
+  // tables are computed a cycle early to keep the adders off the bundle path. Timing registers
+  // change only while issue is stopped.
+  reg [PV_CODE_W-1:0] rcd_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] ras_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] rp_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] rtp_table_q[PV_PHASES];
+  reg [PV_CODE_W-1:0] wr_table_q[PRE_KEYS];  // WR to PRE, by {phase, clocks}
+  reg [PV_CODE_W-1:0] ccd_table_q[2*PV_PHASES];  // by {same bg, phase}
+  reg [PV_CODE_W-1:0] wtr_table_q[WTR_KEYS];
+  reg [PV_CODE_W-1:0] bus_table_q[BUS_KEYS];
+
+  reg [PV_CODE_W-1:0] rcd_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] ras_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] rp_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] rtp_table_d[PV_PHASES];
+  reg [PV_CODE_W-1:0] wr_table_d[PRE_KEYS];
+  reg [PV_CODE_W-1:0] ccd_table_d[2*PV_PHASES];
+  reg [PV_CODE_W-1:0] wtr_table_d[WTR_KEYS];
+  reg [PV_CODE_W-1:0] bus_table_d[BUS_KEYS];
+
+  reg [KEY_W-1:0] key_bits;
+  reg [PV_TIMER_W-1:0] key_phase;
+  reg [PV_TIMER_W-1:0] key_clocks;
+  reg [PV_TIMER_W-1:0] bus_gap;
+  reg [PV_TIMER_W-1:0] bus_free;
+  reg [PV_TIMER_W-1:0] next_latency;
+  reg key_same_bg;
+  reg key_earlier_write;
+  reg key_next_write;
+  reg key_same_rank;
+  integer key;
+
+  always @(*) begin
+    for (key = 0; key < PV_PHASES; key = key + 1) begin
+      key_bits = key[KEY_W-1:0];
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[0+:PV_PHASE_W]};
+      rcd_table_d[key] = code_ahead(key_phase + cfg_trcd);
+      ras_table_d[key] = code_ahead(key_phase + cfg_tras);
+      rp_table_d[key] = code_ahead(key_phase + cfg_trp);
+      rtp_table_d[key] = code_ahead(key_phase + cfg_trtp);
+    end
+    for (key = 0; key < PRE_KEYS; key = key + 1) begin
+      key_bits = key[KEY_W-1:0];
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[CLOCKS_W+:PV_PHASE_W]};
+      key_clocks = {{(PV_TIMER_W - CLOCKS_W) {1'b0}}, key_bits[0+:CLOCKS_W]} + 1'b1;
+      wr_table_d[key] = code_ahead(key_phase + cfg_cwl + key_clocks + cfg_twr);
+    end
+    for (key = 0; key < 2 * PV_PHASES; key = key + 1) begin
+      key_bits = key[KEY_W-1:0];
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[0+:PV_PHASE_W]};
+      key_same_bg = key_bits[PV_PHASE_W];
+      ccd_table_d[key] = code_ahead(key_phase + (key_same_bg ? cfg_tccd_l : cfg_tccd_s));
+    end
+    for (key = 0; key < WTR_KEYS; key = key + 1) begin
+      key_bits = key[KEY_W-1:0];
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[CLOCKS_W+:PV_PHASE_W]};
+      key_clocks = {{(PV_TIMER_W - CLOCKS_W) {1'b0}}, key_bits[0+:CLOCKS_W]} + 1'b1;
+      key_same_bg = key_bits[CLOCKS_W+PV_PHASE_W];
+      wtr_table_d[key] = code_ahead(key_phase + cfg_cwl + key_clocks +
+                                    (key_same_bg ? cfg_twtr_l : cfg_twtr_s));
+    end
+    for (key = 0; key < BUS_KEYS; key = key + 1) begin
+      key_bits = key[KEY_W-1:0];
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[CLOCKS_W+:PV_PHASE_W]};
+      key_clocks = {{(PV_TIMER_W - CLOCKS_W) {1'b0}}, key_bits[0+:CLOCKS_W]} + 1'b1;
+      key_same_rank = key_bits[CLOCKS_W+PV_PHASE_W];
+      key_next_write = key_bits[CLOCKS_W+PV_PHASE_W+1];
+      key_earlier_write = key_bits[CLOCKS_W+PV_PHASE_W+2];
+      next_latency = key_next_write ? cfg_cwl : cfg_cl;
+      bus_gap = key_same_rank ? {PV_TIMER_W{1'b0}} : cfg_trtrs;
+      if (!key_earlier_write && key_next_write && (cfg_trtw > bus_gap)) begin
+        bus_gap = cfg_trtw;
+      end
+      bus_free = key_phase + (key_earlier_write ? cfg_cwl : cfg_cl) + key_clocks + bus_gap;
+      bus_table_d[key] = code_ahead((bus_free > next_latency) ? (bus_free - next_latency) :
+                                    {PV_TIMER_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (key = 0; key < PV_PHASES; key = key + 1) begin
+        rcd_table_q[key] <= {PV_CODE_W{1'b0}};
+        ras_table_q[key] <= {PV_CODE_W{1'b0}};
+        rp_table_q[key]  <= {PV_CODE_W{1'b0}};
+        rtp_table_q[key] <= {PV_CODE_W{1'b0}};
+      end
+      for (key = 0; key < PRE_KEYS; key = key + 1) begin
+        wr_table_q[key] <= {PV_CODE_W{1'b0}};
+      end
+      for (key = 0; key < 2 * PV_PHASES; key = key + 1) begin
+        ccd_table_q[key] <= {PV_CODE_W{1'b0}};
+      end
+      for (key = 0; key < WTR_KEYS; key = key + 1) begin
+        wtr_table_q[key] <= {PV_CODE_W{1'b0}};
+      end
+      for (key = 0; key < BUS_KEYS; key = key + 1) begin
+        bus_table_q[key] <= {PV_CODE_W{1'b0}};
+      end
+    end else begin
+      for (key = 0; key < PV_PHASES; key = key + 1) begin
+        rcd_table_q[key] <= rcd_table_d[key];
+        ras_table_q[key] <= ras_table_d[key];
+        rp_table_q[key]  <= rp_table_d[key];
+        rtp_table_q[key] <= rtp_table_d[key];
+      end
+      for (key = 0; key < PRE_KEYS; key = key + 1) begin
+        wr_table_q[key] <= wr_table_d[key];
+      end
+      for (key = 0; key < 2 * PV_PHASES; key = key + 1) begin
+        ccd_table_q[key] <= ccd_table_d[key];
+      end
+      for (key = 0; key < WTR_KEYS; key = key + 1) begin
+        wtr_table_q[key] <= wtr_table_d[key];
+      end
+      for (key = 0; key < BUS_KEYS; key = key + 1) begin
+        bus_table_q[key] <= bus_table_d[key];
+      end
+    end
+  end
+
+  // COLUMN COMMAND OF THIS CYCLE
+  // Its effect on every column class, by the class's relation to it, and on its own bank
+  // A burst holds the bus for one to four clocks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PV_TIMER_W-1:0] col_clocks_full = burst_clocks(out_col_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CLOCKS_W-1:0] col_clocks = col_clocks_full[CLOCKS_W-1:0] - 1'b1;
+  wire [PV_RANK_W-1:0] col_rank = out_col_bank[PV_BANK_W-1-:PV_RANK_W];
+  wire [PV_BG_W-1:0] col_bg = out_col_bank[PV_BA_W+:PV_BG_W];
+  wire [PV_CODE_W-1:0] col_pre_code = out_col_write ? wr_table_q[{out_col_phase, col_clocks}] :
+      rtp_table_q[out_col_phase];
+  reg [PV_CODE_W-1:0] col_effect[SEL_KEYS];
+  reg [PV_CODE_W-1:0] effect;
+  reg [2:0] sel_bits;
+  reg sel_same_rank;
+  reg sel_same_bg;
+  reg sel_write;
+  integer sel;
+
+  always @(*) begin
+    for (sel = 0; sel < SEL_KEYS; sel = sel + 1) begin
+      sel_bits = sel[2:0];
+      sel_same_rank = sel_bits[2];
+      sel_same_bg = sel_bits[1];
+      sel_write = sel_bits[0];
+      effect = bus_table_q[{out_col_write, sel_write, sel_same_rank, out_col_phase, col_clocks}];
+      if (sel_same_rank && (sel_write == out_col_write)) begin
+        effect = code_join(effect, ccd_table_q[{sel_same_bg, out_col_phase}]);
+      end
+      if (sel_same_rank && out_col_write && !sel_write) begin
+        effect = code_join(effect, wtr_table_q[{sel_same_bg, out_col_phase, col_clocks}]);
+      end
+      col_effect[sel] = out_col_valid ? effect : CODE_FREE;
+    end
+  end
+
+  // PRE OF THIS CYCLE
+  reg [PV_COST_W:0] pre_sectors;
+  integer bit_idx;
+
+  always @(*) begin
+    pre_sectors = {(PV_COST_W + 1) {1'b0}};
+    for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
+      pre_sectors = pre_sectors + {{PV_COST_W{1'b0}}, out_pre_mask[bit_idx]};
+    end
+  end
+
+  wire [PV_COST_W-1:0] pre_cost = pre_sectors[PV_COST_W-1:0] - 1'b1;
+
   // OPEN-ROW HITS PER BANK
-  // A bank with a hit in the current mode keeps its row against conflicting requests.
+  // A bank with a hit in the current mode keeps its row against conflicting requests. A bank
+  // opened in this cycle counts as hit, because its ACT was issued for a request that hits.
   reg [PV_CANDS-1:0] hit_q;
   reg [PV_BANKS-1:0] bank_hit_q;
   reg [PV_BANKS-1:0] bank_hit_d;
@@ -96,6 +322,9 @@ module pv_sch_rdy (
       if (hit_q[cand]) begin
         bank_hit_d[cand_bank[cand*PV_BANK_W+:PV_BANK_W]] = 1'b1;
       end
+    end
+    if (out_act_valid) begin
+      bank_hit_d[out_act_bank] = 1'b1;
     end
   end
 
@@ -133,11 +362,19 @@ module pv_sch_rdy (
   reg [PV_BANK_W-1:0] bank;
   reg [PV_ROW_W-1:0] row;
   reg [PV_MASK_W-1:0] mask;
+  reg [PV_MASK_W-1:0] pred;
+  reg [CLASS_W-1:0] class_id;
+  reg col_here;
+  reg act_here;
+  reg pre_here;
   reg open;
   reg [PV_MASK_W-1:0] open_mask;
   reg lat_valid;
   reg [PV_MASK_W-1:0] lat_mask;
+  reg [PV_ROW_W-1:0] lat_row;
+  reg [PV_MASK_W-1:0] cost_mask;
   reg [PV_CODE_W-1:0] col_code;
+  reg [PV_CODE_W-1:0] bus_code;
   reg [PV_CODE_W-1:0] act_code;
   reg [PV_CODE_W-1:0] pre_code;
   reg row_match;
@@ -145,56 +382,96 @@ module pv_sch_rdy (
   reg row_conflict;
   reg sector_miss;
   reg fits_latched;
+  reg pred_fits;
   reg widen;
   reg need_act;
-  reg row_busy;
-  reg bank_busy;
+  reg row_guarded;
+  reg bank_col_ok;
   reg own_col;
-  reg [PV_MASK_W-1:0] act_mask;
   reg [PV_COST_W:0] sectors;
-  integer bit_idx;
 
   always @(*) begin
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
       bank = cand_bank[cand*PV_BANK_W+:PV_BANK_W];
       row = cand_row[cand*PV_ROW_W+:PV_ROW_W];
       mask = cand_mask[cand*PV_MASK_W+:PV_MASK_W];
-      open = bnk_open[bank];
-      open_mask = bnk_open_mask[bank*PV_MASK_W+:PV_MASK_W];
+      pred = {PV_MASK_W{1'b0}};
+      if (cand < PV_RQ_DEPTH) begin
+        pred = que_rq_pred[(cand%PV_RQ_DEPTH)*PV_MASK_W+:PV_MASK_W];
+      end
+      class_id = {cand_write[cand], bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]};
+      col_here = out_col_valid && (out_col_bank == bank);
+      act_here = out_act_valid && (out_act_bank == bank);
+      pre_here = out_pre_valid && (out_pre_bank == bank);
+      own_col = out_col_valid && (out_col_index == cand[PV_CAND_W-1:0]);
+
+      // Bank as the pick of the next cycle finds it, after this cycle's bundle
       lat_valid = bnk_lat_valid[bank];
       lat_mask = bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W];
+      lat_row = bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W];
+      cost_mask = lat_valid ? lat_mask : {PV_MASK_W{1'b1}};
+      open = bnk_open[bank];
+      open_mask = bnk_open_mask[bank*PV_MASK_W+:PV_MASK_W];
+      row_match = (bnk_row[bank*PV_ROW_W+:PV_ROW_W] == row);
       col_code = bnk_col_ahead[bank*PV_CODE_W+:PV_CODE_W];
       act_code = bnk_act_ahead[bank*PV_CODE_W+:PV_CODE_W];
       pre_code = bnk_pre_ahead[bank*PV_CODE_W+:PV_CODE_W];
+      if (pre_here) begin
+        if (open) begin
+          act_code = code_join(act_code, rp_table_q[out_pre_phase]);
+        end
+        open = 1'b0;
+        lat_valid = 1'b1;
+        lat_mask = out_pre_mask;
+        lat_row = out_pre_row;
+      end
 
-      // Sector classification
-      row_match = (bnk_row[bank*PV_ROW_W+:PV_ROW_W] == row);
+      // An ACT of this cycle comes after a widening PRE to its bank in the same bundle
+      if (act_here) begin
+        open = 1'b1;
+        open_mask = lat_valid ? lat_mask : {PV_MASK_W{1'b1}};
+        row_match = (out_act_row == row);
+        col_code = code_join(col_code, rcd_table_q[out_act_phase]);
+        pre_code = code_join(pre_code, ras_table_q[out_act_phase]);
+      end
+      if (col_here) begin
+        pre_code = code_join(pre_code, col_pre_code);
+      end
+
+      // Data bus and column spacing, this cycle's column command included
+      bank_col_ok = col_code[PV_CODE_OK];
+      bus_code = code_join(
+          bst_col_ahead[class_id*PV_CODE_W+:PV_CODE_W],
+          col_effect[{
+            (bank[PV_BANK_W-1-:PV_RANK_W] == col_rank), (bank[PV_BA_W+:PV_BG_W] == col_bg),
+            cand_write[cand]
+          }]
+      );
+      col_code = code_join(col_code, bus_code);
+
+      // Sector classification on the demand words
       hit = open && row_match && ((mask & ~open_mask) == {PV_MASK_W{1'b0}});
       row_conflict = open && !row_match;
       sector_miss = open && row_match && !hit;
       fits_latched = !lat_valid || ((mask & ~lat_mask) == {PV_MASK_W{1'b0}});
+      pred_fits = !lat_valid || ((pred & ~lat_mask) == {PV_MASK_W{1'b0}});
       need_act = !open && fits_latched;
+      row_guarded = (bank_hit_q[bank] || act_here) && !cand_capped[cand];
 
       // Widen only for the row the mask was latched for, so that requests to other rows do
-      // not spend PREs on sectors the next ACT will not open. A capped request may widen.
-      widen = !open && !fits_latched &&
-          ((bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row) || cand_capped[cand]);
+      // not spend PREs on sectors the next ACT will not open. A capped request may widen. A
+      // read whose demand words already fit widens for its predicted words only while tRP
+      // keeps its ACT back, so a prediction never delays an ACT that could issue.
+      widen = !open && ((lat_row == row) || cand_capped[cand]) &&
+          (!fits_latched || (!pred_fits && !act_code[PV_CODE_OK]));
 
-      // This cycle's commands change the bank before the next pick sees it
-      row_busy = (out_act_valid && (out_act_bank == bank)) ||
-          (out_pre_valid && (out_pre_bank == bank));
-      bank_busy = row_busy || (out_col_valid && (out_col_bank == bank));
-      own_col = out_col_valid && (out_col_index == cand[PV_CAND_W-1:0]);
-
-      col_d[cand] = cand_elig[cand] && hit && col_code[PV_CODE_OK] && !row_busy && !own_col &&
+      col_d[cand] = cand_elig[cand] && hit && col_code[PV_CODE_OK] && !own_col &&
           !(cand_write[cand] && write_hold_q[bank[PV_BANK_W-1-:PV_RANK_W]]);
-      act_d[cand] = cand_elig[cand] && need_act && act_code[PV_CODE_OK] && !bank_busy && !own_col;
-      pre_d[cand] = cand_elig[cand] && !bank_busy && !own_col &&
-          (widen || ((sector_miss || (row_conflict && (!bank_hit_q[bank] || cand_capped[cand]))) &&
-                     pre_code[PV_CODE_OK]));
+      act_d[cand] = cand_elig[cand] && need_act && act_code[PV_CODE_OK] && !own_col;
+      pre_d[cand] = cand_elig[cand] && !own_col &&
+          (widen || ((sector_miss || (row_conflict && !row_guarded)) && pre_code[PV_CODE_OK]));
       hit_d[cand] = cand_elig[cand] && hit;
-      urgent_d[cand] = cand_elig[cand] && cand_urgent[cand] && hit && col_code[PV_CODE_OK] &&
-          !own_col;
+      urgent_d[cand] = cand_elig[cand] && cand_urgent[cand] && hit && bank_col_ok && !own_col;
 
       col_phase_d[cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
       act_phase_d[cand*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
@@ -203,12 +480,11 @@ module pv_sch_rdy (
       pre_closed_d[cand] = widen;
 
       // ACT cost, eight sectors with no mask latched
-      act_mask = lat_valid ? lat_mask : {PV_MASK_W{1'b1}};
       sectors = {(PV_COST_W + 1) {1'b0}};
       for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
-        sectors = sectors + {{PV_COST_W{1'b0}}, act_mask[bit_idx]};
+        sectors = sectors + {{PV_COST_W{1'b0}}, cost_mask[bit_idx]};
       end
-      cost_d[cand*PV_COST_W+:PV_COST_W] = sectors[PV_COST_W-1:0] - 1'b1;
+      cost_d[cand*PV_COST_W+:PV_COST_W] = pre_here ? pre_cost : sectors[PV_COST_W-1:0] - 1'b1;
     end
   end
 

@@ -23,8 +23,9 @@ UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mas
                   slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
-                  sector_act_rate
-UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts
+                  sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \
+                  widen_with_act
+UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 
 # The benches unpack wide buses into fields on purpose, and include the whole configuration
 UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \

@@ -93,7 +93,8 @@ module tb_bst;
   int total_cycles = 0;
   string test_name;
   int seed;
-  int now_mismatches, ahead_early, ahead_late, ahead_stale, quiet_early, quiet_stuck;
+  int now_mismatches, ahead_early, ahead_late, quiet_early, quiet_stuck;
+  int ahead_compared;
   int quiet_slack;
   int issued, issued_late, phase_count[PV_PHASES];
 
@@ -206,9 +207,7 @@ module tb_bst;
 
   // OUTPUT CHECKS
   // The now code covers the bundle of this cycle and sees every earlier bundle. The ahead code
-  // must never be earlier than the truth two cycles on without new bundles. It is allowed to be
-  // as late as the truth for the next bundle, because the register is loaded a cycle before it
-  // is read. Right after reset it may say not legal.
+  // is the truth two cycles on without new bundles, exactly.
   function automatic void check_outputs();
     bit shown = 1'b0;
 
@@ -218,7 +217,6 @@ module tb_bst;
       int bank_group = cls[1:0];
       int limit = earliest(write, rank, bank_group);
       int expect_now = phase_from(limit, now_base());
-      int expect_next = phase_from(limit, now_base() + PV_PHASES);
       int expect_ahead = phase_from(limit, now_base() + 2 * PV_PHASES);
       logic [PV_CODE_W-1:0] code = bst_col_now[cls*PV_CODE_W+:PV_CODE_W];
       int seen_now = code[PV_CODE_OK] ? int'(code[PV_PHASE_W-1:0]) : PV_PHASES;
@@ -238,24 +236,17 @@ module tb_bst;
 
       code = bst_col_ahead[cls*PV_CODE_W+:PV_CODE_W];
       seen_ahead = code[PV_CODE_OK] ? int'(code[PV_PHASE_W-1:0]) : PV_PHASES;
-      if ($isunknown(code) || seen_ahead < expect_ahead) begin
-        ahead_early++;
-        fail($sformatf("bst_col_ahead %s expected %s, seen %s (%b), earlier than legal",
+      if ($isunknown(code) || seen_ahead != expect_ahead) begin
+        if (seen_ahead < expect_ahead) ahead_early++;
+        else ahead_late++;
+        fail($sformatf("bst_col_ahead %s expected %s, seen %s (%b)",
                        class_name(write, rank, bank_group),
                        code_name(expect_ahead < PV_PHASES, expect_ahead),
                        code_name(seen_ahead < PV_PHASES, seen_ahead), code));
-        if (!shown && ahead_early <= 3) begin
+        if (!shown && ahead_early + ahead_late <= 3) begin
           show_history();
           shown = 1'b1;
         end
-      end else if (cycle > 0 && seen_ahead > expect_next) begin
-        ahead_stale++;
-        fail($sformatf("bst_col_ahead %s seen %s (%b), later than %s in the next cycle",
-                       class_name(write, rank, bank_group),
-                       code_name(seen_ahead < PV_PHASES, seen_ahead), code,
-                       code_name(expect_next < PV_PHASES, expect_next)));
-      end else if (seen_ahead > expect_ahead) begin
-        ahead_late++;
       end
     end
 
@@ -531,6 +522,54 @@ module tb_bst;
     end
   endtask
 
+  // Each ahead code is kept and compared with the now code two cycles later, when neither
+  // cycle in between issued a column command. Gaps are common so the pairs are many.
+  logic [PV_COL_CLASSES*PV_CODE_W-1:0] ahead_kept[2];
+  bit quiet_kept[2];
+
+  task automatic ahead_step(bit col_valid, int col_phase, bit write, int rank, int bank_group,
+                            bit [7:0] mask);
+    logic [PV_COL_CLASSES*PV_CODE_W-1:0] ahead_then = ahead_kept[0];
+    bit compare = quiet_kept[0] && quiet_kept[1];
+    ahead_kept[0] = ahead_kept[1];
+    quiet_kept[0] = quiet_kept[1];
+    ahead_kept[1] = bst_col_ahead;
+    quiet_kept[1] = !col_valid;
+    if (compare) begin
+      ahead_compared++;
+      for (int cls = 0; cls < PV_COL_CLASSES; cls++)
+        if (ahead_then[cls*PV_CODE_W+:PV_CODE_W] !== bst_col_now[cls*PV_CODE_W+:PV_CODE_W])
+          fail($sformatf("bst_col_ahead %s was %b two cycles ago, bst_col_now is %b",
+                         class_name(cls[4], cls[3:2], cls[1:0]),
+                         ahead_then[cls*PV_CODE_W+:PV_CODE_W],
+                         bst_col_now[cls*PV_CODE_W+:PV_CODE_W]));
+    end
+    step(col_valid, col_phase, write, rank, bank_group, mask);
+  endtask
+
+  task automatic test_ahead_exact();
+    repeat (12) begin
+      timing_random();
+      show_timing();
+      reset_dut();
+      quiet_kept = '{1'b0, 1'b0};
+      repeat (3000) begin
+        bit write = $urandom_range(1, 0);
+        int rank = $urandom_range(1, 0);
+        int bank_group = $urandom_range(3, 0);
+        int phase = model_now(write, rank, bank_group);
+        if (phase < PV_PHASES && $urandom_range(2, 0) == 0) begin
+          if ($urandom_range(3, 0) == 0) phase = $urandom_range(PV_PHASES - 1, phase);
+          ahead_step(1'b1, phase, write, rank, bank_group, random_mask(1'b0));
+        end else begin
+          ahead_step(1'b0, 0, 1'b0, 0, 0, 8'h01);
+        end
+      end
+      drain();
+    end
+    if (ahead_compared < 10000) fail($sformatf("only %0d ahead codes compared", ahead_compared));
+  endtask
+
   // MAIN
   initial begin
     automatic int max_cycles = 200000;
@@ -547,6 +586,7 @@ module tb_bst;
           "random_timing": test_random_timing();
           "turnaround_and_rank_switch": test_turnaround_and_rank_switch();
           "one_beat_bursts": test_one_beat_bursts();
+          "ahead_exact": test_ahead_exact();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -557,10 +597,10 @@ module tb_bst;
     join_any
     $display("%0d column commands, %0d later than earliest, by phase %0d %0d %0d %0d", issued,
              issued_late, phase_count[0], phase_count[1], phase_count[2], phase_count[3]);
-    $display("now mismatches %0d, ahead earlier %0d, ahead past the next cycle %0d", now_mismatches,
-             ahead_early, ahead_stale);
-    $display("ahead later than two cycles on %0d, quiet early %0d, quiet stuck %0d", ahead_late,
-             quiet_early, quiet_stuck);
+    $display("now mismatches %0d, ahead earlier %0d, ahead later %0d", now_mismatches,
+             ahead_early, ahead_late);
+    $display("ahead codes compared with the now code two cycles later %0d", ahead_compared);
+    $display("quiet early %0d, quiet stuck %0d", quiet_early, quiet_stuck);
     $display("rank cycles with quiet low and nothing pending %0d", quiet_slack);
     $display("%0d cycles, %0d errors", total_cycles, errors);
     if (errors == 0) $display("PASS");

@@ -92,6 +92,7 @@ module tb_sch;
   logic [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
   logic [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
   logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_mask;
+  logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_pred = '0;
   logic [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
   logic [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
   logic [PV_WQ_DEPTH-1:0]               que_wq_valid;
@@ -460,7 +461,8 @@ module tb_sch;
           if (!entry.valid) fail($sformatf("%s of entry %0d that holds no request",
                                           read ? "RD" : "WR", sch_col_entry));
           else begin
-            if (entry.bank != bank || entry.col != col || entry.mask != mask)
+            if (entry.bank != bank || entry.col != col ||
+                mask != (entry.mask | (predicted_words(read, sch_col_entry) & bank_sectors[bank])))
               fail($sformatf("entry %0d is bank %0d col %0d mask %02h, command bank %0d col %0d mask %02h",
                              sch_col_entry, entry.bank, entry.col, entry.mask, bank, col, mask));
             if (bank_open[bank] && entry.row != bank_row[bank])
@@ -897,6 +899,11 @@ module tb_sch;
           "wide_act_behind_narrow": test_wide_act_behind_narrow();
           "seq_read_bandwidth": test_seq_read_bandwidth();
           "sector_act_rate": test_sector_act_rate();
+          "pred_open_words": test_pred_open_words();
+          "pred_pre_union": test_pred_pre_union(1'b0);
+          "pred_fullrow": test_pred_pre_union(1'b1);
+          "pred_random": test_pred_random();
+          "widen_with_act": test_widen_with_act();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -911,5 +918,215 @@ module tb_sch;
     else $display("FAIL");
     $finish;
   end
+
+  // PREDICTED WORDS
+  // The bench keeps the predicted words of each read entry apart from its demand words. The
+  // device model checks that every RD moves the demand words and the open predicted words.
+  bit [7:0] rq_pred[PV_RQ_DEPTH];
+  bit [7:0] rd_moved[PV_RQ_DEPTH];  // words of the last RD of each entry
+  bit [7:0] pre_mask_seen[PV_BANKS];  // mask of the last PRE to each bank
+  int pre_seen[PV_BANKS];
+  int act_seen[PV_BANKS];
+  int act_seen_at[PV_BANKS];  // cycle of the last ACT to each bank
+  int pre_seen_at[PV_BANKS];
+
+  function automatic bit [7:0] predicted_words(bit read, int entry);
+    return read ? rq_pred[entry] : 8'd0;
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #1;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) que_rq_pred[8*e+:8] = rq[e].valid ? rq_pred[e] : 8'd0;
+    #2;
+    if (running && rst_n && pwr_init_done) begin
+      for (int p = 0; p < PV_PHASES; p++) begin
+        automatic bit [23:0] addr = sch_cmd_addr[24*p+:24];
+        automatic int bank = sch_cmd_rank[2*p+:2] * 16 + addr[5:4] * 4 + addr[7:6];
+        if (!sch_cmd_valid[p]) continue;
+        if (addr[3:0] == PV_OP_PRE) begin
+          pre_mask_seen[bank] = addr[15:8];
+          pre_seen[bank]++;
+          pre_seen_at[bank] = cycle;
+        end
+        if (addr[3:0] == PV_OP_ACT) begin
+          act_seen[bank]++;
+          act_seen_at[bank] = cycle;
+        end
+        if (addr[3:0] == PV_OP_RD && sch_col_kind == PV_KIND_RD) rd_moved[sch_col_entry] = addr[22:15];
+      end
+    end
+  end
+
+  function automatic int add_predicted(bit [5:0] bank, bit [15:0] row, bit [6:0] col,
+                                       bit [7:0] demand, bit [7:0] pred);
+    int e = add_read(bank, row, col, demand);
+    if (e >= 0) rq_pred[e] = pred & ~demand;
+    return e;
+  endfunction
+
+  task automatic wait_issued(int entry, string what);
+    int start = cycle;
+    if (entry < 0) begin
+      fail($sformatf("%s found no free read entry", what));
+      return;
+    end
+    while (rq[entry].valid && cycle - start < 2000) step();
+    if (rq[entry].valid) fail($sformatf("%s did not issue in 2000 cycles", what));
+  endtask
+
+  function automatic void expect_moved(int entry, bit [7:0] expected, string what);
+    if (rd_moved[entry] != expected)
+      fail($sformatf("%s moved %02h, expected %02h", what, rd_moved[entry], expected));
+  endfunction
+
+  // A read whose demand words are open is a hit and moves only the open predicted words
+  task automatic test_pred_open_words();
+    bit [5:0] bank = 6'd5;
+    int entry;
+    int pres;
+    qos_random = 1'b0;
+    reset_dut();
+    repeat (4) step();
+    entry = add_predicted(bank, 16'h3F, 7'd0, 8'hFF, 8'd0);
+    wait_issued(entry, "first read");
+    for (int round = 0; round < 8; round++) begin
+      bit [15:0] row = 16'h40 + 16'(round);
+      bit [7:0] opened = 8'd1 << (round % 8) | 8'd1 << ((round + 3) % 8);
+      bit [7:0] demand = 8'd1 << ((round + 3) % 8);
+      bit [7:0] pred = ~opened | 8'd1 << (round % 8);
+
+      // Open the row with exactly the sectors of a read without predicted words
+      entry = add_predicted(bank, row, 7'd1, opened, 8'd0);
+      wait_issued(entry, "opening read");
+      repeat (4) step();
+      if (!bank_open[bank] || bank_row[bank] != row || bank_sectors[bank] != opened)
+        fail($sformatf("round %0d: bank %0d row %h open %02h, expected row %h open %02h", round,
+                       bank, bank_row[bank], bank_sectors[bank], row, opened));
+
+      // Demand hit, most predicted words closed
+      pres = pre_seen[bank];
+      entry = add_predicted(bank, row, 7'd2, demand, pred);
+      wait_issued(entry, "demand hit");
+      expect_moved(entry, opened, $sformatf("round %0d: demand %02h pred %02h open %02h", round,
+                                            demand, pred & ~demand, opened));
+      if (pre_seen[bank] != pres)
+        fail($sformatf("round %0d: a predicted word brought a PRE to bank %0d", round, bank));
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // A PRE for a read latches its demand and predicted words, with those of the other reads to
+  // the same bank and row, or 0xFF in full-row mode
+  task automatic test_pred_pre_union(bit full_row);
+    qos_random = 1'b0;
+    fullrow = full_row;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 8; round++) begin
+      bit [5:0] bank = 6'(9 + round);
+      bit [7:0] demand_a = 8'd1 << round;
+      bit [7:0] pred_a = 8'd1 << ((round + 4) % 8) | 8'd1 << ((round + 5) % 8);
+      bit [7:0] demand_b = 8'd1 << ((round + 2) % 8);
+      bit [7:0] pred_b = 8'd1 << ((round + 6) % 8);
+      bit [7:0] union_mask = full_row ? 8'hFF : (demand_a | pred_a | demand_b | pred_b);
+      int first, second, opener;
+
+      // An open row that both new reads conflict with
+      opener = add_predicted(bank, 16'h10, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+
+      first = add_predicted(bank, 16'h30, 7'd2, demand_a, pred_a);
+      second = add_predicted(bank, 16'h30, 7'd3, demand_b, pred_b);
+      wait_issued(first, "first read");
+      wait_issued(second, "second read");
+      if (pre_mask_seen[bank] != union_mask)
+        fail($sformatf("round %0d: PRE latched %02h, expected %02h", round, pre_mask_seen[bank],
+                       union_mask));
+      expect_moved(first, (demand_a | pred_a) & union_mask, $sformatf("round %0d: first read",
+                                                                      round));
+      expect_moved(second, (demand_b | pred_b) & union_mask, $sformatf("round %0d: second read",
+                                                                       round));
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // Random traffic with predicted words on every other read
+  task automatic test_pred_random();
+    timing_random();
+    reset_dut();
+    for (int n = 0; n < 20000; n++) begin
+      int bank = $urandom_range(1, 0) * 16 + $urandom_range(7, 0);
+      bit [15:0] row = 16'($urandom_range(2, 0));
+      bit [7:0] mask = random_mask();
+      if ($urandom_range(3, 0) != 0) begin
+        if ($urandom_range(3, 0) != 0)
+          void'(add_predicted(bank, row, $urandom_range(127, 0), mask,
+                              $urandom_range(1, 0) ? 8'($urandom_range(255, 0)) : 8'd0));
+        else void'(add_write(bank, row, $urandom_range(127, 0), mask));
+      end
+      step();
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d WR, %0d ACT, %0d PRE with predicted words", rd_issued, wr_issued,
+             act_count, pre_count);
+  endtask
+
+  // A read that arrives between a PRE and its ACT, with a word outside the latched mask, gets a
+  // widening PRE. When that PRE and the ACT are picked for the same cycle, both issue and the
+  // ACT opens the widened mask, so the read needs no second activation.
+  task automatic test_widen_with_act();
+    int paired = 0;
+    int shareable = 0;
+    qos_random = 1'b0;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 24; round++) begin
+      bit [5:0] bank = 6'(round % 16);
+      bit [15:0] row = 16'h200 + 16'(round);
+      int offset = round % 8;
+      int opener, first, late, start;
+      int pres, acts, late_at;
+      int first_act = -1;
+
+      opener = add_predicted(bank, row - 16'h100, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+
+      // The PRE for the first read latches its word alone
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+      first = add_predicted(bank, row, 7'd2, 8'h01, 8'd0);
+      while (pre_seen[bank] == pres) step();
+      for (int n = 0; n < offset; n++) begin
+        step();
+        if (first_act < 0 && act_seen[bank] != acts) first_act = act_seen_at[bank];
+      end
+      late = add_predicted(bank, row, 7'd3, 8'h80, 8'd0);
+      late_at = cycle;
+      start = cycle;
+      while ((rq[first].valid || rq[late].valid) && cycle - start < 2000) begin
+        step();
+        if (first_act < 0 && act_seen[bank] != acts) first_act = act_seen_at[bank];
+      end
+      if (rq[first].valid || rq[late].valid) fail($sformatf("round %0d: reads left", round));
+
+      // A read seen two cycles before the ACT is issued can share it
+      if (first_act >= late_at + 2) begin
+        shareable++;
+        if (act_seen[bank] - acts != 1)
+          fail($sformatf("round %0d: %0d ACTs, the late read came %0d cycles before the first",
+                         round, act_seen[bank] - acts, first_act - late_at));
+        if (pre_seen[bank] - pres == 2 && pre_seen_at[bank] == first_act) paired++;
+      end
+      if (rd_moved[late] != 8'h80)
+        fail($sformatf("round %0d: late read moved %02h", round, rd_moved[late]));
+    end
+    $display("%0d late reads could share the ACT, %0d had their PRE in the ACT's cycle",
+             shareable, paired);
+    if (paired == 0) fail("no widening PRE was issued with an ACT");
+    drain(ISSUE_BOUND);
+  endtask
 
 endmodule
