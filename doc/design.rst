@@ -588,11 +588,11 @@ never delays an ACT that could issue.
 
 The bundle stage (cycle 5) checks every picked command against the ``_now``
 codes and drops one that no longer fits, which keeps the issued stream exact
-whatever the pick loop assumed. When the picked PRE widens the latched mask of
-the bank that the picked ACT opens, the PRE goes out in an earlier phase of the
-same bundle and the ACT opens the widened mask. The widened cost is known too
-late to look up, so the pair needs room for eight sectors in the activation
-window, and otherwise the PRE is dropped.
+whatever the pick loop assumed. When the picked PRE widens the latched mask for
+the bank and row that the picked ACT opens, the PRE goes out in an earlier
+phase of the same bundle and the ACT opens the widened mask. The widened cost
+is known too late to look up, so the pair needs room for eight sectors in the
+activation window, and otherwise the PRE is dropped.
 
 pv_bnk applies the commands of a bundle in phase order, so an ACT after a PRE
 in the same bundle opens the newly latched mask. pv_bst drives both of its

@@ -221,12 +221,14 @@ module pv_sch_out (
   );
 
   // PRE AND ACT PAIR
-  // A widening PRE picked with an ACT to the same closed bank goes first, in an earlier phase,
-  // and the ACT opens the widened mask. Dropping the PRE instead would leave its request for a
-  // sector-miss PRE after tRAS. The widened cost is not known early enough, so the pair needs
-  // room for eight sectors in the window.
+  // A widening PRE picked with an ACT to the same closed bank and row goes first, in an earlier
+  // phase, and the ACT opens the widened mask. Dropping the PRE instead would leave its request
+  // for a sector-miss PRE after tRAS. The widened cost is not known early enough, so the pair
+  // needs room for eight sectors in the window. A capped request of another row gains nothing
+  // from the pair, and its PRE is dropped as before.
   wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed &&
-      !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank);
+      !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank) &&
+      (cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W] == act_row);
   wire [PV_CODE_W-1:0] pair_act_code = code_join(
       act_bank_code,
       act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], {PV_COST_W{1'b1}}}*PV_CODE_W+:PV_CODE_W]

@@ -24,7 +24,7 @@ UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mas
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \
-                  widen_with_act
+                  widen_with_act act_after_pre
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 
 # The benches unpack wide buses into fields on purpose, and include the whole configuration

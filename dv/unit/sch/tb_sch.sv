@@ -904,6 +904,7 @@ module tb_sch;
           "pred_fullrow": test_pred_pre_union(1'b1);
           "pred_random": test_pred_random();
           "widen_with_act": test_widen_with_act();
+          "act_after_pre": test_act_after_pre();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -928,6 +929,7 @@ module tb_sch;
   int pre_seen[PV_BANKS];
   int act_seen[PV_BANKS];
   int act_seen_at[PV_BANKS];  // cycle of the last ACT to each bank
+  int rd_seen_at[PV_BANKS];
   int pre_seen_at[PV_BANKS];
 
   function automatic bit [7:0] predicted_words(bit read, int entry);
@@ -953,7 +955,10 @@ module tb_sch;
           act_seen[bank]++;
           act_seen_at[bank] = cycle;
         end
-        if (addr[3:0] == PV_OP_RD && sch_col_kind == PV_KIND_RD) rd_moved[sch_col_entry] = addr[22:15];
+        if (addr[3:0] == PV_OP_RD && sch_col_kind == PV_KIND_RD) begin
+          rd_moved[sch_col_entry] = addr[22:15];
+          rd_seen_at[bank] = cycle;
+        end
       end
     end
   end
@@ -1126,6 +1131,39 @@ module tb_sch;
     $display("%0d late reads could share the ACT, %0d had their PRE in the ACT's cycle",
              shareable, paired);
     if (paired == 0) fail("no widening PRE was issued with an ACT");
+    drain(ISSUE_BOUND);
+  endtask
+
+  // With short bank timings a row conflict takes PRE, ACT and RD two cycles apart, because
+  // readiness sees the command issued to the bank in its own cycle
+  task automatic test_act_after_pre();
+    timing_defaults();
+    t_rp = 1;
+    t_rcd = 1;
+    qos_random = 1'b0;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 16; round++) begin
+      bit [5:0] bank = 6'(round);
+      int opener, miss, pres, acts;
+
+      opener = add_predicted(bank, 16'h7, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (8) step();
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+      miss = add_predicted(bank, 16'h8, 7'd2, 8'h0F, 8'd0);
+      wait_issued(miss, "row conflict");
+      if (pre_seen[bank] - pres != 1 || act_seen[bank] - acts != 1)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs", round, pre_seen[bank] - pres,
+                       act_seen[bank] - acts));
+      if (act_seen_at[bank] - pre_seen_at[bank] != 2)
+        fail($sformatf("round %0d: ACT %0d cycles after the PRE, expected 2", round,
+                       act_seen_at[bank] - pre_seen_at[bank]));
+      if (rd_seen_at[bank] - act_seen_at[bank] != 2)
+        fail($sformatf("round %0d: RD %0d cycles after the ACT, expected 2", round,
+                       rd_seen_at[bank] - act_seen_at[bank]));
+    end
     drain(ISSUE_BOUND);
   endtask
 
