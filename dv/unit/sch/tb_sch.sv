@@ -1140,6 +1140,8 @@ module tb_sch;
     timing_defaults();
     t_rp = 1;
     t_rcd = 1;
+    t_ras = 8;
+    t_rc = 9;
     qos_random = 1'b0;
     reset_dut();
     repeat (4) step();
