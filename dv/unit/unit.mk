@@ -26,8 +26,9 @@ UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mas
                   bursts_in_one_cycle dram_words_dropped
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
-                  sector_act_rate
-UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts
+                  sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \
+                  widen_with_act act_after_pre class_order two_ranks_starving pick_model_random
+UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 
 # The benches unpack wide buses into fields on purpose, and include the whole configuration
