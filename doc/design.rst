@@ -130,11 +130,18 @@ When pv_pwr issues, its command owns the cycle alone on phase 0.
 Feedback loop
 ~~~~~~~~~~~~~
 
-Readiness is computed a cycle ahead and registered, together with a pairwise
-age order of the candidates. The commands of cycle N are fed back into the pick
-of cycle N+1, and that pick applies exactly the rules the timers will apply a
-cycle later. For each slot the feedback carries rank, bank group, bank, queue
-entry and phase, and for an ACT its sector cost. Pick N+1 drops:
+Readiness is computed a cycle ahead and registered. The age cap and the QoS
+class of every candidate are registered with it, and the age order is kept as
+pairwise flops in pv_sch_age. From these flops alone, and in parallel with the
+candidate sets, pv_sch_pick forms for every pair of candidates whether one
+goes ahead of the other. Each pick is then its set, an AND with the
+candidate's priority row and a 112-input NOR, followed by the one-hot select
+of the winner's fields.
+
+The commands of cycle N are fed back into the pick of cycle N+1, and that pick
+applies exactly the rules the timers will apply a cycle later. For each slot
+the feedback carries rank, bank group, bank, queue entry and phase, and for an
+ACT its sector cost. Pick N+1 drops:
 
 - candidates of the same bank or the same entry,
 - column candidates in the same rank and bank group where tCCD_L does not fit,
@@ -143,15 +150,27 @@ entry and phase, and for an ACT its sector cost. Pick N+1 drops:
 
 It never blocks a whole rank, because that would cap a rank at one ACT per
 8 nCK and miss the activation-rate target. This is the only single-cycle loop
-in the command path, and its budget is about 9 gate levels. pv_sch computes
-the pick for each possible previous bank group in parallel from registered
-state and selects with the registered previous winner.
+in the command path. We keep it short as follows:
+
+- The bank and kind of each candidate are compared from copies registered a
+  cycle earlier. Both change only in the entry's allocation cycle, when the
+  entry cannot be picked, so the copies are exact for every pickable entry.
+- The tCCD and tRRD codes for each phase of the previous command are tabled
+  from the spacing registers a cycle early.
+- The ACT in between shifts the window-fit codes of its own rank by its cost,
+  once per rank, ahead of the per-candidate select. No candidate has an adder.
+- The priority rows do not depend on the feedback, so the loop holds only the
+  compares, the AND-NOR of the pick and the field select.
 
 Pick rules
 ~~~~~~~~~~
 
 - Within a mode the order is age-capped first, then QoS class, then row hit,
-  then oldest.
+  then oldest. The column, ACT and PRE picks each take the first candidate of
+  their set in the order age cap, class, age.
+- A request is of the high class when its QoS is at or above
+  ``QOS.CLASS_THR``. Class and age cap are taken from the queue view of the
+  cycle before the pick, the one the readiness was computed from.
 - A row hit needs the bank open in the same row and the mask inside the open
   sectors.
 - A sector or row miss gets a PRE with its mask, widened by the masks of other
@@ -162,9 +181,11 @@ Pick rules
   its ACT, with a mask outside the latched one, gets a second PRE with the
   union.
 - pv_act refuses an ACT that would take the rank past 32 sector activations in
-  the window. When the oldest age-capped request's ACT is refused, no other ACT
-  goes to that rank until it fits, at most one tFAW later, because cheaper ACTs
-  would otherwise starve an 8-sector one.
+  the window. Every rank has its own starvation guard. When the first
+  age-capped request of a rank in pick order has its ACT refused, no other ACT
+  goes to that rank until it fits, at most one tFAW later, because cheaper
+  ACTs would otherwise starve an 8-sector one. Any number of ranks can be held
+  at once.
 
 pv_sch enters write mode at the high watermark or when a write reaches the age
 cap. It returns to read mode at the low watermark, or when no write can issue
@@ -552,9 +573,10 @@ bnk_col/act/pre_now        64x3      earliest phase in this cycle (combinational
 bst_col_ahead, _now        32x3      per {kind, rank, bank group}
 act_rrd_ahead, _now        16x3      tRRD per {rank, bank group}
 act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}
-act_hold                   4         rank held by the starvation guard
-sch_starve_valid, _rank    1, 2      the oldest age-capped request's ACT was refused for
-                                     budget on this rank (combinational)
+act_hold                   4         per rank: held by the starvation guard, sch_starve of
+                                     the cycle before
+sch_starve                 4         per rank: the rank's first age-capped request in pick
+                                     order has its ACT refused for budget (combinational)
 sch_pre_row                16        row the issued PRE latched its mask for
 =========================  ========  =========================================================
 

@@ -8,8 +8,7 @@ module pv_act (
     sch_cmd_addr,
     sch_act_valid,
     sch_act_mask,
-    sch_starve_valid,
-    sch_starve_rank,
+    sch_starve,
     act_rrd_ahead,
     act_rrd_now,
     act_fit_ahead,
@@ -51,8 +50,7 @@ module pv_act (
   input wire [PV_MASK_W-1:0] sch_act_mask;
 
   // STARVATION GUARD
-  input wire sch_starve_valid;  // oldest capped ACT refused for budget
-  input wire [PV_RANK_W-1:0] sch_starve_rank;
+  input wire [PV_RANKS-1:0] sch_starve;  // per rank: its first capped ACT refused for budget
 
   // EARLIEST ACT PHASE
   // Ahead codes are for two cycles on and leave out the bundle of the next cycle.
@@ -273,8 +271,7 @@ module pv_act (
     if (!rst_n) begin
       act_hold <= {PV_RANKS{1'b0}};
     end else begin
-      act_hold <= sch_starve_valid ? ({{(PV_RANKS - 1) {1'b0}}, 1'b1} << sch_starve_rank) :
-          {PV_RANKS{1'b0}};
+      act_hold <= sch_starve;
     end
   end
 

@@ -54,8 +54,7 @@ module pv_sch (
     act_fit_ahead,
     act_fit_now,
     act_hold,
-    sch_starve_valid,
-    sch_starve_rank,
+    sch_starve,
     sch_cmd_valid,
     sch_cmd_rank,
     sch_cmd_addr,
@@ -113,11 +112,8 @@ module pv_sch (
   input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
   input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
   input wire [PV_WQ_W:0] que_wq_count;
-  // QoS classes are not ordered yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   input wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // POWER, REFRESH AND THE RETURN PATH
   input wire pwr_cmd_valid;
@@ -148,8 +144,7 @@ module pv_sch (
   input wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
   input wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
   input wire [PV_RANKS-1:0] act_hold;
-  output wire sch_starve_valid;
-  output wire [PV_RANK_W-1:0] sch_starve_rank;
+  output wire [PV_RANKS-1:0] sch_starve;
 
   // ISSUED COMMANDS
   output wire [PV_PHASES-1:0] sch_cmd_valid;
@@ -170,6 +165,7 @@ module pv_sch (
   wire [PV_WQ_W:0] cfg_wm_high = {1'b0, reg_cfg[PV_CFG_WM_HIGH+:PV_WQ_W]};
   wire [PV_WQ_W:0] cfg_wm_low = {1'b0, reg_cfg[PV_CFG_WM_LOW+:PV_WQ_W]};
   wire cfg_fullrow = reg_cfg[PV_CFG_FULLROW];
+  wire [PV_AXI_QOS_W-1:0] cfg_class_thr = reg_cfg[PV_CFG_QOS_THR+:PV_AXI_QOS_W];
 
   // READ AND WRITE MODE
   reg write_mode_q;
@@ -322,6 +318,33 @@ module pv_sch (
     end
   end
 
+  // PRIORITY BITS
+  // Age cap and class are registered with the readiness, so that the pick orders by the same
+  // snapshot the readiness was computed from and the order is built from flops alone.
+  reg [PV_CANDS-1:0] cand_class;
+  reg [PV_CANDS-1:0] prio_capped_q;
+  reg [PV_CANDS-1:0] prio_class_q;
+
+  always @(*) begin
+    for (entry = 0; entry < PV_RQ_DEPTH; entry = entry + 1) begin
+      cand_class[entry] = (que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
+    end
+    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
+      cand_class[PV_WQ_FIRST+entry] =
+          (que_wq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_capped_q <= {PV_CANDS{1'b0}};
+      prio_class_q  <= {PV_CANDS{1'b0}};
+    end else begin
+      prio_capped_q <= cand_capped;
+      prio_class_q  <= cand_class;
+    end
+  end
+
   // AGE ORDER
   wire [PV_CANDS*PV_CANDS-1:0] age_older;
 
@@ -354,7 +377,8 @@ module pv_sch (
       .clk(clk),
       .rst_n(rst_n),
       .cand_live(cand_live),
-      .cand_capped(cand_capped),
+      .cand_capped(prio_capped_q),
+      .cand_class(prio_class_q),
       .cand_write(cand_write),
       .cand_bank(cand_bank),
       .age_older(age_older),
@@ -396,8 +420,7 @@ module pv_sch (
       .pick_pre_phase(pick_pre_phase),
       .pick_pre_bank(pick_pre_bank),
       .pick_pre_closed(pick_pre_closed),
-      .sch_starve_valid(sch_starve_valid),
-      .sch_starve_rank(sch_starve_rank)
+      .sch_starve(sch_starve)
   );
 
   // BUNDLE STAGE

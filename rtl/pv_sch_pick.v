@@ -4,6 +4,7 @@ module pv_sch_pick (
     rst_n,
     cand_live,
     cand_capped,
+    cand_class,
     cand_write,
     cand_bank,
     age_older,
@@ -40,8 +41,7 @@ module pv_sch_pick (
     pick_pre_phase,
     pick_pre_bank,
     pick_pre_closed,
-    sch_starve_valid,
-    sch_starve_rank
+    sch_starve
 );
 
   `include "pv_cfg.vh"
@@ -49,12 +49,15 @@ module pv_sch_pick (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
+  localparam FIT_COSTS = 2 * PV_MASK_W;  // a cost plus the ACT of the bundle in between
+
   input wire clk;
   input wire rst_n;
 
   // CANDIDATES
   input wire [PV_CANDS-1:0] cand_live;  // still queued as its readiness saw it
-  input wire [PV_CANDS-1:0] cand_capped;
+  input wire [PV_CANDS-1:0] cand_capped;  // registered with the readiness
+  input wire [PV_CANDS-1:0] cand_class;  // high QoS class, registered with the readiness
   input wire [PV_CANDS-1:0] cand_write;
   input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
   input wire [PV_CANDS*PV_CANDS-1:0] age_older;  // bit i*PV_CANDS+j: j is older than i
@@ -73,7 +76,7 @@ module pv_sch_pick (
   // RANK AND BUS RULES TWO CYCLES ON, WITHOUT THE BUNDLE IN BETWEEN
   input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
   input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;
-  input wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
+  input wire [PV_RANKS*FIT_COSTS*PV_CODE_W-1:0] act_fit_ahead;
   input wire [4*PV_T_W-1:0] cfg_spacing;  // {tRRD_L, tRRD_S, tCCD_L, tCCD_S}
   input wire [PV_RANKS-1:0] act_hold;
 
@@ -102,24 +105,7 @@ module pv_sch_pick (
 
   // STARVATION GUARD TO PV_ACT
   // Combinational, so that pv_act holds the rank in the cycle the guard register names the request.
-  output wire sch_starve_valid;
-  output wire [PV_RANK_W-1:0] sch_starve_rank;
-
-  // Oldest of a set, capped requests ahead of the rest
-  function automatic [PV_CANDS-1:0] oldest;
-    input [PV_CANDS-1:0] set;
-    input [PV_CANDS-1:0] capped;
-    input [PV_CANDS*PV_CANDS-1:0] older;
-    reg [PV_CANDS-1:0] level;
-    integer cand;
-    begin
-      level = ((set & capped) != {PV_CANDS{1'b0}}) ? (set & capped) : set;
-      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-        oldest[cand] = level[cand] &&
-            ((level & older[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
-      end
-    end
-  endfunction
+  output reg [PV_RANKS-1:0] sch_starve;
 
   function automatic [PV_CAND_W-1:0] encode;
     input [PV_CANDS-1:0] onehot;
@@ -134,28 +120,44 @@ module pv_sch_pick (
     end
   endfunction
 
-  // CANDIDATE CODES
-  reg [PV_CANDS-1:0] guard_q;  // the request the guard waits for
-  reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle, minus one
-  reg [PV_CANDS-1:0] col_set;
-  reg [PV_CANDS-1:0] act_set;
-  reg [PV_CANDS-1:0] pre_set;
-  reg [PV_CANDS-1:0] guard_set;
-  reg [PV_CANDS-1:0] act_fits;
-  reg [PV_CANDS*PV_PHASE_W-1:0] col_phase;
-  reg [PV_CANDS*PV_PHASE_W-1:0] act_phase;
-  reg [PV_BANK_W-1:0] bank;
-  reg [PV_RANK_W-1:0] rank;
-  reg [PV_CODE_W-1:0] col_code;
-  reg [PV_CODE_W-1:0] act_code;
-  reg [PV_CODE_W-1:0] fit_code;
-  reg [PV_CODE_W-1:0] rrd_code;
-  reg shared_bank;
-  reg usable;
-  reg col_rank_shared;
-  reg act_rank_shared;
-  reg [PV_COST_W:0] fit_index;
-  integer cand;
+  // CANDIDATE STATE
+  // Bank and kind of an entry change only in its allocation cycle, when the entry is not live,
+  // so their copies from the previous cycle are exact for every live candidate and keep the
+  // queue view out of the feedback compares.
+  reg [PV_CANDS*PV_BANK_W-1:0] bank_q;
+  reg [PV_CANDS-1:0] write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q  <= {(PV_CANDS * PV_BANK_W) {1'b0}};
+      write_q <= {PV_CANDS{1'b0}};
+    end else begin
+      bank_q  <= cand_bank;
+      write_q <= cand_write;
+    end
+  end
+
+  // PRIORITY ORDER
+  // Bit i*PV_CANDS+j: j goes ahead of i. Age cap first, then class, then age, all from flops,
+  // so that every pick is one AND and one wide OR behind its set.
+  wire [PV_CANDS*PV_CANDS-1:0] ahead;
+  wire [PV_CANDS*PV_CANDS-1:0] ahead_rank;  // the same, within a rank
+
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < PV_CANDS; gi = gi + 1) begin : g_prio_row
+      for (gj = 0; gj < PV_CANDS; gj = gj + 1) begin : g_prio_col
+        wire same_cap = (cand_capped[gj] == cand_capped[gi]);
+        wire same_class = (cand_class[gj] == cand_class[gi]);
+        wire same_rank = (bank_q[gj*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W] ==
+            bank_q[gi*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W]);
+        assign ahead[gi*PV_CANDS+gj] = same_cap ?
+            (same_class ? age_older[gi*PV_CANDS+gj] : cand_class[gj]) : cand_capped[gj];
+        assign ahead_rank[gi*PV_CANDS+gj] = same_rank && ahead[gi*PV_CANDS+gj];
+      end
+    end
+  endgenerate
 
   // FEEDBACK OF THE BUNDLE IN BETWEEN
   // Only the spacing rules are applied here, and the bundle stage checks the rest exactly.
@@ -165,12 +167,11 @@ module pv_sch_pick (
   reg [PV_CODE_W-1:0] ccd_l_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_s_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_l_table_q[PV_PHASES];
-  integer ph;
-
   reg [PV_CODE_W-1:0] ccd_s_table_d[PV_PHASES];
   reg [PV_CODE_W-1:0] ccd_l_table_d[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_s_table_d[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_l_table_d[PV_PHASES];
+  integer ph;
 
   always @(*) begin
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
@@ -208,9 +209,53 @@ module pv_sch_pick (
   wire [PV_CODE_W-1:0] rrd_s_code = rrd_s_table_q[pick_act_phase];
   wire [PV_CODE_W-1:0] rrd_l_code = rrd_l_table_q[pick_act_phase];
 
+  // WINDOW FIT PER RANK
+  // The ACT in between adds its cost to every ACT of its rank. The table of that rank is
+  // shifted by the registered cost once, ahead of the per-candidate select.
+  reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle, minus one
+  reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] fit_rank;
+  reg [PV_COST_W:0] fit_index;
+  integer rank_idx;
+  integer cost_idx;
+
+  always @(*) begin
+    for (rank_idx = 0; rank_idx < PV_RANKS; rank_idx = rank_idx + 1) begin
+      for (cost_idx = 0; cost_idx < PV_MASK_W; cost_idx = cost_idx + 1) begin
+        fit_index = {1'b0, cost_idx[PV_COST_W-1:0]};
+        if (pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank_idx[PV_RANK_W-1:0]))
+        begin
+          fit_index = fit_index + {1'b0, pick_act_cost} + 1'b1;
+        end
+        fit_rank[(rank_idx*PV_MASK_W+cost_idx)*PV_CODE_W+:PV_CODE_W] =
+            act_fit_ahead[{rank_idx[PV_RANK_W-1:0], fit_index}*PV_CODE_W+:PV_CODE_W];
+      end
+    end
+  end
+
+  // CANDIDATE SETS
+  reg [PV_CANDS-1:0] guard_q;  // the requests the guard waits for, one a rank
+  reg [PV_CANDS-1:0] col_set;
+  reg [PV_CANDS-1:0] act_set;
+  reg [PV_CANDS-1:0] pre_set;
+  reg [PV_CANDS-1:0] guard_set;
+  reg [PV_CANDS-1:0] act_fits;
+  reg [PV_CANDS*PV_PHASE_W-1:0] col_phase;
+  reg [PV_CANDS*PV_PHASE_W-1:0] act_phase;
+  reg [PV_BANK_W-1:0] bank;
+  reg [PV_RANK_W-1:0] rank;
+  reg [PV_CODE_W-1:0] col_code;
+  reg [PV_CODE_W-1:0] act_code;
+  reg [PV_CODE_W-1:0] fit_code;
+  reg [PV_CODE_W-1:0] rrd_code;
+  reg shared_bank;
+  reg usable;
+  reg col_rank_shared;
+  reg act_rank_shared;
+  integer cand;
+
   always @(*) begin
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      bank = cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+      bank = bank_q[cand*PV_BANK_W+:PV_BANK_W];
       rank = bank[PV_BANK_W-1-:PV_RANK_W];
 
       // The commands now on the bundle own their banks for one more pick
@@ -225,7 +270,7 @@ module pv_sch_pick (
         {
           1'b1, rdy_col_phase[cand*PV_PHASE_W+:PV_PHASE_W]
         },
-        bst_col_ahead[{cand_write[cand], bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
+        bst_col_ahead[{write_q[cand], bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
       );
       if (col_rank_shared) begin
         col_code = code_join(
@@ -234,7 +279,7 @@ module pv_sch_pick (
         );
       end
       col_set[cand] = usable && rdy_col[cand] && col_code[PV_CODE_OK] && read_open[cand] &&
-          (cand_write[cand] || (cand < PV_WQ_FIRST) || rmw_open);
+          (write_q[cand] || (cand < PV_WQ_FIRST) || rmw_open);
       col_phase[cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
 
       // ACT rules by rank, bank group and cost, counting the ACT in between
@@ -246,11 +291,8 @@ module pv_sch_pick (
           (pick_act_bank[PV_BA_W+:PV_BG_W] == bank[PV_BA_W+:PV_BG_W]) ? rrd_l_code : rrd_s_code
         );
       end
-      fit_index = {1'b0, rdy_cost[cand*PV_COST_W+:PV_COST_W]};
-      if (act_rank_shared) begin
-        fit_index = fit_index + {1'b0, pick_act_cost} + 1'b1;
-      end
-      fit_code = act_fit_ahead[{rank, fit_index}*PV_CODE_W+:PV_CODE_W];
+      fit_code = fit_rank[
+          {rank, rdy_cost[cand*PV_COST_W+:PV_COST_W]}*PV_CODE_W+:PV_CODE_W];
       act_code = code_join(code_join({1'b1, rdy_act_phase[cand*PV_PHASE_W+:PV_PHASE_W]}, rrd_code),
                            fit_code);
       act_fits[cand] = fit_code[PV_CODE_OK];
@@ -264,11 +306,23 @@ module pv_sch_pick (
   end
 
   // PICKS
-  // QoS classes are not ordered yet, so the order is age cap, then age.
-  wire [PV_CANDS-1:0] col_win = oldest(col_set, cand_capped, age_older);
-  wire [PV_CANDS-1:0] act_win = oldest(act_set, cand_capped, age_older);
-  wire [PV_CANDS-1:0] pre_win = oldest(pre_set, cand_capped, age_older);
-  wire [PV_CANDS-1:0] guard_win = oldest(guard_set, cand_capped, age_older);
+  reg [PV_CANDS-1:0] col_win;
+  reg [PV_CANDS-1:0] act_win;
+  reg [PV_CANDS-1:0] pre_win;
+  reg [PV_CANDS-1:0] guard_win;
+
+  always @(*) begin
+    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+      col_win[cand] = col_set[cand] &&
+          ((col_set & ahead[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
+      act_win[cand] = act_set[cand] &&
+          ((act_set & ahead[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
+      pre_win[cand] = pre_set[cand] &&
+          ((pre_set & ahead[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
+      guard_win[cand] = guard_set[cand] &&
+          ((guard_set & ahead_rank[cand*PV_CANDS+:PV_CANDS]) == {PV_CANDS{1'b0}});
+    end
+  end
 
   // WINNER FIELDS
   reg [PV_PHASE_W-1:0] col_phase_win;
@@ -281,8 +335,6 @@ module pv_sch_pick (
   reg [PV_PHASE_W-1:0] pre_phase_win;
   reg [PV_BANK_W-1:0] pre_bank_win;
   reg pre_closed_win;
-  reg starve;
-  reg [PV_RANK_W-1:0] starve_rank;
 
   always @(*) begin
     col_phase_win  = {PV_PHASE_W{1'b0}};
@@ -295,34 +347,29 @@ module pv_sch_pick (
     pre_phase_win  = {PV_PHASE_W{1'b0}};
     pre_bank_win   = {PV_BANK_W{1'b0}};
     pre_closed_win = 1'b0;
-    starve         = 1'b0;
-    starve_rank    = {PV_RANK_W{1'b0}};
+    sch_starve     = {PV_RANKS{1'b0}};
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
       if (col_win[cand]) begin
         col_phase_win = col_phase_win | col_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        col_bank_win  = col_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        col_bank_win  = col_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
         col_mask_win  = col_mask_win | rdy_mask[cand*PV_MASK_W+:PV_MASK_W];
-        col_write_win = col_write_win | cand_write[cand];
+        col_write_win = col_write_win | write_q[cand];
       end
       if (act_win[cand]) begin
         act_phase_win = act_phase_win | act_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        act_bank_win  = act_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        act_bank_win  = act_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
         act_cost_win  = act_cost_win | rdy_cost[cand*PV_COST_W+:PV_COST_W];
       end
       if (pre_win[cand]) begin
         pre_phase_win  = pre_phase_win | rdy_pre_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        pre_bank_win   = pre_bank_win | cand_bank[cand*PV_BANK_W+:PV_BANK_W];
+        pre_bank_win   = pre_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
         pre_closed_win = pre_closed_win | rdy_pre_closed[cand];
       end
       if (guard_win[cand] && !act_fits[cand]) begin
-        starve      = 1'b1;
-        starve_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
+        sch_starve[bank_q[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W]] = 1'b1;
       end
     end
   end
-
-  assign sch_starve_valid = starve;
-  assign sch_starve_rank  = starve_rank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -614,8 +614,7 @@ module pv_top (
   wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
   wire [  PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
   wire [                      PV_RANKS-1:0] act_hold;
-  wire                                      sch_starve_valid;
-  wire [                     PV_RANK_W-1:0] sch_starve_rank;
+  wire [                      PV_RANKS-1:0] sch_starve;
   wire [                      PV_ROW_W-1:0] sch_pre_row;
 
   // SCHEDULER
@@ -674,8 +673,7 @@ module pv_top (
       .act_fit_ahead   (act_fit_ahead),
       .act_fit_now     (act_fit_now),
       .act_hold        (act_hold),
-      .sch_starve_valid(sch_starve_valid),
-      .sch_starve_rank (sch_starve_rank),
+      .sch_starve      (sch_starve),
       .sch_cmd_valid   (sch_cmd_valid),
       .sch_cmd_rank    (sch_cmd_rank),
       .sch_cmd_addr    (sch_cmd_addr),
@@ -727,8 +725,7 @@ module pv_top (
       .sch_cmd_addr    (sch_cmd_addr),
       .sch_act_valid   (sch_act_valid),
       .sch_act_mask    (sch_act_mask),
-      .sch_starve_valid(sch_starve_valid),
-      .sch_starve_rank (sch_starve_rank),
+      .sch_starve      (sch_starve),
       .act_rrd_ahead   (act_rrd_ahead),
       .act_rrd_now     (act_rrd_now),
       .act_fit_ahead   (act_fit_ahead),

@@ -16,14 +16,14 @@ module tb_sch;
   logic [PV_CFG_W-1:0] reg_cfg;
   int t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_faw, t_rtp, t_wr, t_ccd_s, t_ccd_l;
   int t_wtr_s, t_wtr_l, t_rtw, t_rtrs, cl, cwl;
-  int wm_high, wm_low, age_cap;
+  int wm_high, wm_low, age_cap, class_thr;
   bit fullrow;
 
   function automatic void timing_defaults();
     t_rcd = 22; t_rp = 22; t_ras = 52; t_rc = 74; t_rrd_s = 4; t_rrd_l = 8; t_faw = 34;
     t_rtp = 12; t_wr = 24; t_ccd_s = 4; t_ccd_l = 8; t_wtr_s = 4; t_wtr_l = 12; t_rtw = 4;
     t_rtrs = 2; cl = 22; cwl = 16;
-    wm_high = 32; wm_low = 8; age_cap = 256;
+    wm_high = 32; wm_low = 8; age_cap = 256; class_thr = 15;
     fullrow = 1'b0;
   endfunction
 
@@ -76,6 +76,7 @@ module tb_sch;
     reg_cfg[PV_CFG_WM_LOW+:6] = wm_low;
     reg_cfg[PV_CFG_AGE_CAP+:10] = age_cap;
     reg_cfg[PV_CFG_FULLROW] = fullrow;
+    reg_cfg[PV_CFG_QOS_THR+:4] = class_thr;
     reg_cfg[PV_CFG_PRED_EN] = 1'b1;
     reg_cfg[PV_CFG_COAL_EN] = 1'b1;
     reg_cfg[PV_CFG_SCRUB_EN] = 1'b1;
@@ -92,6 +93,7 @@ module tb_sch;
   logic [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
   logic [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
   logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_mask;
+  logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_pred = '0;  // no predicted words
   logic [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
   logic [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
   logic [PV_WQ_DEPTH-1:0]               que_wq_valid;
@@ -138,8 +140,7 @@ module tb_sch;
   wire [PV_RANKS*2*PV_MASK_W*PV_CODE_W-1:0] act_fit_ahead;
   wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0]  act_fit_now;
   wire [PV_RANKS-1:0]                      act_hold;
-  wire                                     sch_starve_valid;
-  wire [PV_RANK_W-1:0]                     sch_starve_rank;
+  wire [PV_RANKS-1:0]                      sch_starve;
   wire [PV_ROW_W-1:0]                      sch_pre_row;
   wire [PV_PHASES-1:0]                     sch_cmd_valid;
   wire [PV_PHASES*PV_RANK_W-1:0]           sch_cmd_rank;
@@ -201,6 +202,7 @@ module tb_sch;
     bit [3:0]  qos;
     bit        ready;  // write only
     bit        both;   // read only
+    bit        capped; // age cap reached early, as at a port arbiter
     int        alloc_at;
     int        free_at;
   } entry_t;
@@ -244,7 +246,7 @@ module tb_sch;
     int e = free_rq();
     if (e < 0) return -1;
     rq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
-              ready: 1'b1, both: 1'b0, alloc_at: cycle, free_at: 0};
+              ready: 1'b1, both: 1'b0, capped: 1'b0, alloc_at: cycle, free_at: 0};
     return e;
   endfunction
 
@@ -252,7 +254,7 @@ module tb_sch;
     int e = free_wq();
     if (e < 0) return -1;
     wq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
-              ready: 1'b1, both: 1'b0, alloc_at: cycle, free_at: 0};
+              ready: 1'b1, both: 1'b0, capped: 1'b0, alloc_at: cycle, free_at: 0};
     return e;
   endfunction
 
@@ -260,7 +262,7 @@ module tb_sch;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       que_rq_valid[e] = rq[e].valid;
       que_rq_hold[e] = 1'b0;
-      que_rq_capped[e] = rq[e].valid && (cycle - rq[e].alloc_at >= age_cap);
+      que_rq_capped[e] = rq[e].valid && (rq[e].capped || cycle - rq[e].alloc_at >= age_cap);
       que_rq_both[e] = rq[e].valid && rq[e].both;
       que_rq_alloc[e] = rq[e].valid && rq[e].alloc_at == cycle;
       que_rq_bank[6*e+:6] = rq[e].bank;
@@ -274,7 +276,7 @@ module tb_sch;
       que_wq_valid[e] = wq[e].valid;
       que_wq_ready[e] = wq[e].valid && wq[e].ready;
       que_wq_rmw[e] = 1'b0;
-      que_wq_capped[e] = wq[e].valid && (cycle - wq[e].alloc_at >= age_cap);
+      que_wq_capped[e] = wq[e].valid && (wq[e].capped || cycle - wq[e].alloc_at >= age_cap);
       que_wq_alloc[e] = wq[e].valid && wq[e].alloc_at == cycle;
       que_wq_bank[6*e+:6] = wq[e].bank;
       que_wq_row[16*e+:16] = wq[e].row;
@@ -374,12 +376,21 @@ module tb_sch;
   endfunction
 
   // One command of the bundle at device time time_at
+  typedef struct packed {
+    bit [3:0] opcode;
+    int       bank;
+    int       entry;  // column commands
+  } issued_t;
+  issued_t issue_log[$];
+
   function automatic void check_command(int time_at, int phase, int rank, bit [23:0] addr);
     bit [3:0] opcode = addr[3:0];
     int bg = addr[5:4];
     int ba = addr[7:6];
     int bank = rank * 16 + bg * 4 + ba;
     string where = $sformatf("rank %0d bg %0d ba %0d", rank, bg, ba);
+    issue_log.push_back('{opcode: opcode, bank: bank, entry: sch_col_entry});
+    if (issue_log.size() > 64) void'(issue_log.pop_front());
 
     case (opcode)
       PV_OP_ACT: begin
@@ -556,6 +567,183 @@ module tb_sch;
         fail($sformatf("write entry %0d waited %0d cycles", e, ISSUE_BOUND));
   endfunction
 
+  // PICK REFERENCE MODEL
+  // Recomputes the pick register from the readiness and the rules of the pick stage, with the
+  // age order, age cap and class kept by the bench. The best candidate of a set is found by a
+  // scan with a pairwise compare.
+  bit model_on = 1'b1;
+  int model_checks = 0;
+  bit [PV_CANDS-1:0] model_capped;  // as the pick stage registered them at the last edge
+  bit [PV_CANDS-1:0] model_class;
+  bit [PV_CANDS-1:0] model_guard;
+  int model_alloc[PV_CANDS];  // allocation cycle of each entry
+  bit model_expect = 1'b0;
+  bit exp_col_valid, exp_act_valid, exp_pre_valid;
+  int exp_col, exp_act, exp_pre;
+  int exp_col_phase, exp_act_phase, exp_pre_phase;
+  int exp_col_bank, exp_act_bank, exp_pre_bank;
+  int model_prev_cost = 0, model_next_cost = 0;  // sectors of the ACT in the pick register
+
+  function automatic bit model_ahead(int first, int second);  // first goes ahead of second
+    if (model_capped[first] != model_capped[second]) return model_capped[first];
+    if (model_class[first] != model_class[second]) return model_class[first];
+    if (model_alloc[first] != model_alloc[second]) return model_alloc[first] < model_alloc[second];
+    return first < second;
+  endfunction
+
+  function automatic int model_best(bit [PV_CANDS-1:0] set, int rank_only);
+    int best = -1;
+    for (int c = 0; c < PV_CANDS; c++) begin
+      if (!set[c]) continue;
+      if (rank_only >= 0 && int'(que_bank_of(c) / 16) != rank_only) continue;
+      if (best < 0 || model_ahead(c, best)) best = c;
+    end
+    return best;
+  endfunction
+
+  function automatic int que_bank_of(int c);
+    return int'(u_sch.cand_bank[c*PV_BANK_W+:PV_BANK_W]);
+  endfunction
+
+  // Earliest phase and legality one cycle on, after a command at phase p with spacing t
+  function automatic bit [2:0] spacing_code(int p, int t);
+    int left = (p + t > 4) ? p + t - 4 : 0;
+    return {left < 4, 2'(left)};
+  endfunction
+
+  function automatic bit [2:0] join_code(bit [2:0] left, bit [2:0] right);
+    return {left[2] & right[2], (left[1:0] > right[1:0]) ? left[1:0] : right[1:0]};
+  endfunction
+
+  function automatic void model_evaluate();
+    bit [PV_CANDS-1:0] col_set = '0, act_set = '0, pre_set = '0, guard_set = '0;
+    bit [PV_CANDS-1:0] fits = '0;
+    bit [PV_RANKS-1:0] starve = '0;
+    bit [PV_CANDS-1:0] guard_next = '0;
+    int col_phase[PV_CANDS], act_phase[PV_CANDS];
+    int prev_col_bank = u_sch.pick_col_bank, prev_act_bank = u_sch.pick_act_bank;
+    int prev_pre_bank = u_sch.pick_pre_bank;
+    int prev_cost = model_prev_cost;
+
+    for (int c = 0; c < PV_CANDS; c++) begin
+      int bank = que_bank_of(c);
+      int rank = bank / 16;
+      int bg = (bank / 4) % 4;
+      bit write = u_sch.cand_write[c];
+      bit usable;
+      bit [2:0] col_code, act_code, rrd_code, fit_code;
+      int fit_index;
+      usable = u_sch.cand_live[c] && pwr_init_done && !reg_upd_stop && !pwr_rank_block[rank] &&
+               !(u_sch.pick_col_valid && prev_col_bank == bank) &&
+               !(u_sch.pick_act_valid && prev_act_bank == bank) &&
+               !(u_sch.pick_pre_valid && prev_pre_bank == bank);
+
+      col_code = join_code({1'b1, u_sch.rdy_col_phase[2*c+:2]},
+                           bst_col_ahead[3*(write * 16 + rank * 4 + bg)+:3]);
+      if (u_sch.pick_col_valid && prev_col_bank / 16 == rank)
+        col_code = join_code(col_code, spacing_code(u_sch.pick_col_phase,
+                                                    (prev_col_bank / 4) % 4 == bg ? t_ccd_l : t_ccd_s));
+      col_set[c] = usable && u_sch.rdy_col[c] && col_code[2] &&
+                   (c >= PV_WQ_FIRST || (!rdp_skip_rd && !phy_rd_pause)) &&
+                   (write || c < PV_WQ_FIRST || !phy_rd_pause);
+      col_phase[c] = col_code[1:0];
+
+      rrd_code = act_rrd_ahead[3*(rank * 4 + bg)+:3];
+      fit_index = u_sch.rdy_cost[3*c+:3];
+      if (u_sch.pick_act_valid && prev_act_bank / 16 == rank) begin
+        rrd_code = join_code(rrd_code, spacing_code(u_sch.pick_act_phase,
+                                                    (prev_act_bank / 4) % 4 == bg ? t_rrd_l : t_rrd_s));
+        fit_index += prev_cost;
+      end
+      fit_code = act_fit_ahead[3*(rank * 16 + fit_index)+:3];
+      act_code = join_code(join_code({1'b1, u_sch.rdy_act_phase[2*c+:2]}, rrd_code), fit_code);
+      fits[c] = fit_code[2];
+      guard_set[c] = usable && u_sch.rdy_act[c] && model_capped[c];
+      act_set[c] = usable && u_sch.rdy_act[c] && act_code[2] && (!act_hold[rank] || model_guard[c]);
+      act_phase[c] = act_code[1:0];
+      pre_set[c] = usable && u_sch.rdy_pre[c];
+    end
+
+    exp_col = model_best(col_set, -1);
+    exp_act = model_best(act_set, -1);
+    exp_pre = model_best(pre_set, -1);
+    exp_col_valid = (exp_col >= 0);
+    exp_act_valid = (exp_act >= 0);
+    exp_pre_valid = (exp_pre >= 0);
+    if (exp_col_valid) begin
+      exp_col_phase = col_phase[exp_col];
+      exp_col_bank = que_bank_of(exp_col);
+    end
+    if (exp_act_valid) begin
+      exp_act_phase = act_phase[exp_act];
+      exp_act_bank = que_bank_of(exp_act);
+      model_next_cost = int'(u_sch.rdy_cost[3*exp_act+:3]) + 1;
+    end
+    if (exp_pre_valid) begin
+      exp_pre_phase = u_sch.rdy_pre_phase[2*exp_pre+:2];
+      exp_pre_bank = que_bank_of(exp_pre);
+    end
+    for (int r = 0; r < PV_RANKS; r++) begin
+      int guard = model_best(guard_set, r);
+      if (guard < 0) continue;
+      guard_next[guard] = 1'b1;
+      if (!fits[guard]) starve[r] = 1'b1;
+    end
+    if (sch_starve != starve)
+      fail($sformatf("sch_starve %b, model %b", sch_starve, starve));
+    model_guard = guard_next;
+  endfunction
+
+  function automatic void model_compare_one(string what, bit valid, int index, int phase, int bank,
+                                            bit exp_valid, int exp_index, int exp_phase,
+                                            int exp_bank);
+    if (valid != exp_valid)
+      fail($sformatf("%s pick valid %0b, model %0b (model candidate %0d)", what, valid,
+                     exp_valid, exp_index));
+    else if (valid && (index != exp_index || phase != exp_phase || bank != exp_bank))
+      fail($sformatf("%s pick candidate %0d phase %0d bank %0d, model %0d phase %0d bank %0d",
+                     what, index, phase, bank, exp_index, exp_phase, exp_bank));
+  endfunction
+
+  // Runs once a cycle with the inputs of the next edge settled
+  function automatic void model_step();
+    if (model_expect) begin
+      model_checks++;
+      model_compare_one("column", u_sch.pick_col_valid, u_sch.pick_col_index, u_sch.pick_col_phase,
+                        u_sch.pick_col_bank, exp_col_valid, exp_col, exp_col_phase, exp_col_bank);
+      model_compare_one("ACT", u_sch.pick_act_valid, u_sch.pick_act_index, u_sch.pick_act_phase,
+                        u_sch.pick_act_bank, exp_act_valid, exp_act, exp_act_phase, exp_act_bank);
+      model_compare_one("PRE", u_sch.pick_pre_valid, u_sch.pick_pre_index, u_sch.pick_pre_phase,
+                        u_sch.pick_pre_bank, exp_pre_valid, exp_pre, exp_pre_phase, exp_pre_bank);
+    end
+    if (exp_act_valid) model_prev_cost = model_next_cost;
+    model_evaluate();
+    model_expect = 1'b1;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+      model_capped[e] = que_rq_capped[e];
+      model_class[e] = (que_rq_qos[4*e+:4] >= class_thr);
+      if (que_rq_alloc[e]) model_alloc[e] = cycle;
+    end
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      model_capped[PV_WQ_FIRST+e] = que_wq_capped[e];
+      model_class[PV_WQ_FIRST+e] = (que_wq_qos[4*e+:4] >= class_thr);
+      if (que_wq_alloc[e]) model_alloc[PV_WQ_FIRST+e] = cycle;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    model_capped = '0;
+    model_class = '0;
+    model_guard = '0;
+    model_expect = 1'b0;
+    exp_col_valid = 1'b0;
+    exp_act_valid = 1'b0;
+    exp_pre_valid = 1'b0;
+    model_prev_cost = 0;
+    model_next_cost = 0;
+    for (int c = 0; c < PV_CANDS; c++) model_alloc[c] = 0;
+  endfunction
+
   // ONE CYCLE
   // Inputs change in the low half of the clock and the bundle is sampled after them. The tests
   // only wait for the sample event, and every check lives in this one process.
@@ -576,6 +764,7 @@ module tb_sch;
       drive_view();
       drive_gates();
       #1;
+      if (model_on) model_step();
       if (rst_n && pwr_init_done) begin
         check_bundle();
         edge_update();
@@ -596,6 +785,8 @@ module tb_sch;
     pack_cfg();
     drive_view();
     device_reset();
+    model_reset();
+    issue_log.delete();
     rd_issued = 0;
     wr_issued = 0;
     rd_beats = 0;
@@ -877,6 +1068,146 @@ module tb_sch;
                                               sectored, full));
   endtask
 
+
+  // Issue order of a few requests released together
+  function automatic int log_position(bit [3:0] opcode, int bank, int entry);
+    foreach (issue_log[i])
+      if (issue_log[i].opcode == opcode && issue_log[i].bank == bank &&
+          (entry < 0 || issue_log[i].entry == entry))
+        return i;
+    return -1;
+  endfunction
+
+  function automatic void expect_order(string what, bit [3:0] opcode, int first_bank,
+                                       int first_entry, int second_bank, int second_entry,
+                                       int third_bank, int third_entry);
+    int first = log_position(opcode, first_bank, first_entry);
+    int second = log_position(opcode, second_bank, second_entry);
+    int third = log_position(opcode, third_bank, third_entry);
+    $display("%s issue positions: capped %0d, high class %0d, oldest %0d", what, first, second,
+             third);
+    if (first < 0 || second < 0 || third < 0) fail($sformatf("%s: a request did not issue", what));
+    else if (!(first < second && second < third))
+      fail($sformatf("%s: order is not age cap, class, age", what));
+  endfunction
+
+  // Three requests of one kind are released in one cycle. The oldest is of the low class, the
+  // next of the high class, and the youngest, of the low class, has reached the age cap.
+  task automatic class_round(string what, bit [3:0] opcode, int bank_old, int bank_high,
+                             int bank_capped, bit [15:0] row, bit [6:0] col);
+    int old_entry, high_entry, capped_entry;
+    pwr_rank_block[0] = 1'b1;
+    repeat (4) step();
+    old_entry = add_read(bank_old, row, col, 8'h0F);
+    rq[old_entry].qos = 4'd2;
+    repeat (3) step();
+    high_entry = add_read(bank_high, row, col + 7'd1, 8'h0F);
+    rq[high_entry].qos = 4'd12;
+    repeat (3) step();
+    capped_entry = add_read(bank_capped, row, col + 7'd2, 8'h0F);
+    rq[capped_entry].qos = 4'd1;
+    rq[capped_entry].capped = 1'b1;
+    repeat (3) step();
+    issue_log.delete();
+    pwr_rank_block[0] = 1'b0;
+    repeat (200) step();
+    expect_order(what, opcode, bank_capped, opcode == PV_OP_RD ? capped_entry : -1, bank_high,
+                 opcode == PV_OP_RD ? high_entry : -1, bank_old,
+                 opcode == PV_OP_RD ? old_entry : -1);
+  endtask
+
+  // Age cap, then class, then age, for the column, ACT and PRE picks
+  task automatic test_class_order();
+    qos_random = 1'b0;
+    class_thr = 8;
+    reset_dut();
+    // ACT: three closed banks of rank 0
+    class_round("ACT", PV_OP_ACT, 1, 2, 3, 16'h10, 7'd0);
+    // Column: three reads to the open row of bank 1
+    class_round("RD", PV_OP_RD, 1, 1, 1, 16'h10, 7'd8);
+    // PRE: rows 10 of banks 1 to 3 are open, and the new reads conflict with them
+    class_round("PRE", PV_OP_PRE, 1, 2, 3, 16'h20, 7'd16);
+    drain(ISSUE_BOUND);
+  endtask
+
+  // Two ranks hold their ACTs for an 8-sector ACT at the same time
+  task automatic test_two_ranks_starving();
+    int wide[2], start[2], worst = 0;
+    int both_held = 0;
+    t_faw = 64;
+    age_cap = 64;
+    reset_dut();
+    for (int round = 0; round < 8; round++) begin
+      wide = '{-1, -1};
+      for (int n = 0; n < 1500; n++) begin
+        while (rq_count() < 56) begin
+          int bank = $urandom_range(1, 0) * 16 + $urandom_range(15, 0);
+          if (add_read(bank, next_row[bank], $urandom_range(127, 0),
+                       $urandom_range(1, 0) ? 8'h0F : 8'hF0) < 0) break;
+          next_row[bank]++;
+        end
+        if (n == 500) begin
+          for (int r = 0; r < 2; r++) begin
+            int bank = r * 16 + $urandom_range(15, 0);
+            wide[r] = add_read(bank, next_row[bank], 7'd9, 8'hFF);
+            next_row[bank]++;
+            start[r] = cycle;
+          end
+        end
+        step();
+        if (act_hold[0] && act_hold[1]) both_held++;
+        for (int r = 0; r < 2; r++)
+          if (wide[r] >= 0 && !rq[wide[r]].valid) begin
+            if (cycle - start[r] > worst) worst = cycle - start[r];
+            wide[r] = -1;
+          end
+      end
+      for (int r = 0; r < 2; r++)
+        if (wide[r] >= 0) fail($sformatf("round %0d: 8-sector read of rank %0d waited %0d cycles",
+                                         round, r, cycle - start[r]));
+    end
+    drain(ISSUE_BOUND);
+    $display("worst 8-sector read wait %0d cycles, both ranks held in %0d cycles", worst,
+             both_held);
+    if (both_held == 0) fail("the guard never held two ranks at once");
+    if (worst > age_cap + 200) fail($sformatf("8-sector read waited %0d cycles, bound %0d", worst,
+                                               age_cap + 200));
+  endtask
+
+  // Random traffic and timing with the pick checked against the reference model every cycle
+  task automatic test_pick_model_random();
+    timing_random();
+    wm_high = $urandom_range(40, 16);
+    wm_low = $urandom_range(wm_high - 4, 2);
+    age_cap = $urandom_range(300, 40);
+    class_thr = $urandom_range(15, 0);
+    reset_dut();
+    gate_percent = 2;
+    for (int n = 0; n < 20000; n++) begin
+      int rank = $urandom_range(3, 0);
+      int bank = rank * 16 + $urandom_range(15, 0);
+      if ($urandom_range(3, 0) != 0) begin
+        int e;
+        if ($urandom_range(2, 0) != 0) begin
+          e = add_read(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask());
+          if (e >= 0 && $urandom_range(63, 0) == 0) rq[e].capped = 1'b1;
+        end else begin
+          e = add_write(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask());
+          if (e >= 0 && $urandom_range(63, 0) == 0) wq[e].capped = 1'b1;
+        end
+      end
+      step();
+    end
+    gate_percent = 0;
+    rdp_skip_rd = 1'b0;
+    phy_rd_pause = 1'b0;
+    pwr_rank_block = '0;
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d WR, %0d ACT, %0d PRE, %0d cycles checked against the pick model",
+             rd_issued, wr_issued, act_count, pre_count, model_checks);
+    if (model_checks < 20000) fail("the pick model ran in too few cycles");
+  endtask
+
   // MAIN
   initial begin
     automatic int max_cycles = 400000;
@@ -897,6 +1228,9 @@ module tb_sch;
           "wide_act_behind_narrow": test_wide_act_behind_narrow();
           "seq_read_bandwidth": test_seq_read_bandwidth();
           "sector_act_rate": test_sector_act_rate();
+          "class_order": test_class_order();
+          "two_ranks_starving": test_two_ranks_starving();
+          "pick_model_random": test_pick_model_random();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
