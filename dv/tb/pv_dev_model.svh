@@ -63,6 +63,7 @@ class pv_dev_model;
   int wr_count;
   int poison_reads;
   int     act_log_bank[$];
+  int     bank_pre_count[64];   // PRE and PREA, whether or not the bank was open
   bit [7:0] act_log_sectors[$];
   longint last_rd_cycle;
   longint last_cmd_cycle[4];
@@ -211,6 +212,7 @@ class pv_dev_model;
       PV_OP_PRE: do_pre(t, b, address[PV_DA_PMASK_LSB+:8]);
       PV_OP_PREA: begin
         for (int i = rank * 16; i < rank * 16 + 16; i++) begin
+          bank_pre_count[i]++;
           if (bank_open[i]) begin
             check_precharge(i, t);
             bank_open[i] = 0;
@@ -327,6 +329,7 @@ class pv_dev_model;
 
   function void do_pre(longint t, int b, bit [7:0] mask);
     if (mask == 0) violation("EMPTY_MASK", $sformatf("PRE with no sectors, %s", where(b)));
+    bank_pre_count[b]++;
     if (bank_open[b]) begin
       check_precharge(b, t);
       bank_open[b] = 0;

@@ -17,6 +17,18 @@ package pv_tb_pkg;
   longint first_rd_cmd_cycle = -1;
   longint last_rd_beat_cycle = -1;
   longint first_rvalid_cycle[4] = '{-1, -1, -1, -1};
+  longint rd_beat_total;
+
+  // RD commands and returned read lanes, kept only while log_reads is set
+  typedef struct {
+    longint   t;
+    int       bank;
+    bit [6:0] col;
+    bit [7:0] mask;
+  } pv_rd_cmd;
+  bit       log_reads;
+  pv_rd_cmd rd_cmd_log[$];
+  bit [7:0] rd_lanes[longint];
 
   // Beat positions the controller must enable, from its own RDLAT and WRLAT
   bit rd_en_due[longint];

@@ -2104,6 +2104,8 @@ class pv_tests;
     settle();
   endtask
 
+`include "pv_tb_tests_feat.svh"
+
   task run_test(input string name);
     case (name)
       "selftest_ecc":          test_selftest_ecc();
@@ -2167,6 +2169,15 @@ class pv_tests;
       "coal_stall":            test_coal_stall();
       "timing_update":         test_timing_update();
       "timing_phy_offset":     test_timing_phy_offset();
+      "pred_train":            test_pred_train();
+      "pred_rand":             test_pred_rand();
+      "pred_open_hit":         test_pred_open_hit();
+      "pred_decay":            test_pred_decay();
+      "pred_off":              test_pred_off();
+      "pred_clear":            test_pred_clear();
+      "qos_class":             test_qos_class();
+      "perf_one_port":         test_perf_one_port();
+      "latency_b2b":           test_latency_b2b();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase
   endtask

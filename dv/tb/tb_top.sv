@@ -262,6 +262,9 @@ module tb_top;
           if (op == PV_OP_RD || op == PV_OP_WR) begin
             automatic int k = 0;
             if (op == PV_OP_RD && first_rd_cmd_cycle < 0) first_rd_cmd_cycle = cycle;
+            if (op == PV_OP_RD && log_reads)
+              rd_cmd_log.push_back('{t, 16 * rank + 4 * address[PV_DA_BG_LSB+:2] + address[PV_DA_BA_LSB+:2],
+                                     address[PV_DA_COL_LSB+:7], address[PV_DA_CMASK_LSB+:8]});
             for (int w = 0; w < 8; w++)
               if (address[PV_DA_CMASK_LSB+w]) begin
                 if (op == PV_OP_RD) rd_en_due[2 * (t + tm.rdlat) + k] = 1;
@@ -284,7 +287,11 @@ module tb_top;
         rd_en_due.delete(pos);
         wr_en_due.delete(pos);
       end
-    if (dfi_rddata_valid != 0) last_rd_beat_cycle = cycle;
+    if (dfi_rddata_valid != 0) begin
+      last_rd_beat_cycle = cycle;
+      rd_beat_total += $countones(dfi_rddata_valid);
+      if (log_reads) rd_lanes[cycle] = dfi_rddata_valid;
+    end
 
     phy.write_cycle(dfi_wrdata_en, dfi_wrdata, dev_en, dev_data);
     if (dfi_check_on && cycle >= 2) dev.end_cycle(cycle, dfi_cke, dfi_reset_n, dev_en, dev_data);
