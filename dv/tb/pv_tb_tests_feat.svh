@@ -301,6 +301,9 @@
   endtask
 
   // QOS CLASS
+  // Members rather than locals, because Verilator hands a forked process its own copy of a local it only reads
+  bit qos_flood_on;
+  int qos_probes_done;
 
   // Ports 0 and 3 keep one single-line read outstanding each and take R at once. Port 0 is of the
   // high class. Ports 1 and 2 flood the same two banks with row hits and row changes.
@@ -311,7 +314,7 @@
     longint total[2];
     longint worst[2];
     real mean[2];
-    bit flood_on = 1;
+    longint ar_wait_worst[2];
     tm.ref_en = 0;
     tm.pred_en = 0;
     tm.coal_en = 0;
@@ -321,10 +324,12 @@
     bound = 4 * tm.age_cap;
     tb_start();
     set_ports(100, 100, 0);
+    qos_flood_on = 1;
+    qos_probes_done = 0;
     fork
       begin
         int next[4] = '{0, 0, 0, 0};
-        while (flood_on) begin
+        while (qos_flood_on) begin
           for (int p = 1; p <= 2; p++)
             if (mst[p].ar_queue.size() < 8) begin
               int row = 2000 + 100 * p + next[p] / 16;
@@ -341,38 +346,40 @@
     foreach (probe_port[k]) begin
       total[k] = 0;
       worst[k] = 0;
+      ar_wait_worst[k] = 0;
     end
-    fork
-      begin
-        for (int k = 0; k < 2; k++)
-          fork
-            automatic int slot = k;
-            for (int i = 0; i < reads_each; i++) begin
-              pv_axi_txn txn = make_read(probe_port[slot], addr_of(0, rand_range(0, 1), 0, rand_range(3000, 3999),
-                                         rand_range(0, 127)), 1, 5);
-              longint latency;
-              send(txn);
-              wait_done(txn, 20000);
-              latency = txn.t_done - txn.t_addr;
-              total[slot] += latency;
-              if (latency > worst[slot]) worst[slot] = latency;
-              if (latency > bound)
-                tb_fail("test", $sformatf("port %0d read took %0d cycles from AR to RLAST, bound %0d",
-                                          probe_port[slot], latency, bound));
-            end
-          join_none
-        wait fork;
-      end
-    join
-    flood_on = 0;
-    wait fork;
+    for (int k = 0; k < 2; k++)
+      fork
+        automatic int slot = k;
+        begin
+          for (int i = 0; i < reads_each; i++) begin
+            pv_axi_txn txn = make_read(probe_port[slot], addr_of(0, rand_range(0, 1), 0, rand_range(3000, 3999),
+                                       rand_range(0, 127)), 1, 5);
+            longint latency;
+            longint offered = now_cycle;
+            send(txn);
+            wait_done(txn, 20000);
+            if (txn.t_done < 0) break;
+            if (txn.t_addr - offered > ar_wait_worst[slot]) ar_wait_worst[slot] = txn.t_addr - offered;
+            latency = txn.t_done - txn.t_addr;
+            total[slot] += latency;
+            if (latency > worst[slot]) worst[slot] = latency;
+            if (latency > bound)
+              tb_fail("test", $sformatf("port %0d read took %0d cycles from AR to RLAST, bound %0d",
+                                        probe_port[slot], latency, bound));
+          end
+          qos_probes_done++;
+        end
+      join_none
+    while (qos_probes_done < 2) @(posedge vif.clk);
+    qos_flood_on = 0;
     wait_idle(200000);
 
     foreach (probe_port[k]) mean[k] = real'(total[k]) / real'(reads_each);
-    $display("MEASURE qos_class port %0d high class: %0d reads, mean %0.1f max %0d cycles AR to RLAST",
-             probe_port[0], reads_each, mean[0], worst[0]);
-    $display("MEASURE qos_class port %0d low class: %0d reads, mean %0.1f max %0d cycles AR to RLAST (bound %0d)",
-             probe_port[1], reads_each, mean[1], worst[1], bound);
+    $display("MEASURE qos_class port %0d high class: %0d reads, mean %0.1f max %0d cycles AR to RLAST (bound %0d), AR waited up to %0d",
+             probe_port[0], reads_each, mean[0], worst[0], bound, ar_wait_worst[0]);
+    $display("MEASURE qos_class port %0d low class: %0d reads, mean %0.1f max %0d cycles AR to RLAST (bound %0d), AR waited up to %0d",
+             probe_port[1], reads_each, mean[1], worst[1], bound, ar_wait_worst[1]);
     if (mean[0] >= mean[1])
       tb_fail("test", $sformatf("high-class mean latency %0.1f is not below the low-class %0.1f", mean[0], mean[1]));
     if (worst[0] >= worst[1])
@@ -428,8 +435,9 @@
     settle(200);
   endtask
 
-  // A one-word write holds every read of the rank behind tWTR, so the reads queued meanwhile become
-  // legal together. The write's length moves that instant across the four phases.
+  // A short write holds every read of the rank behind tWTR, so the reads queued meanwhile become legal
+  // together, and the write's length moves that instant across the four phases. RDLAT stays at 22, so
+  // RDs in phases 2 and 3 of one cycle and phases 0 and 1 of the next return in one DFI cycle.
   task test_latency_b2b();
     int together[5] = '{0, 0, 0, 0, 0};
     int worst = -1;
@@ -437,8 +445,6 @@
     tm.ref_en = 0;
     tm.pred_en = 0;
     tm.coal_en = 0;
-    tm.cl = 24;
-    tm.set_latency(0, 0);
     tm.tccd_s = 1;
     tm.tccd_l = 1;
     tm.twtr_s = 100;
@@ -459,8 +465,11 @@
         int wr_before = dev.wr_count;
         int waited = 0;
         int most = 0;
+        int per_cycle[longint];
+        int rds_together = 0;
         string text = "";
         ends.delete();
+        per_cycle.delete();
         send(make_write(0, addr_of(0, 0, 1, 41, 8 * k + round), lengths[round % 4] - 1, 3));
         while (dev.wr_count == wr_before && waited < 4000) begin
           @(posedge vif.clk);
@@ -504,7 +513,10 @@
         end
         foreach (ends[c]) if (ends[c] > most) most = ends[c];
         together[most]++;
-        $display("NOTE  %0d reads, at most %0d bursts ending in one DFI cycle:%s", k, most, text);
+        foreach (rd_cmd_log[c]) per_cycle[rd_cmd_log[c].t / 4]++;
+        foreach (per_cycle[c]) if (per_cycle[c] > rds_together) rds_together = per_cycle[c];
+        $display("NOTE  %0d reads, at most %0d RDs in one cycle and %0d bursts ending in one DFI cycle:%s",
+                 k, rds_together, most, text);
       end
     log_reads = 0;
 
