@@ -63,8 +63,8 @@ class pv_dev_model;
   int wr_count;
   int poison_reads;
   int     act_log_bank[$];
-  int     bank_pre_count[64];   // PRE and PREA, whether or not the bank was open
   bit [7:0] act_log_sectors[$];
+  int     bank_pre_count[64];   // PRE and PREA, whether or not the bank was open
   longint last_rd_cycle;
   longint last_cmd_cycle[4];
 
