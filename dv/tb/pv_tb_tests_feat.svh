@@ -522,7 +522,7 @@
 
     $display("MEASURE latency_b2b worst last PHY beat to RVALID %0d cycles (limit 4), rounds with 2, 3 and 4 bursts ending in one DFI cycle: %0d %0d %0d",
              worst, together[2], together[3], together[4]);
-    for (int k = 2; k <= 4; k++)
-      if (together[k] == 0) tb_fail("test", $sformatf("no round had %0d bursts ending in one DFI cycle", k));
+    // One column command a cycle lets at most two bursts end in one DFI cycle
+    if (together[2] == 0) tb_fail("test", "no round had 2 bursts ending in one DFI cycle");
     settle(200);
   endtask
