@@ -7,3 +7,9 @@ dv/checkers/pv_rdp_chk.sv
 dv/checkers/pv_phy_chk.sv
 dv/checkers/pv_pwr_chk.sv
 dv/checkers/pv_reg_chk.sv
+dv/checkers/pv_sch_chk.sv
+dv/checkers/pv_bnk_chk.sv
+dv/checkers/pv_act_chk.sv
+dv/checkers/pv_bst_chk.sv
+dv/checkers/pv_fifo_chk.sv
+dv/checkers/pv_arb_chk.sv

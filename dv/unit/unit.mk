@@ -15,6 +15,11 @@ UNIT_RTL_rdp := $(wildcard rtl/pv_rdp*.v)
 UNIT_RTL_sch := $(wildcard rtl/pv_sch*.v) rtl/pv_bnk.v rtl/pv_act.v rtl/pv_bst.v
 UNIT_RTL_bst := rtl/pv_bst.v
 
+# Bound checkers of the units each bench holds
+UNIT_CHK_sch := dv/checkers/pv_sch_chk.sv dv/checkers/pv_bnk_chk.sv dv/checkers/pv_act_chk.sv \
+                dv/checkers/pv_bst_chk.sv
+UNIT_CHK_bst := dv/checkers/pv_bst_chk.sv
+
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
                   rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
@@ -39,10 +44,11 @@ unit_bin = $(UNIT_BUILD)/$(1)/Vtb_$(1)
 
 # Build one bench; the log keeps the compiler output for the FAIL logs
 define unit_build_rule
-$(call unit_bin,$(1)): dv/unit/$(1)/tb_$(1).sv $$(UNIT_RTL_$(1)) $$(UNIT_COMMON)
+$(call unit_bin,$(1)): dv/unit/$(1)/tb_$(1).sv $$(UNIT_RTL_$(1)) $$(UNIT_CHK_$(1)) $$(UNIT_COMMON)
 	@mkdir -p $(UNIT_BUILD)/$(1)
 	$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o ../Vtb_$(1) \
-	  $$(UNIT_COMMON) $$(UNIT_RTL_$(1)) dv/unit/$(1)/tb_$(1).sv > $(UNIT_BUILD)/$(1)/build.log 2>&1 \
+	  $$(UNIT_COMMON) $$(UNIT_RTL_$(1)) $$(UNIT_CHK_$(1)) dv/unit/$(1)/tb_$(1).sv \
+	  > $(UNIT_BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(UNIT_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
 endef
 $(foreach tb,$(UNIT_TBS),$(eval $(call unit_build_rule,$(tb))))

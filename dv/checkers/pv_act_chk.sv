@@ -1,0 +1,229 @@
+// Activation window, ACT spacing and starvation guard checks of pv_act, bound into the unit
+module pv_act_chk (
+    clk,
+    rst_n,
+    reg_cfg,
+    sch_cmd_valid,
+    sch_cmd_rank,
+    sch_cmd_addr,
+    sch_act_valid,
+    sch_act_mask,
+    sch_starve_valid,
+    sch_starve_rank,
+    act_rrd_now,
+    act_fit_ahead,
+    act_fit_now,
+    act_hold
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+  `include "pv_timer.vh"
+  `include "pv_sch_cand.vh"
+
+  localparam AHEAD_COSTS = 2 * PV_MASK_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PV_CFG_W-1:0] reg_cfg;
+  input logic [PV_PHASES-1:0] sch_cmd_valid;
+  input logic [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
+  input logic [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
+  input logic sch_act_valid;
+  input logic [PV_MASK_W-1:0] sch_act_mask;
+  input logic sch_starve_valid;
+  input logic [PV_RANK_W-1:0] sch_starve_rank;
+  input logic [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
+  input logic [PV_RANKS*AHEAD_COSTS*PV_CODE_W-1:0] act_fit_ahead;
+  input logic [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
+  input logic [PV_RANKS-1:0] act_hold;
+
+  // Checks start at the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  int t_faw, t_rrd_s, t_rrd_l;
+
+  assign t_faw   = int'(reg_cfg[PV_CFG_TFAW+:PV_T_W]);
+  assign t_rrd_s = int'(reg_cfg[PV_CFG_TRRD_S+:PV_T_W]);
+  assign t_rrd_l = int'(reg_cfg[PV_CFG_TRRD_L+:PV_T_W]);
+
+  // ACT OF THE BUNDLE
+  int act_count;
+  int act_phase;
+  logic [PV_RANK_W-1:0] act_rank;
+  logic [PV_BG_W-1:0] act_bg;
+  int act_cost;
+  int now;
+  int cycle_q;
+
+  always_comb begin
+    act_count = 0;
+    act_phase = 0;
+    act_rank  = '0;
+    act_bg    = '0;
+    for (int ph = 0; ph < PV_PHASES; ph++) begin
+      if (sch_cmd_valid[ph] &&
+          (sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W] == PV_OP_ACT)) begin
+        act_count++;
+        act_phase = ph;
+        act_rank  = sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W];
+        act_bg    = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W];
+      end
+    end
+    act_cost = $countones(sch_act_mask);
+    now = PV_PHASES * cycle_q + act_phase;
+  end
+
+  a_act_side :
+  assert property (sch_act_valid == (act_count != 0));
+  a_one_act :
+  assert property (act_count <= 1);
+  a_act_cost :
+  assert property (sch_act_valid |-> act_cost > 0);
+
+  // SHADOW WINDOW
+  // The last PV_ACT_BUDGET ACTs of each rank with their times, costs and the tFAW they were
+  // issued under. Because a window straddling an update is checked with the smaller tFAW, an
+  // entry stays in the window for the smaller of its own and the current value.
+  int win_time_q[PV_RANKS][PV_ACT_BUDGET];
+  int win_cost_q[PV_RANKS][PV_ACT_BUDGET];
+  int win_faw_q[PV_RANKS][PV_ACT_BUDGET];
+  int rrd_at_q[PV_RANKS][PV_BGS];
+  int window_used;
+
+  function automatic int smaller(int left, int right);
+    return (left < right) ? left : right;
+  endfunction
+
+  always_comb begin
+    window_used = act_cost;
+    for (int slot = 0; slot < PV_ACT_BUDGET; slot++) begin
+      if (win_time_q[act_rank][slot] > now - smaller(win_faw_q[act_rank][slot], t_faw)) begin
+        window_used = window_used + win_cost_q[act_rank][slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        for (int slot = 0; slot < PV_ACT_BUDGET; slot++) begin
+          win_time_q[rank][slot] <= 0;
+          win_cost_q[rank][slot] <= 0;
+          win_faw_q[rank][slot]  <= 0;
+        end
+        for (int bg = 0; bg < PV_BGS; bg++) begin
+          rrd_at_q[rank][bg] <= 0;
+        end
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (sch_act_valid && (act_count == 1)) begin
+        for (int slot = 1; slot < PV_ACT_BUDGET; slot++) begin
+          win_time_q[act_rank][slot] <= win_time_q[act_rank][slot-1];
+          win_cost_q[act_rank][slot] <= win_cost_q[act_rank][slot-1];
+          win_faw_q[act_rank][slot]  <= win_faw_q[act_rank][slot-1];
+        end
+        win_time_q[act_rank][0] <= now;
+        win_cost_q[act_rank][0] <= act_cost;
+        win_faw_q[act_rank][0]  <= t_faw;
+        for (int bg = 0; bg < PV_BGS; bg++) begin
+          if (rrd_at_q[act_rank][bg] < now + ((bg == act_bg) ? t_rrd_l : t_rrd_s)) begin
+            rrd_at_q[act_rank][bg] <= now + ((bg == act_bg) ? t_rrd_l : t_rrd_s);
+          end
+        end
+      end
+    end
+  end
+
+  // BUDGET AND SPACING
+  function automatic logic code_allows(logic [PV_CODE_W-1:0] code, int phase);
+    return code[PV_CODE_OK] && (phase >= int'(code[PV_PHASE_W-1:0]));
+  endfunction
+
+  a_faw_budget :
+  assert property (sch_act_valid |-> window_used <= PV_ACT_BUDGET);
+  a_rrd_time :
+  assert property (sch_act_valid |-> now >= rrd_at_q[act_rank][act_bg]);
+  a_rrd_now :
+  assert property (sch_act_valid |->
+      code_allows(act_rrd_now[{act_rank, act_bg}*PV_CODE_W+:PV_CODE_W], act_phase));
+  a_fit_now :
+  assert property (sch_act_valid && (act_cost > 0) |->
+      code_allows(act_fit_now[(act_rank*PV_MASK_W+act_cost-1)*PV_CODE_W+:PV_CODE_W], act_phase));
+
+  // STARVATION GUARD
+  // starve_named is the only line that knows how pv_sch names a rank. The guard follows the
+  // naming by one cycle. A guard that stays up until the ACT fits keeps a_hold_rise and
+  // a_hold_bounded and drops a_hold_named.
+  logic [PV_RANKS-1:0] starve_named;
+  int hold_cycles_q[PV_RANKS];
+  int hold_limit;
+
+  always_comb begin
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      starve_named[rank] = sch_starve_valid && (sch_starve_rank == rank[PV_RANK_W-1:0]);
+    end
+    hold_limit = (t_faw + PV_PHASES - 1) / PV_PHASES + 4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        hold_cycles_q[rank] <= 0;
+      end
+    end else begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        hold_cycles_q[rank] <= act_hold[rank] ? hold_cycles_q[rank] + 1 : 0;
+      end
+    end
+  end
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < PV_RANKS; gr = gr + 1) begin : g_rank
+      // Named only when even the largest cost the pick can ask for does not fit
+      a_starve_refused :
+      assert property (starve_named[gr] |->
+          !act_fit_ahead[(gr*AHEAD_COSTS+AHEAD_COSTS-1)*PV_CODE_W+PV_CODE_OK]);
+      a_hold_rise :
+      assert property ($rose(act_hold[gr]) |-> $past(starve_named[gr]));
+      a_hold_named :
+      assert property (act_hold[gr] |-> $past(starve_named[gr]));
+      a_hold_bounded :
+      assert property (hold_cycles_q[gr] <= hold_limit);
+    end
+  endgenerate
+
+endmodule
+
+bind pv_act pv_act_chk u_act_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_cfg         (reg_cfg),
+    .sch_cmd_valid   (sch_cmd_valid),
+    .sch_cmd_rank    (sch_cmd_rank),
+    .sch_cmd_addr    (sch_cmd_addr),
+    .sch_act_valid   (sch_act_valid),
+    .sch_act_mask    (sch_act_mask),
+    .sch_starve_valid(sch_starve_valid),
+    .sch_starve_rank (sch_starve_rank),
+    .act_rrd_now     (act_rrd_now),
+    .act_fit_ahead   (act_fit_ahead),
+    .act_fit_now     (act_fit_now),
+    .act_hold        (act_hold)
+);

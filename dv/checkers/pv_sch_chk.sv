@@ -1,0 +1,391 @@
+// Issued bundle checks of pv_sch against the queue view and the bank state, bound into the unit
+module pv_sch_chk (
+    clk,
+    rst_n,
+    reg_cfg,
+    reg_upd_stop,
+    que_rq_valid,
+    que_rq_bank,
+    que_rq_row,
+    que_rq_col,
+    que_rq_mask,
+    que_rq_pred,
+    que_rq_slot,
+    que_wq_valid,
+    que_wq_ready,
+    que_wq_rmw,
+    que_wq_bank,
+    que_wq_row,
+    que_wq_col,
+    que_wq_mask,
+    que_wq_rmw_mask,
+    pwr_cmd_valid,
+    pwr_cmd_rank,
+    pwr_cmd_addr,
+    pwr_rank_block,
+    pwr_init_done,
+    rdp_skip_rd,
+    phy_rd_pause,
+    bnk_open,
+    bnk_row,
+    bnk_open_mask,
+    bnk_lat_valid,
+    bnk_lat_mask,
+    sch_cmd_valid,
+    sch_cmd_rank,
+    sch_cmd_addr,
+    sch_col_valid,
+    sch_col_phase,
+    sch_col_kind,
+    sch_col_entry,
+    sch_col_dest,
+    sch_col_mask,
+    sch_col_line,
+    sch_act_valid,
+    sch_act_mask,
+    sch_pre_row
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PV_CFG_W-1:0] reg_cfg;
+  input logic reg_upd_stop;
+  input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
+  input logic [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
+  input logic [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
+  input logic [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
+  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  input logic [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_ready;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  input logic [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
+  input logic [PV_WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
+  input logic [PV_WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
+  input logic [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  input logic [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input logic pwr_cmd_valid;
+  input logic [PV_RANK_W-1:0] pwr_cmd_rank;
+  input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  input logic [PV_RANKS-1:0] pwr_rank_block;
+  input logic pwr_init_done;
+  input logic rdp_skip_rd;
+  input logic phy_rd_pause;
+  input logic [PV_BANKS-1:0] bnk_open;
+  input logic [PV_BANKS*PV_ROW_W-1:0] bnk_row;
+  input logic [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
+  input logic [PV_BANKS-1:0] bnk_lat_valid;
+  input logic [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+  input logic [PV_PHASES-1:0] sch_cmd_valid;
+  input logic [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
+  input logic [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
+  input logic sch_col_valid;
+  input logic [PV_PHASE_W-1:0] sch_col_phase;
+  input logic [PV_KIND_W-1:0] sch_col_kind;
+  input logic [PV_RQ_W-1:0] sch_col_entry;
+  input logic [PV_DEST_W-1:0] sch_col_dest;
+  input logic [PV_MASK_W-1:0] sch_col_mask;
+  input logic [PV_LINE_W-1:0] sch_col_line;
+  input logic sch_act_valid;
+  input logic [PV_MASK_W-1:0] sch_act_mask;
+  input logic [PV_ROW_W-1:0] sch_pre_row;
+
+  // Checks start at the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  // OWN COMMANDS OF THE BUNDLE
+  // A cycle with a pv_pwr command is checked by a_pwr_alone only.
+  int col_count, act_count, pre_count, other_count;
+  int col_phase, act_phase, pre_phase;
+  logic [PV_BANK_W-1:0] col_bank, act_bank, pre_bank;
+  logic col_write;
+  logic [PV_MASK_W-1:0] col_mask;
+  logic [PV_COL_W-1:0] col_column;
+  logic [PV_ROW_W-1:0] act_row;
+  logic [PV_MASK_W-1:0] pre_mask;
+  logic [PV_RANKS-1:0] rank_used;
+
+  always_comb begin
+    col_count = 0;
+    act_count = 0;
+    pre_count = 0;
+    other_count = 0;
+    col_phase = 0;
+    act_phase = 0;
+    pre_phase = 0;
+    col_bank = '0;
+    act_bank = '0;
+    pre_bank = '0;
+    col_write = 1'b0;
+    col_mask = '0;
+    col_column = '0;
+    act_row = '0;
+    pre_mask = '0;
+    rank_used = '0;
+    for (int ph = 0; ph < PV_PHASES; ph++) begin
+      logic [PV_DFI_ADDR_W-1:0] word;
+      logic [PV_OP_W-1:0] op;
+      logic [PV_BANK_W-1:0] bank;
+      word = sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W];
+      op = word[PV_DA_OP_LSB+:PV_OP_W];
+      bank = {
+        sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W],
+        word[PV_DA_BG_LSB+:PV_BG_W],
+        word[PV_DA_BA_LSB+:PV_BA_W]
+      };
+      if (sch_cmd_valid[ph] && !pwr_cmd_valid) begin
+        rank_used[bank[PV_BANK_W-1-:PV_RANK_W]] = 1'b1;
+        case (op)
+          PV_OP_RD, PV_OP_WR: begin
+            col_count++;
+            col_phase = ph;
+            col_bank = bank;
+            col_write = (op == PV_OP_WR);
+            col_mask = word[PV_DA_CMASK_LSB+:PV_MASK_W];
+            col_column = word[PV_DA_COL_LSB+:PV_COL_W];
+          end
+          PV_OP_ACT: begin
+            act_count++;
+            act_phase = ph;
+            act_bank = bank;
+            act_row = word[PV_DA_ROW_LSB+:PV_ROW_W];
+          end
+          PV_OP_PRE: begin
+            pre_count++;
+            pre_phase = ph;
+            pre_bank = bank;
+            pre_mask = word[PV_DA_PMASK_LSB+:PV_MASK_W];
+          end
+          default: other_count++;
+        endcase
+      end
+    end
+  end
+
+  logic own_any;
+  logic col_on;
+  logic act_on;
+  logic pre_on;
+
+  assign own_any = !pwr_cmd_valid && (sch_cmd_valid != '0);
+  assign col_on  = (col_count == 1);
+  assign act_on  = (act_count == 1);
+  assign pre_on  = (pre_count == 1);
+
+  // SHAPE OF THE BUNDLE
+  a_own_ops :
+  assert property (other_count == 0);
+  a_one_col :
+  assert property (col_count <= 1);
+  a_one_act :
+  assert property (act_count <= 1);
+  a_one_pre :
+  assert property (pre_count <= 1);
+  a_banks_col_act :
+  assert property (col_on && act_on |-> col_bank != act_bank);
+  a_banks_col_pre :
+  assert property (col_on && pre_on |-> col_bank != pre_bank);
+  a_banks_act_pre :
+  assert property (act_on && pre_on |-> act_bank != pre_bank);
+
+  // The bundle of a pv_pwr cycle is that command alone, on phase 0
+  a_pwr_alone :
+  assert property (pwr_cmd_valid |->
+      (sch_cmd_valid == 4'b0001) && (sch_cmd_rank[0+:PV_RANK_W] == pwr_cmd_rank) &&
+      (sch_cmd_addr[0+:PV_DFI_ADDR_W] == pwr_cmd_addr) && !sch_col_valid && !sch_act_valid);
+
+  // SIDE BANDS
+  a_col_side :
+  assert property (!pwr_cmd_valid |-> sch_col_valid == col_on);
+  a_col_phase :
+  assert property (sch_col_valid && col_on |->
+      (sch_col_phase == col_phase[PV_PHASE_W-1:0]) && (sch_col_mask == col_mask) &&
+      (col_write == (sch_col_kind == PV_KIND_WR)));
+  a_col_line :
+  assert property (sch_col_valid && col_on |->
+      sch_col_line == {
+        col_bank[PV_BANK_W-1-:PV_RANK_W],
+        sch_col_line[PV_LA_ROW_LSB+:PV_ROW_W],
+        col_bank[0+:PV_BA_W],
+        col_column,
+        col_bank[PV_BA_W+:PV_BG_W]
+      });
+  a_act_side :
+  assert property (!pwr_cmd_valid |-> sch_act_valid == act_on);
+  a_act_mask :
+  assert property (act_on |->
+      sch_act_mask == (bnk_lat_valid[act_bank] ?
+                       bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}}));
+
+  // QUEUE ENTRIES
+  // The column command carries the entry and its payload, ACT and PRE only a bank and a row,
+  // so those two must match some valid entry.
+  logic [PV_RQ_W-1:0] rq_entry;
+  logic [PV_WQ_W-1:0] wq_entry;
+  logic [PV_ROW_W-1:0] col_row;
+  logic rd_entry_ok;
+  logic rmw_entry_ok;
+  logic wr_entry_ok;
+  logic act_entry_seen;
+  logic pre_entry_seen;
+
+  assign rq_entry = sch_col_entry;
+  assign wq_entry = sch_col_entry[PV_WQ_W-1:0];
+  assign col_row  = sch_col_line[PV_LA_ROW_LSB+:PV_ROW_W];
+
+  always_comb begin
+    logic [PV_MASK_W-1:0] demand;
+    logic [PV_MASK_W-1:0] offered;
+    demand = que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
+    offered = demand | que_rq_pred[rq_entry*PV_MASK_W+:PV_MASK_W];
+    rd_entry_ok = que_rq_valid[rq_entry] &&
+        (que_rq_bank[rq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
+        (que_rq_row[rq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
+        (que_rq_col[rq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
+        ((demand & ~sch_col_mask) == '0) && ((sch_col_mask & ~offered) == '0) &&
+        (sch_col_dest == que_rq_slot[rq_entry*PV_SLOT_W+:PV_SLOT_W]);
+    rmw_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
+        que_wq_rmw[wq_entry] &&
+        (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
+        (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
+        (que_wq_col[wq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
+        (que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == sch_col_mask) &&
+        (int'(sch_col_dest) == int'(wq_entry));
+    wr_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
+        que_wq_ready[wq_entry] && !que_wq_rmw[wq_entry] &&
+        (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
+        (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
+        (que_wq_col[wq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
+        (que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == sch_col_mask) &&
+        (int'(sch_col_dest) == int'(wq_entry));
+
+    act_entry_seen = 1'b0;
+    pre_entry_seen = 1'b0;
+    for (int entry = 0; entry < PV_RQ_DEPTH; entry++) begin
+      if (que_rq_valid[entry] && (que_rq_bank[entry*PV_BANK_W+:PV_BANK_W] == act_bank) &&
+          (que_rq_row[entry*PV_ROW_W+:PV_ROW_W] == act_row)) begin
+        act_entry_seen = 1'b1;
+      end
+      if (que_rq_valid[entry] && (que_rq_bank[entry*PV_BANK_W+:PV_BANK_W] == pre_bank) &&
+          (que_rq_row[entry*PV_ROW_W+:PV_ROW_W] == sch_pre_row)) begin
+        pre_entry_seen = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < PV_WQ_DEPTH; entry++) begin
+      if (que_wq_valid[entry] && (que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] == act_bank) &&
+          (que_wq_row[entry*PV_ROW_W+:PV_ROW_W] == act_row)) begin
+        act_entry_seen = 1'b1;
+      end
+      if (que_wq_valid[entry] && (que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] == pre_bank) &&
+          (que_wq_row[entry*PV_ROW_W+:PV_ROW_W] == sch_pre_row)) begin
+        pre_entry_seen = 1'b1;
+      end
+    end
+  end
+
+  a_rd_entry :
+  assert property (sch_col_valid && col_on && (sch_col_kind == PV_KIND_RD) |-> !col_write && rd_entry_ok);
+  a_rmw_entry :
+  assert property (sch_col_valid && col_on && (sch_col_kind == PV_KIND_RMW) |-> !col_write && rmw_entry_ok);
+  a_wr_entry :
+  assert property (sch_col_valid && col_on && (sch_col_kind == PV_KIND_WR) |-> wr_entry_ok);
+  a_act_entry :
+  assert property (act_on |-> act_entry_seen);
+  a_pre_entry :
+  assert property (pre_on |-> pre_entry_seen);
+
+  // MASKS AGAINST THE BANK STATE
+  a_col_mask :
+  assert property (col_on |-> col_mask != '0);
+  a_col_open :
+  assert property (col_on |->
+      bnk_open[col_bank] && (bnk_row[col_bank*PV_ROW_W+:PV_ROW_W] == col_row) &&
+      ((col_mask & ~bnk_open_mask[col_bank*PV_MASK_W+:PV_MASK_W]) == '0));
+  a_pre_mask :
+  assert property (pre_on |-> pre_mask != '0);
+  a_pre_fullrow :
+  assert property (pre_on && reg_cfg[PV_CFG_FULLROW] |-> pre_mask == {PV_MASK_W{1'b1}});
+
+  // GATES
+  a_init_gate :
+  assert property (!pwr_init_done |-> !own_any);
+  a_update_gate :
+  assert property (reg_upd_stop |-> !own_any);
+  a_skip_rd :
+  assert property (rdp_skip_rd && sch_col_valid |-> sch_col_kind != PV_KIND_RD);
+  a_rd_pause :
+  assert property (phy_rd_pause && col_on |-> col_write);
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < PV_RANKS; gr = gr + 1) begin : g_rank
+      a_rank_block :
+      assert property (pwr_rank_block[gr] && $past(pwr_rank_block[gr]) |-> !rank_used[gr]);
+    end
+  endgenerate
+
+endmodule
+
+bind pv_sch pv_sch_chk u_sch_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .reg_cfg        (reg_cfg),
+    .reg_upd_stop   (reg_upd_stop),
+    .que_rq_valid   (que_rq_valid),
+    .que_rq_bank    (que_rq_bank),
+    .que_rq_row     (que_rq_row),
+    .que_rq_col     (que_rq_col),
+    .que_rq_mask    (que_rq_mask),
+    .que_rq_pred    (que_rq_pred),
+    .que_rq_slot    (que_rq_slot),
+    .que_wq_valid   (que_wq_valid),
+    .que_wq_ready   (que_wq_ready),
+    .que_wq_rmw     (que_wq_rmw),
+    .que_wq_bank    (que_wq_bank),
+    .que_wq_row     (que_wq_row),
+    .que_wq_col     (que_wq_col),
+    .que_wq_mask    (que_wq_mask),
+    .que_wq_rmw_mask(que_wq_rmw_mask),
+    .pwr_cmd_valid  (pwr_cmd_valid),
+    .pwr_cmd_rank   (pwr_cmd_rank),
+    .pwr_cmd_addr   (pwr_cmd_addr),
+    .pwr_rank_block (pwr_rank_block),
+    .pwr_init_done  (pwr_init_done),
+    .rdp_skip_rd    (rdp_skip_rd),
+    .phy_rd_pause   (phy_rd_pause),
+    .bnk_open       (bnk_open),
+    .bnk_row        (bnk_row),
+    .bnk_open_mask  (bnk_open_mask),
+    .bnk_lat_valid  (bnk_lat_valid),
+    .bnk_lat_mask   (bnk_lat_mask),
+    .sch_cmd_valid  (sch_cmd_valid),
+    .sch_cmd_rank   (sch_cmd_rank),
+    .sch_cmd_addr   (sch_cmd_addr),
+    .sch_col_valid  (sch_col_valid),
+    .sch_col_phase  (sch_col_phase),
+    .sch_col_kind   (sch_col_kind),
+    .sch_col_entry  (sch_col_entry),
+    .sch_col_dest   (sch_col_dest),
+    .sch_col_mask   (sch_col_mask),
+    .sch_col_line   (sch_col_line),
+    .sch_act_valid  (sch_act_valid),
+    .sch_act_mask   (sch_act_mask),
+    .sch_pre_row    (sch_pre_row)
+);
