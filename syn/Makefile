@@ -8,7 +8,7 @@ JOBS   ?= 4
 PLAT    = $(FLOW_HOME)/platforms/asap7
 ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk ABC_AREA=1
 
-.PHONY: synth synth-units synth-top pnr check-flow $(addprefix unit-,$(UNITS))
+.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS))
 
 synth: synth-units
 	$(MAKE) synth-top
@@ -25,14 +25,19 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	mkdir -p $(BUILD)/$*
 	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/$* SYNTH_HIERARCHICAL=0 \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=2 synth > $(BUILD)/$*/flow.log 2>&1
-	DESIGN=$* NETLIST=$(BUILD)/$*/results/asap7/$*/base/1_synth.v PLATFORM_DIR=$(PLAT) \
-	  SDC_FILE=$(CURDIR)/unit.sdc sta -no_init -exit sta.tcl > $(BUILD)/$*/sta.log 2>&1
+	$(MAKE) sta DESIGN=$* SDC=$(CURDIR)/unit.sdc
 
 synth-top: check-flow
 	mkdir -p $(BUILD)/pv_top
 	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 synth > $(BUILD)/pv_top/flow.log 2>&1
-	DESIGN=pv_top NETLIST=$(BUILD)/pv_top/results/asap7/pv_top/base/1_synth.v PLATFORM_DIR=$(PLAT) \
-	  SDC_FILE=$(CURDIR)/constraint.sdc sta -no_init -exit sta.tcl > $(BUILD)/pv_top/sta.log 2>&1
+	$(MAKE) sta DESIGN=pv_top SDC=$(CURDIR)/constraint.sdc
+
+# sta DESIGN=<name> SDC=<file>: time a mapped netlist at the slow and fast corners
+sta:
+	for corner in SS FF; do \
+	  CORNER=$$corner DESIGN=$(DESIGN) NETLIST=$(BUILD)/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v \
+	    PLATFORM_DIR=$(PLAT) SDC_FILE=$(SDC) sta -no_init -exit sta.tcl > $(BUILD)/$(DESIGN)/sta_$$corner.log 2>&1 || exit 1; \
+	done
 
 pnr: check-flow
 	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 finish
