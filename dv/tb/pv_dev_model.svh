@@ -363,6 +363,15 @@ class pv_dev_model;
         violation("tWTR_S", $sformatf("RD at %0d, write burst ends %0d, rank %0d bg %0d", t, wr_end_bg[rank][g], rank, g));
     end
     check_bus(start, start + hold, is_read, rank);
+    begin
+      pv_burst_rec rec = new();
+      rec.cycle = t / 4;
+      rec.line = key_of(b, bank_row[b], col, 0) >> 3;
+      rec.mask = mask;
+      rec.is_read = is_read;
+      rec.first_pos = 2 * (t + tm.rdlat);
+      burst_log.push_back(rec);
+    end
 
     if (is_read) begin
       phy.burst_begin();

@@ -37,16 +37,19 @@ class pv_phy_model;
     if (drop_count > 0) begin
       drop_count--;
       dropped++;
+      phy_error_pos.push_back(at);
       return;
     end
     if (delay_count > 0) begin
       delay_count--;
       delayed++;
+      phy_error_pos.push_back(at);
       at += 8;
     end
     if (add_count > 0) begin
       add_count--;
       added++;
+      phy_error_pos.push_back(at + 128);
       rd_beat[at + 128] = beat;
     end
     rd_beat[at] = beat;

@@ -4,8 +4,18 @@ class pv_wrec;
   int        port;                  // -1 for a fault injected into the device
   int        seq;
   bit        poison;
+  bit        maybe;                 // the poison may or may not be there
+  bit        wild;                  // the enabled bytes may hold any value
+  pv_wrec    after[$];              // records inserted before this one, whatever the times say
   bit [63:0] data[bit [31:0]];      // word key {line, word}
   bit [7:0]  enables[bit [31:0]];
+endclass
+
+// An AXI read line, kept after its burst completes so that a later PHY error can be classified
+class pv_read_line;
+  longint    t_ar;
+  longint    t_first = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit [7:0]  demand;
 endclass
 
 class pv_word_hist;
@@ -15,6 +25,7 @@ endclass
 class pv_ref_model;
   pv_word_hist hist[bit [31:0]];
   int          write_seq[4];
+  bit          any_value;           // set by byte_candidates when a byte may hold anything
 
   function void clear();
     hist.delete();
@@ -24,6 +35,7 @@ class pv_ref_model;
   // w1 is inserted before w2 when both came through one port in AW order, or w1's B preceded w2's AW.
   function bit ordered(pv_wrec w1, pv_wrec w2);
     if (w1.port >= 0 && w1.port == w2.port && w1.seq < w2.seq) return 1;
+    foreach (w2.after[i]) if (w2.after[i] == w1 || ordered(w1, w2.after[i])) return 1;
     return w1.t_b < w2.t_aw;
   endfunction
 
@@ -91,6 +103,7 @@ class pv_ref_model;
     bit initial_ok = floor == null;
     values.delete();
     sources.delete();
+    any_value = 0;
     if (hist.exists(key))
       foreach (hist[key].recs[i]) begin
         pv_wrec rec = hist[key].recs[i];
@@ -101,7 +114,8 @@ class pv_ref_model;
       if (seen[i].t_b < t_ar) initial_ok = 0;
       foreach (seen[j])
         if (i != j && seen[j].t_b < t_ar && ordered(seen[i], seen[j])) hidden = 1;
-      if (!hidden) begin
+      if (!hidden && seen[i].wild) any_value = 1;
+      else if (!hidden) begin
         values.push_back(seen[i].data[key][8*b+:8]);
         sources.push_back(seen[i]);
       end
@@ -133,9 +147,34 @@ class pv_ref_model;
         if (i < j && !ordered(seen[i], seen[j]) && !ordered(seen[j], seen[i])) settled = 0;
     if (!settled) return 2;
     seen.sort() with (item.t_aw);
-    foreach (seen[i])
-      bad = seen[i].poison | (bad & (seen[i].enables[key] != 8'hFF));
-    return bad;
+    begin
+      int state = 0;
+      foreach (seen[i]) begin
+        if (seen[i].maybe) state = state == 1 ? 1 : 2;
+        else if (seen[i].poison) state = 1;
+        else if (seen[i].enables[key] == 8'hFF) state = 0;
+      end
+      return state;
+    end
+  endfunction
+
+  // LOST FILLS
+  // A PHY read error fails every read burst still in flight. When one of them is the RMW read of
+  // a partial word, the word is stored poisoned and its bytes that no write supplied hold anything.
+  function void lost_fill(bit [31:0] key, pv_wrec partial[$], bit certain, longint t);
+    pv_wrec rec = new();
+    bit [7:0] written = 0;
+    foreach (partial[i]) written |= partial[i].enables[key];
+    rec.t_aw = t;
+    rec.t_b = t;
+    rec.port = -1;
+    rec.poison = 1;
+    rec.maybe = !certain;
+    rec.wild = 1;
+    rec.after = partial;
+    rec.enables[key] = ~written;
+    rec.data[key] = 0;
+    add_record(rec);
   endfunction
 endclass
 
@@ -153,6 +192,11 @@ class pv_scoreboard;
   longint      last_progress;
   longint      phy_window_lo = -1;
   longint      phy_window_hi = -1;
+
+  // Read lines per line address, and how far the PHY error and burst logs have been read
+  pv_read_line read_lines[bit [28:0]][$];
+  pv_read_line txn_lines[pv_axi_txn][$];
+  int          errors_done;
 
   // STATISTICS
   int     read_beats;
@@ -175,9 +219,14 @@ class pv_scoreboard;
       floor_ar[p].delete();
     end
     write_rec.delete();
+    read_lines.delete();
+    txn_lines.delete();
     open_reads = 0;
     open_writes = 0;
     model.clear();
+    burst_log.delete();
+    phy_error_pos.delete();
+    errors_done = 0;
   endfunction
 
   function int open_reads_of(int port);
@@ -204,6 +253,14 @@ class pv_scoreboard;
     open_reads++;
     read_bursts++;
     last_progress = t;
+    if (txn.burst != PV_BURST_FIXED)
+      foreach (txn.group_line[g]) begin
+        pv_read_line line = new();
+        line.t_ar = t;
+        line.demand = txn.group_demand[g];
+        read_lines[txn.group_line[g]].push_back(line);
+        txn_lines[txn].push_back(line);
+      end
   endfunction
 
   function void aw_accepted(pv_axi_txn txn, longint t);
@@ -271,11 +328,13 @@ class pv_scoreboard;
       return;
     end
 
+    lost_fills(t);
     group = txn.beat_group[beat];
     in_window = phy_window_lo >= 0 && t >= phy_window_lo && txn.t_addr <= phy_window_hi;
     if (txn.group_seen[group] == 0) begin
       txn.group_first[group] = t;
       txn.group_ruser[group] = ruser;
+      if (txn_lines.exists(txn) && group < txn_lines[txn].size()) txn_lines[txn][group].t_first = t;
       line_owner[port] = txn;
       line_left[port] = txn.group_beats[group];
       if ((ruser & txn.group_demand[group]) != txn.group_demand[group])
@@ -330,6 +389,10 @@ class pv_scoreboard;
             hits++;
             source = sources[i];
           end
+        if (model.any_value) begin
+          match = 1;
+          hits = 2;
+        end
         if (hits == 1 && source != null &&
             (!floor[port].exists(byte_key) || model.ordered(floor[port][byte_key], source))) begin
           floor[port][byte_key] = source;
@@ -349,6 +412,72 @@ class pv_scoreboard;
       void'(reads[port][id].pop_front());
       open_reads--;
       txn.t_done = t;
+      txn_lines.delete(txn);
+    end
+  endfunction
+
+  // PHY ERRORS ON RMW READS
+  // Cycles after a PHY error within which the controller may still issue a RD that the flush catches
+  localparam int FLUSH_MARGIN = 8;
+
+  // A burst lost with mask M can be the DRAM read of an AXI read line only when M covers every
+  // demand word of that line that no queued write covers fully.
+  function bit maybe_axi(pv_burst_rec burst);
+    bit [7:0] full = 0;
+    for (int word = 0; word < 8; word++) begin
+      bit [31:0] key = {burst.line, 3'(word)};
+      if (model.hist.exists(key))
+        foreach (model.hist[key].recs[i])
+          if (model.hist[key].recs[i].port >= 0 && model.hist[key].recs[i].t_aw < burst.cycle &&
+              model.hist[key].recs[i].enables[key] == 8'hFF) full[word] = 1'b1;
+    end
+    if (read_lines.exists(burst.line))
+      foreach (read_lines[burst.line][i]) begin
+        pv_read_line line = read_lines[burst.line][i];
+        if (line.t_ar < burst.cycle && line.t_first >= burst.cycle && ((line.demand & ~full & ~burst.mask) == 0)) return 1;
+      end
+    return 0;
+  endfunction
+
+  // Errors are taken once every burst that a flush can catch is in the log
+  function void lost_fills(longint t);
+    while (errors_done < phy_error_pos.size() && phy_error_pos[errors_done] / 8 + 4 * FLUSH_MARGIN < t) begin
+      longint pos = phy_error_pos[errors_done++];
+      longint error_cycle = pos / 8;
+      foreach (burst_log[n]) begin
+        pv_burst_rec burst = burst_log[n];
+        bit certain;
+        if (!burst.is_read || burst.first_pos + popcount8(burst.mask) - 1 < pos) continue;
+        if (burst.cycle > error_cycle + FLUSH_MARGIN) continue;
+        certain = burst.cycle <= error_cycle && !maybe_axi(burst);
+        for (int word = 0; word < 8; word++) begin
+          bit [31:0] key = {burst.line, 3'(word)};
+          pv_wrec partial[$];
+          longint drained = -1;
+          longint completed = -1;
+          if (!burst.mask[word] || !model.hist.exists(key)) continue;
+          // The last write of the word to DRAM and the last full merge before the fill returns
+          foreach (burst_log[m])
+            if (m < n && !burst_log[m].is_read && burst_log[m].line == burst.line && burst_log[m].mask[word])
+              drained = burst_log[m].cycle;
+          foreach (model.hist[key].recs[i]) begin
+            pv_wrec rec = model.hist[key].recs[i];
+            if (rec.port >= 0 && rec.enables[key] == 8'hFF && rec.t_aw <= error_cycle + FLUSH_MARGIN && rec.t_aw > completed)
+              completed = rec.t_aw;
+          end
+          foreach (model.hist[key].recs[i]) begin
+            pv_wrec rec = model.hist[key].recs[i];
+            if (rec.port >= 0 && rec.enables[key] != 8'hFF && rec.t_aw > drained && rec.t_aw > completed &&
+                rec.t_aw <= error_cycle + FLUSH_MARGIN)
+              partial.push_back(rec);
+          end
+          if (partial.size() == 0) continue;
+          // A full merge racing the fill, or a partial write racing the error, leaves the outcome open
+          if (completed >= burst.cycle) certain = 0;
+          foreach (partial[i]) if (partial[i].t_aw > burst.cycle) certain = 0;
+          model.lost_fill(key, partial, certain, error_cycle + FLUSH_MARGIN);
+        end
+      end
     end
   endfunction
 

@@ -226,6 +226,18 @@ package pv_tb_pkg;
   longint read_inserts[4][$];
   longint write_inserts[4][$];
 
+  // Column commands as the device saw them, and the DFI beat positions of PHY read errors
+  class pv_burst_rec;
+    longint    cycle;
+    bit [28:0] line;
+    bit [7:0]  mask;
+    bit        is_read;
+    longint    first_pos;      // DFI position of the first read beat, from the active RDLAT
+  endclass
+
+  pv_burst_rec burst_log[$];
+  longint      phy_error_pos[$];
+
   // Timing set waiting for CTRL.UPDATE, taken over by the harness when the active latencies change
   pv_timing timing_next;
   longint   timing_switch_cycle = -1;

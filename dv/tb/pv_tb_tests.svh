@@ -2104,6 +2104,248 @@ class pv_tests;
     settle();
   endtask
 
+  // REGISTER REWRITES AND INTERRUPT CLEAR
+
+  // Every RW register but CTRL is written with all ones and then with a pattern that clears bits.
+  // This runs before init, so SCHED may briefly hold values that software must not use under traffic.
+  task test_reg_rewrite();
+    bit [11:0] offsets[13] = '{PV_REG_IRQ_EN, PV_REG_TIM0, PV_REG_TIM1, PV_REG_TIM2, PV_REG_TIM3, PV_REG_TIM4,
+                               PV_REG_TIM5, PV_REG_TIM6, PV_REG_TIM7, PV_REG_PWR, PV_REG_MR, PV_REG_QOS,
+                               PV_REG_SCHED};
+    bit [31:0] fields[13] = '{32'h0000_000F, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                              32'h0FFF_0FFF, 32'h0FFF_FFFF, 32'hFFFF_0FFF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'h000F_FFFF,
+                              32'h03FF_3F3F};
+    bit [31:0] patterns[4] = '{32'hA5A5_5A5A, 32'h0001_2345, 32'h0000_0000, 32'h5A5A_A5A5};
+    @(negedge vif.clk);
+    vif.rst_n = 0;
+    vif.presetn = 0;
+    repeat (8) @(negedge vif.clk);
+    vif.rst_n = 1;
+    vif.presetn = 1;
+    repeat (16) @(posedge vif.pclk);
+
+    foreach (offsets[i]) begin
+      reg_write(offsets[i], 32'hFFFF_FFFF);
+      reg_expect(offsets[i], fields[i]);
+      foreach (patterns[k]) begin
+        reg_write(offsets[i], patterns[k]);
+        reg_expect(offsets[i], patterns[k] & fields[i]);
+      end
+    end
+
+    // QoS fields one by one, each cleared again by the next write
+    for (int field = 0; field < 5; field++) begin
+      reg_write(PV_REG_QOS, 32'hF << (4 * field));
+      reg_expect(PV_REG_QOS, 32'hF << (4 * field));
+    end
+    reg_write(PV_REG_QOS, 0);
+    reg_expect(PV_REG_QOS, 0);
+
+    // Bring-up with the bench values written over the patterns, then traffic
+    program_registers();
+    foreach (offsets[i])
+      if (offsets[i] != PV_REG_IRQ_EN) reg_expect(offsets[i], tm.reg_value(offsets[i]));
+    run_init();
+    reg_write(PV_REG_IRQ_EN, 32'hF);
+    reg_expect(PV_REG_IRQ_EN, 32'hF);
+    set_ports(90, 90, 1);
+    rand_traffic(100, 40);
+    wait_idle();
+    settle();
+  endtask
+
+  task irq_expect(input bit [3:0] want, input string step);
+    bit [31:0] value;
+    reg_read(PV_REG_IRQ_STAT, value);
+    if (value != 32'(want)) tb_fail("test", $sformatf("%s: IRQ_STAT %08x, expected %08x", step, value, want));
+    repeat (8) @(posedge vif.clk);
+    if (vif.irq != (want != 0)) tb_fail("test", $sformatf("%s: irq %0d with IRQ_STAT %x", step, vif.irq, want));
+  endtask
+
+  // Interrupt bits are cleared by a write of 1 to IRQ_STAT and by nothing else
+  task test_reg_irq_clear();
+    bit [34:0] ce_line = addr_of(1, 2, 3, 740, 4);
+    bit [34:0] ue_line = addr_of(2, 1, 0, 741, 9);
+    bit [11:0] others[8] = '{PV_REG_IRQ_EN, PV_REG_CTRL, PV_REG_QOS, PV_REG_PWR, PV_REG_MR, PV_REG_TIM0,
+                             PV_REG_CE_CNT, PV_REG_DROP_CNT};
+    tm.pred_en = 0;
+    tb_start();
+    irq_expect(4'h0, "after init");
+
+    // One corrected error, cleared by its own bit
+    dev.inject(ce_line[34:6], 3, 72'h1 << 20);
+    do_txn(make_read(0, ce_line, 1, 5));
+    settle(500);
+    irq_expect(4'h1 << PV_IRQ_CE, "after the corrected error");
+    reg_write(PV_REG_IRQ_STAT, 32'd1 << PV_IRQ_UE);
+    irq_expect(4'h1 << PV_IRQ_CE, "after a write of the UE bit alone");
+    reg_write(PV_REG_IRQ_STAT, 32'd1 << PV_IRQ_CE);
+    irq_expect(4'h0, "after the CE bit was cleared");
+
+    // UE and CE pending, then the CE bit alone is cleared
+    dev.inject(ue_line[34:6], 5, 72'h3 << 30);
+    sb.model.inject_ue(ue_line[34:6], 5, 64'h3 << 30, now_cycle);
+    dev.inject(ce_line[34:6] + 29'd4, 6, 72'h1 << 41);
+    do_txn(make_read(1, ue_line, 1, 5));
+    do_txn(make_read(2, ce_line + 64 * 4, 1, 5));
+    settle(500);
+    irq_expect((4'h1 << PV_IRQ_UE) | (4'h1 << PV_IRQ_CE), "after both errors");
+    reg_write(PV_REG_IRQ_STAT, 32'd1 << PV_IRQ_CE);
+    irq_expect(4'h1 << PV_IRQ_UE, "after the CE bit was cleared under a pending UE");
+
+    // Writes elsewhere leave the pending UE alone, whatever their data
+    foreach (others[i]) begin
+      bit [31:0] value = 32'hF;
+      case (others[i])
+        PV_REG_CTRL:   value = tm.ctrl_value();
+        PV_REG_QOS, PV_REG_PWR, PV_REG_MR, PV_REG_TIM0: value = tm.reg_value(others[i]) | 32'hF;
+        default:       value = 32'hF;
+      endcase
+      reg_write(others[i], value);
+      irq_expect(4'h1 << PV_IRQ_UE, $sformatf("after a write to %03x", others[i]));
+    end
+    reg_write(PV_REG_QOS, tm.reg_value(PV_REG_QOS));
+    reg_write(PV_REG_PWR, tm.reg_value(PV_REG_PWR));
+    reg_write(PV_REG_MR, tm.reg_value(PV_REG_MR));
+    reg_write(PV_REG_TIM0, tm.reg_value(PV_REG_TIM0));
+    reg_write(PV_REG_IRQ_STAT, 0);
+    irq_expect(4'h1 << PV_IRQ_UE, "after a write of zero to IRQ_STAT");
+
+    // A masked bit stays pending with irq low
+    reg_write(PV_REG_IRQ_EN, 32'd1 << PV_IRQ_CE);
+    repeat (8) @(posedge vif.clk);
+    if (vif.irq) tb_fail("test", "irq high with the UE bit masked");
+    reg_expect(PV_REG_IRQ_STAT, 32'd1 << PV_IRQ_UE);
+    reg_write(PV_REG_IRQ_EN, 32'hF);
+    reg_write(PV_REG_IRQ_STAT, 32'hF);
+    irq_expect(4'h0, "after every bit was cleared");
+    settle();
+  endtask
+
+  // READ QUEUE DEPTH
+  // Reads queue before init until the read queue is full, and every entry can be taken
+  task test_rq_fill_before_init();
+    int inserted;
+    bit [31:0] value;
+    @(negedge vif.clk);
+    vif.rst_n = 0;
+    vif.presetn = 0;
+    repeat (8) @(negedge vif.clk);
+    vif.rst_n = 1;
+    vif.presetn = 1;
+    repeat (16) @(posedge vif.pclk);
+    program_registers();
+    set_ports(100, 100, 0);
+    mark_inserts();
+
+    // More reads than the queue holds, one line each, at most 16 IDs a port
+    for (int i = 0; i < 24 * 4; i++) begin
+      int p = i % 4;
+      send(make_read(p, addr_of(p, (i / 4) % 4, (i / 16) % 4, 750 + i / 64, i % 64), 1, 5, PV_BURST_INCR, 0, 8'(i % 16)));
+    end
+    repeat (3000) @(posedge vif.clk);
+    reg_read(PV_REG_STATUS, value);
+    if (value[PV_STAT_INIT_DONE]) tb_fail("test", "STATUS.INIT_DONE set before init");
+    inserted = 0;
+    for (int p = 0; p < 4; p++) inserted += read_inserts[p].size() - read_mark[p];
+    $display("NOTE  read lines queued before init: %0d of %0d sent, read queue %0d", inserted, 24 * 4, PV_RQ_DEPTH);
+    if (inserted != PV_RQ_DEPTH) tb_fail("test", $sformatf("%0d read lines queued before init, the read queue holds %0d", inserted, PV_RQ_DEPTH));
+    if (dev.rd_count != 0) tb_fail("test", "RD issued before init");
+
+    run_init();
+    reg_write(PV_REG_IRQ_EN, 32'hF);
+    wait_idle();
+    settle();
+  endtask
+
+  // READ IDS
+  // Every port keeps more distinct IDs busy than it may have in flight, from the first read after reset
+  task test_id_spread();
+    bit [34:0] lines[32];
+    tb_start();
+    set_ports(60, 90, 0);
+    foreach (lines[i]) begin
+      lines[i] = addr_of(i % 4, (i / 4) % 4, i % 3, 770, i);
+      send(make_write(i % 4, lines[i], 1, 5));
+    end
+    wait_idle();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 240; i++) begin
+        int p = i % 4;
+        bit [7:0] id = 8'(37 * rand_range(0, round == 1 ? 15 : 19) + p);
+        bit [34:0] a = lines[rand_range(0, 31)] + 35'(rand_range(0, 1) * 32);
+        int size = chance(30) ? rand_range(3, 4) : 5;
+        int room = (4096 - int'(a[11:0])) >> size;
+        int len = rand_range(0, room < 4 ? room - 1 : 3);
+        send(make_read(p, a, len, size, PV_BURST_INCR, 0, id));
+        if (chance(10)) send(make_write(p, lines[rand_range(0, 31)], 1, 5, PV_BURST_INCR, 0, id));
+      end
+      wait_idle();
+    end
+    settle();
+  endtask
+
+  // REFRESH ROTATION
+  // Ranks 0 and 1 stay idle, so their refreshes need no PREA, while ranks 2 and 3 carry traffic
+  task test_pwr_ref_rotation();
+    tm.trefi = 128;
+    tm.trfc = 8;
+    tm.txs = 16;
+    watchdog_limit = 600000;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int phase = 0; phase < 3; phase++) begin
+      repeat (200) @(posedge vif.clk);
+      for (int i = 0; i < 400; i++) begin
+        int rank = phase == 2 ? rand_range(0, 3) : 2 + i % 2;
+        send(make_read(i % 4, addr_of(rank, rand_range(0, 3), rand_range(0, 3), rand_range(0, 15), rand_range(0, 127)), 1, 5,
+                       PV_BURST_INCR, 0, 8'(i % 8)));
+        if (i % 4 == 3) repeat (rand_range(0, 6)) @(posedge vif.clk);
+      end
+      wait_idle();
+    end
+    repeat (2000) @(posedge vif.clk);
+    for (int r = 0; r < 4; r++) $display("NOTE  rank %0d refreshes: %0d", r, dev.ref_count[r]);
+    settle();
+  endtask
+
+  // Self-refresh on an idle controller: every rank must leave it and serve a read afterwards
+  task test_pwr_sr_exit_all();
+    int waited;
+    tm.pd_en = 0;
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int round = 0; round < 3; round++) begin
+      for (int r = 0; r < 4; r++) do_txn(make_write(r, addr_of(r, round, 1, 780, r), 1, 5));
+      settle(200);
+      vif.pwr_sr_req = 1;
+      waited = 0;
+      while (!vif.pwr_sr_ack && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!vif.pwr_sr_ack) tb_fail("test", "pwr_sr_ack never rose");
+      repeat (2) @(posedge vif.clk);
+      for (int r = 0; r < 4; r++)
+        if (!dev.self_refresh[r]) tb_fail("test", $sformatf("rank %0d not in self-refresh at the acknowledge", r));
+      repeat (100 * round) @(posedge vif.clk);
+
+      vif.pwr_sr_req = 0;
+      waited = 0;
+      while (vif.pwr_sr_ack && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (vif.pwr_sr_ack) tb_fail("test", "pwr_sr_ack never fell");
+      for (int r = 0; r < 4; r++)
+        if (dev.self_refresh[r]) tb_fail("test", $sformatf("rank %0d still in self-refresh after the acknowledge fell", r));
+      reg_expect(PV_REG_STATUS, 0, 32'd1 << PV_STAT_SR);
+      for (int r = 0; r < 4; r++) send(make_read(r, addr_of(r, round, 1, 780, r), 1, 5));
+      wait_idle();
+    end
+    settle();
+  endtask
+
   task run_test(input string name);
     case (name)
       "selftest_ecc":          test_selftest_ecc();
@@ -2167,6 +2409,12 @@ class pv_tests;
       "coal_stall":            test_coal_stall();
       "timing_update":         test_timing_update();
       "timing_phy_offset":     test_timing_phy_offset();
+      "reg_rewrite":           test_reg_rewrite();
+      "reg_irq_clear":         test_reg_irq_clear();
+      "rq_fill_before_init":   test_rq_fill_before_init();
+      "id_spread":             test_id_spread();
+      "pwr_ref_rotation":      test_pwr_ref_rotation();
+      "pwr_sr_exit_all":       test_pwr_sr_exit_all();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase
   endtask
