@@ -9,33 +9,32 @@ known, so it does not fail CI.
 Failing tests
 -------------
 
-- ``top_rev2_scrub_phyerr_s1``: when the PHY drops a beat, the RMW read of a
-  partial write to the same line can be in flight, and the specification then
-  stores its still-partial word poisoned. The test's scoreboard does not
-  predict that poison and flags the SLVERR. The test needs to follow the
-  specification here.
+None at present.
 
 Surviving mutants
 -----------------
 
-Each of these rows of ``dv/mutants/mutants.tsv`` survived its test and needs a
-new test. Their CI results are counted as known.
+Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Their CI
+results are counted as known.
 
-- ``mutant_2``: the read-entry reservation of pv_que also fires without a
-  read in its entry-write stage, and no test sees the entry it holds back.
-- ``mutant_11``: the refresh rotation pointer in pv_pwr also moves at the
-  PREA before a refresh, so no test sees a REF without PREA leave it behind.
-- ``mutant_16``: the default word index of the CE log in pv_rdp is used only
-  when no word has a corrected error, and then the log is not loaded, so the
-  row reads as equivalent. An eqy run split pv_rdp into 13,821 partitions and
-  was stopped unfinished, so the equivalence is not proved.
-- ``mutant_22``: no test writes IRQ_STAT to clear a bit and then writes
-  another register while an interrupt is pending.
-- ``mutant_25``: the reset value of a per-ID flag in pv_port is not seen by
-  any test.
-- ``mutant_26``: no test rewrites the QOS register with bits cleared.
-- ``mutant_28``: the default rank of the refresh sequencer in pv_pwr is not
-  seen by any test.
+- ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
+  command of the refresh sequencer instead of at REF. A bounded miter of
+  pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
+  a REF without PREA the starvation guard (``pwr_rank_block``) goes to rank 0
+  instead of rank 3. The row is therefore not equivalent, but the difference
+  is only which due rank is refreshed first, and the specification leaves
+  that order free. ``top_pwr_ref_rotation_s1`` refreshes idle ranks without
+  PREA beside busy ranks at a tREFI of 128 and the mutant still meets the
+  9 x tREFI rule. We have no test from the specification that can fail it.
+- ``mutant_16``: proved equivalent. The default word index of the CE log in
+  pv_rdp is used only when no word has a corrected error, and then the log is
+  not loaded. ``make -C dv/formal/mutant16`` cuts the error-event block out of
+  pv_rdp, applies the row to a second copy and proves the two equal at their
+  outputs with all inputs free, by abc pdr and by k-induction (yices, passes
+  at depth 4), with a cover check that a logged corrected error is reachable.
+  The extraction also checks that ``ce_word`` is read nowhere else in pv_rdp.
+  The row stays in the table because a row leaves only when it does not build
+  or its line is gone, and it survives every test.
 
 Features not yet built
 ----------------------

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Writes a whole-module miter of one mutant row against its product module, for a bounded search."""
+import argparse
+import csv
+import os
+import subprocess
+import sys
+
+SBY = """[options]
+mode bmc
+depth {depth}
+
+[engines]
+smtbmc yices
+
+[script]
+read_rtlil miter.il
+prep -top miter
+
+[files]
+miter.il
+"""
+
+
+def mutant_row(table, ident):
+    with open(table) as handle:
+        for row in csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"):
+            if row["id"] == ident:
+                return row
+    sys.exit(f"no row {ident} in {table}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--row", required=True)
+    parser.add_argument("--depth", type=int, default=14)
+    parser.add_argument("--work", required=True)
+    args = parser.parse_args()
+
+    row = mutant_row(args.table, args.row)
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(args.root, row["file"])) as handle:
+        lines = handle.read().splitlines()
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        sys.exit(f"row {args.row}: line {row['line']} of {row['file']} no longer matches")
+
+    # Both copies are renamed, and the second one takes the row
+    os.makedirs(args.work, exist_ok=True)
+    gold = "\n".join(lines).replace(f"module {module} ", f"module {module}_gold ", 1)
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    gate = "\n".join(lines).replace(f"module {module} ", f"module {module}_gate ", 1)
+    for name, text in (("gold.v", gold), ("gate.v", gate)):
+        with open(os.path.join(args.work, name), "w") as handle:
+            handle.write(text + "\n")
+
+    # Flip-flops start at zero in both copies, then reset and every input are free
+    include = os.path.join(os.path.abspath(args.root), "rtl", "include")
+    script = f"""read_verilog -I {include} gold.v gate.v
+prep
+async2sync
+miter -equiv -flatten -make_assert -ignore_gold_x {module}_gold {module}_gate miter
+hierarchy -top miter
+setundef -undriven -init -zero
+prep -top miter
+write_rtlil miter.il
+"""
+    with open(os.path.join(args.work, "miter.ys"), "w") as handle:
+        handle.write(script)
+    with open(os.path.join(args.work, "bmc.sby"), "w") as handle:
+        handle.write(SBY.format(depth=args.depth))
+    subprocess.run(["yosys", "-q", "miter.ys"], cwd=args.work, check=True)
+    proc = subprocess.run(["sby", "-f", "bmc.sby"], cwd=args.work, capture_output=True, text=True)
+    summary = [line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line]
+    print("\n".join(summary))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
