@@ -17,6 +17,24 @@ Surviving mutants
 Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Their CI
 results are counted as known.
 
+- ``mutant_2``: the read-entry reservation of pv_que also fires without a
+  read in its entry-write stage. ``top_rq_fill_before_init_s1`` queues reads
+  from four ports before init and checks that all 64 read-queue entries fill.
+  It passes on the product. Its run against the mutant had not finished when
+  this list was written, so the row still names its old test.
+- ``mutant_25``: the reset value of a per-ID flag in pv_port. The new test
+  ``top_id_spread_s1`` keeps more read IDs busy on every port than a port may
+  have in flight, from the first read after reset, and passes on the product.
+  Its run against the mutant had not finished.
+- ``mutant_26``: the QOS register rewritten with bits cleared. The new test
+  ``top_reg_rewrite_s1`` writes every RW register but CTRL with all ones and
+  then with patterns that clear bits, QOS field by field, and passes on the
+  product. Its run against the mutant had not finished.
+- ``mutant_28``: the default rank of the refresh sequencer in pv_pwr, which is
+  the rank the self-refresh exit starts from. The new test
+  ``top_pwr_sr_exit_all_s1`` enters and leaves self-refresh on an idle
+  controller three times and checks that every rank leaves it and serves a
+  read. Neither its product run nor its mutant run had finished.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
