@@ -8,8 +8,7 @@ module pv_act_chk (
     sch_cmd_addr,
     sch_act_valid,
     sch_act_mask,
-    sch_starve_valid,
-    sch_starve_rank,
+    sch_starve,
     act_rrd_now,
     act_fit_ahead,
     act_fit_now,
@@ -32,8 +31,7 @@ module pv_act_chk (
   input logic [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
   input logic sch_act_valid;
   input logic [PV_MASK_W-1:0] sch_act_mask;
-  input logic sch_starve_valid;
-  input logic [PV_RANK_W-1:0] sch_starve_rank;
+  input logic [PV_RANKS-1:0] sch_starve;
   input logic [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
   input logic [PV_RANKS*AHEAD_COSTS*PV_CODE_W-1:0] act_fit_ahead;
   input logic [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
@@ -167,16 +165,14 @@ module pv_act_chk (
       code_allows(act_fit_now[(act_rank*PV_MASK_W+act_cost-1)*PV_CODE_W+:PV_CODE_W], act_phase));
 
   // STARVATION GUARD
-  // starve_named is the only line that knows how pv_sch names a rank. The guard follows the
-  // naming by one cycle. A guard that stays up until the ACT fits keeps a_hold_rise and
-  // a_hold_bounded and drops a_hold_named.
+  // The guard of each rank follows its naming by one cycle.
   logic [PV_RANKS-1:0] starve_named;
   int hold_cycles_q[PV_RANKS];
   int hold_limit;
 
   always_comb begin
     for (int rank = 0; rank < PV_RANKS; rank++) begin
-      starve_named[rank] = sch_starve_valid && (sch_starve_rank == rank[PV_RANK_W-1:0]);
+      starve_named[rank] = sch_starve[rank];
     end
     hold_limit = (t_faw + PV_PHASES - 1) / PV_PHASES + 4;
   end
@@ -220,8 +216,7 @@ bind pv_act pv_act_chk u_act_chk (
     .sch_cmd_addr    (sch_cmd_addr),
     .sch_act_valid   (sch_act_valid),
     .sch_act_mask    (sch_act_mask),
-    .sch_starve_valid(sch_starve_valid),
-    .sch_starve_rank (sch_starve_rank),
+    .sch_starve      (sch_starve),
     .act_rrd_now     (act_rrd_now),
     .act_fit_ahead   (act_fit_ahead),
     .act_fit_now     (act_fit_now),
