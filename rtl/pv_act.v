@@ -26,7 +26,9 @@ module pv_act (
   localparam AHEAD_COSTS = 2 * PV_MASK_W;  // a cost plus the ACT of the bundle in between
   localparam WIN_DEPTH = PV_ACT_BUDGET;  // every activation costs at least one sector
   localparam WIN_PTR_W = 5;
-  localparam TIME_W = 12;  // free-running device time, wider than tFAW plus three cycles
+  // Free-running device time. A release below tFAW 4 falls before the next cycle starts, so a
+  // negative distance (top bit set) means the entry has already left.
+  localparam TIME_W = 12;
   localparam USED_W = 6;
   localparam HEADS = 4;  // releases that can fall before the end of the cycle after next
 
@@ -158,6 +160,7 @@ module pv_act (
       reg [TIME_W-1:0] head_left[HEADS];  // device clocks from phase 0 to the release
       reg [COST_W-1:0] head_cost[HEADS];
       reg [HEADS-1:0] head_present;
+      reg [HEADS-1:0] head_gone;  // release already passed
       reg [1:0] pops;
       reg [USED_W-1:0] pop_cost;
       reg [USED_W-1:0] used_now[PV_PHASES];
@@ -174,16 +177,17 @@ module pv_act (
         for (head = 0; head < HEADS; head = head + 1) begin
           head_present[head] = (count_q > head[WIN_PTR_W:0]);
           head_left[head] = release_q[head_q+head[WIN_PTR_W-1:0]] - now_q;
+          head_gone[head] = head_left[head][TIME_W-1];
           head_cost[head] = cost_q[head_q+head[WIN_PTR_W-1:0]];
         end
 
         // Entries leaving before the next cycle
         pops = 2'd0;
         pop_cost = {USED_W{1'b0}};
-        if (head_present[0] && (head_left[0] < PV_PHASES)) begin
+        if (head_present[0] && (head_gone[0] || (head_left[0] < PV_PHASES))) begin
           pops = 2'd1;
           pop_cost = {2'b00, head_cost[0]};
-          if (head_present[1] && (head_left[1] < PV_PHASES)) begin
+          if (head_present[1] && (head_gone[1] || (head_left[1] < PV_PHASES))) begin
             pops = 2'd2;
             pop_cost = pop_cost + {2'b00, head_cost[1]};
           end
@@ -196,7 +200,7 @@ module pv_act (
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           used_now[phase] = used_q;
           for (head = 0; head < HEADS; head = head + 1) begin
-            if (head_present[head] && (head_left[head] <= phase[TIME_W-1:0])) begin
+            if (head_present[head] && (head_gone[head] || (head_left[head] <= phase[TIME_W-1:0]))) begin
               used_now[phase] = used_now[phase] - {2'b00, head_cost[head]};
             end
           end
@@ -216,7 +220,7 @@ module pv_act (
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           used_ahead[phase] = used_q + (push ? {2'b00, act_cost} : {USED_W{1'b0}});
           for (head = 0; head < HEADS; head = head + 1) begin
-            if (head_present[head] && (head_left[head] <= 2 * PV_PHASES + phase[TIME_W-1:0])) begin
+            if (head_present[head] && (head_gone[head] || (head_left[head] <= 2 * PV_PHASES + phase[TIME_W-1:0]))) begin
               used_ahead[phase] = used_ahead[phase] - {2'b00, head_cost[head]};
             end
           end
