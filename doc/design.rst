@@ -200,9 +200,11 @@ the current controller cycle. A command is legal at phase p when its timer is
 at most p. A command issued at phase p loads its timer with t + p, and every
 cycle subtracts 4.
 
-In one cycle pv_sch may issue one column command, one ACT and one PRE, to
-three different banks and in three different phases. pv_bst places the column
-command first, then the ACT and the PRE take the earliest free legal phases.
+In one cycle pv_sch may issue one column command, one ACT and one PRE, in
+three different phases and to three different banks, except that a widening
+PRE may go to the bank of the ACT in an earlier phase (see the bundle stage
+below). pv_bst places the column command first, then the ACT and the PRE take
+the earliest free legal phases.
 When pv_pwr issues, its command owns the cycle alone on phase 0.
 
 Feedback loop

@@ -418,14 +418,19 @@ keeps its demand words and its predicted words apart:
   ACT after it opens both and the column command moves both.
 - A predicted word that a queued write covers only in part is dropped at
   insertion, so a prediction never makes a read wait. A predicted word that a
-  queued write covers fully is forwarded like a demand word.
+  queued write covers fully is forwarded like a demand word. When every
+  demand word is forwarded, predicted words that would need DRAM are dropped,
+  so a read never goes to DRAM for predicted words alone.
 - Predicted words that reach the read, from DRAM or forwarded, are delivered
   words. They are set in ``RUSER`` and a bad one is cleared from ``RUSER``
   without SLVERR, like any undemanded word.
 
-Training uses a history of the last 16 lines read with PRED_EN set. Each
-history line holds the index of the read that brought it in, its fetched
-words (the delivered mask at insertion) and its used words (its demand mask).
+Training uses a history of the last 16 lines read with PRED_EN set. Every
+inserted read line counts, a fully forwarded one included, and FIXED reads are
+never inserted. Each history line holds the index of the read that brought it
+in, its fetched words and its used words (its demand mask). The fetched words
+are the delivered mask at insertion, before any predicted word is dropped at
+the column command.
 
 - A read line found in the history is a follow-up. Its demand words outside
   the fetched words are ORed into the entry of the history line's index.
@@ -862,6 +867,9 @@ random single-sector reads to new rows across  at tFAW 48, tRRD_S 4, tRRD_L 8, t
 rate of full-row mode                          window limits full-row mode
 a row-hit read's command on the DFI within     idle controller. With the AR handshake in cycle
 6 cycles of AR acceptance                      0, the RD is on ``dfi_address`` by cycle 6.
+one port alone streaming one-beat reads of a   refresh excluded. One 256-bit R channel moves
+full line (ARUSER demand 0xFF) keeps the       half a line a cycle, so this measures the
+DRAM data bus at 90% of 25.6 GB/s or more      channel, not the port's R data
 RVALID within 4 cycles of the last PHY beat    idle controller, ECC correction included. With
                                                the last beat on ``dfi_rddata`` in cycle T,
                                                RVALID is high by cycle T+4. This holds for

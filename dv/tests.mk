@@ -20,7 +20,10 @@ TB_BIN     := $(TB_BUILD)/obj/Vtb_top
 # UNOPTFLAT only slows the simulation; combinational loops are the elab target's to find.
 TB_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNOPTFLAT
 
+# The generated C++ is split small and compiled at low optimization, which builds about six times
+# faster than the default for a small loss of simulation speed
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
+            --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
             $(TB_WAIVERS) +incdir+dv/tb --top-module tb_top -Mdir $(TB_BUILD)/obj -o Vtb_top
 
 .PHONY: tb-build tb-run test-top

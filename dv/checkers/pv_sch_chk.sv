@@ -202,8 +202,9 @@ module pv_sch_chk (
   assert property (col_on && act_on |-> col_bank != act_bank);
   a_banks_col_pre :
   assert property (col_on && pre_on |-> col_bank != pre_bank);
+  // A widening PRE may share the ACT's bank when it goes out first
   a_banks_act_pre :
-  assert property (act_on && pre_on |-> act_bank != pre_bank);
+  assert property (act_on && pre_on |-> (act_bank != pre_bank) || (pre_phase < act_phase));
 
   // The bundle of a pv_pwr cycle is that command alone, on phase 0
   a_pwr_alone :
@@ -231,7 +232,8 @@ module pv_sch_chk (
   assert property (!pwr_cmd_valid |-> sch_act_valid == act_on);
   a_act_mask :
   assert property (act_on |->
-      sch_act_mask == (bnk_lat_valid[act_bank] ?
+      sch_act_mask == ((pre_on && (pre_bank == act_bank)) ? pre_mask :
+                       bnk_lat_valid[act_bank] ?
                        bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}}));
 
   // QUEUE ENTRIES
