@@ -264,8 +264,15 @@ module pv_bnk_chk (
   generate
     for (gp = 0; gp < PV_PHASES; gp = gp + 1) begin : g_phase
       wire [PV_BANK_W-1:0] bank = cmd_bank[gp];
-      wire [PV_MASK_W-1:0] act_sectors = bnk_lat_valid[bank] ?
-          bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+      logic [PV_MASK_W-1:0] act_sectors;
+
+      // A PRE earlier in the same bundle latches the mask this ACT opens
+      always_comb begin
+        act_sectors = bnk_lat_valid[bank] ? bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+        for (int ph = 0; ph < gp; ph++) begin
+          if (is_pre[ph] && (cmd_bank[ph] == bank)) act_sectors = cmd_pmask[ph];
+        end
+      end
       int now;
 
       assign now = PV_PHASES * cycle_q + gp;
