@@ -474,18 +474,10 @@ module pv_rdp (
   reg [PV_MASK_W-1:0] pick_old_err;
 
   always @(*) begin
-    pick_recv    = {PV_MASK_W{1'b0}};
-    pick_mask    = {PV_MASK_W{1'b0}};
-    pick_dram    = {PV_MASK_W{1'b0}};
-    pick_old_err = {PV_MASK_W{1'b0}};
-    for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-      if (pick_slot == slot_idx[PV_SLOT_W-1:0]) begin
-        pick_recv    = slot_recv_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-        pick_mask    = slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-        pick_dram    = slot_dram_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-        pick_old_err = slot_err_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-      end
-    end
+    pick_recv    = slot_recv_q[pick_slot*PV_MASK_W+:PV_MASK_W];
+    pick_mask    = slot_mask_q[pick_slot*PV_MASK_W+:PV_MASK_W];
+    pick_dram    = slot_dram_q[pick_slot*PV_MASK_W+:PV_MASK_W];
+    pick_old_err = slot_err_q[pick_slot*PV_MASK_W+:PV_MASK_W];
     if (wr_valid_s3 && wr_slot_s3 == pick_slot) begin
       pick_recv    = pick_recv | wr_mask_s3;
       pick_old_err = pick_old_err | wr_err_s3;
@@ -550,14 +542,8 @@ module pv_rdp (
     for (burst = 0; burst < RET_BURSTS; burst = burst + 1) begin
       byp_slot  = arr_dest_s2[burst*PV_DEST_W+:PV_SLOT_W];
       byp_wmask = arr_mask_s2[burst*PV_MASK_W+:PV_MASK_W];
-      byp_mask  = {PV_MASK_W{1'b0}};
-      byp_dram  = {PV_MASK_W{1'b0}};
-      for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-        if (byp_slot == slot_idx[PV_SLOT_W-1:0]) begin
-          byp_mask = slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-          byp_dram = slot_dram_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-        end
-      end
+      byp_mask  = slot_mask_q[byp_slot*PV_MASK_W+:PV_MASK_W];
+      byp_dram  = slot_dram_q[byp_slot*PV_MASK_W+:PV_MASK_W];
       if (que_rins_valid && que_rins_slot == byp_slot) begin
         byp_mask = que_rins_mask;
         byp_dram = que_rins_dram;
@@ -687,14 +673,8 @@ module pv_rdp (
         lrd_slot = port_lrd_slot[port_idx*PV_SLOT_W+:PV_SLOT_W];
       end
     end
-    lrd_mask = {PV_MASK_W{1'b0}};
-    lrd_err  = {PV_MASK_W{1'b0}};
-    for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-      if (lrd_slot == slot_idx[PV_SLOT_W-1:0]) begin
-        lrd_mask = slot_mask_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-        lrd_err  = slot_err_q[slot_idx*PV_MASK_W+:PV_MASK_W];
-      end
-    end
+    lrd_mask = slot_mask_q[lrd_slot*PV_MASK_W+:PV_MASK_W];
+    lrd_err  = slot_err_q[lrd_slot*PV_MASK_W+:PV_MASK_W];
   end
 
   reg [ PV_PORTS-1:0] lrd_valid_q;

@@ -57,16 +57,8 @@ module pv_rdp_slot (
       port_ins[port_idx] = que_rins_valid & (que_rins_port == port_idx[PV_PORT_W-1:0]);
       port_same[port_idx] = port_ins[port_idx] & port_rel_valid[port_idx] &
           (rel_slot == que_rins_slot);
-      ins_ref = {REF_W{1'b0}};
-      rel_ref = {REF_W{1'b0}};
-      for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-        if (que_rins_slot == slot_idx[PV_SLOT_W-1:0]) begin
-          ins_ref = slot_ref_q[(slot_idx*PV_PORTS+port_idx)*REF_W+:REF_W];
-        end
-        if (rel_slot == slot_idx[PV_SLOT_W-1:0]) begin
-          rel_ref = slot_ref_q[(slot_idx*PV_PORTS+port_idx)*REF_W+:REF_W];
-        end
-      end
+      ins_ref = slot_ref_q[({que_rins_slot, port_idx[PV_PORT_W-1:0]})*REF_W+:REF_W];
+      rel_ref = slot_ref_q[({rel_slot, port_idx[PV_PORT_W-1:0]})*REF_W+:REF_W];
       port_gain[port_idx] = port_ins[port_idx] & ~port_same[port_idx] & (ins_ref == {REF_W{1'b0}});
       port_lose[port_idx] = port_rel_valid[port_idx] & ~port_same[port_idx] &
           (rel_ref == {{(REF_W - 1) {1'b0}}, 1'b1});
@@ -134,8 +126,8 @@ module pv_rdp_slot (
   // A slot released in this cycle becomes a candidate one cycle later. A released
   // slot whose burst still waits in the return queue stays out until it is written.
   reg [PV_SLOTS-1:0] slot_free;
-  reg [PV_SLOT_W-1:0] free_pick;
-  reg free_any;
+  wire [PV_SLOT_W-1:0] free_pick;
+  wire free_any;
   wire alloc_now = que_rins_valid & que_rins_new;
 
   always @(*) begin
@@ -144,15 +136,29 @@ module pv_rdp_slot (
                              {(PV_PORTS * REF_W) {1'b0}}) &
           ~slot_hold[slot_idx] & ~(alloc_now & (que_rins_slot == slot_idx[PV_SLOT_W-1:0]));
     end
-    free_pick = {PV_SLOT_W{1'b0}};
-    free_any  = 1'b0;
-    for (slot_idx = PV_SLOTS - 1; slot_idx >= 0; slot_idx = slot_idx - 1) begin
-      if (slot_free[slot_idx]) begin
-        free_pick = slot_idx[PV_SLOT_W-1:0];
-        free_any  = 1'b1;
-      end
-    end
   end
+
+  // Lowest free slot, found by a binary tree. Node k joins nodes 2k and 2k+1, the leaves are
+  // nodes PV_SLOTS to 2*PV_SLOTS-1, and the lower half wins.
+  wire [2*PV_SLOTS-1:1] tree_any;
+  wire [(2*PV_SLOTS)*PV_SLOT_W-1:PV_SLOT_W] tree_slot;
+  genvar node;
+
+  generate
+    for (node = 0; node < PV_SLOTS; node = node + 1) begin : g_leaf
+      localparam [PV_SLOT_W-1:0] SLOT = node;
+      assign tree_any[PV_SLOTS+node] = slot_free[node];
+      assign tree_slot[(PV_SLOTS+node)*PV_SLOT_W+:PV_SLOT_W] = SLOT;
+    end
+    for (node = 1; node < PV_SLOTS; node = node + 1) begin : g_join
+      assign tree_any[node] = tree_any[2*node] | tree_any[2*node+1];
+      assign tree_slot[node*PV_SLOT_W+:PV_SLOT_W] = tree_any[2*node] ?
+          tree_slot[(2*node)*PV_SLOT_W+:PV_SLOT_W] : tree_slot[(2*node+1)*PV_SLOT_W+:PV_SLOT_W];
+    end
+  endgenerate
+
+  assign free_any  = tree_any[1];
+  assign free_pick = tree_slot[PV_SLOT_W+:PV_SLOT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
