@@ -105,20 +105,7 @@ module pv_sch_pick (
 
   // STARVATION GUARD TO PV_ACT
   // Combinational, so that pv_act holds the rank in the cycle the guard register names the request.
-  output reg [PV_RANKS-1:0] sch_starve;
-
-  function automatic [PV_CAND_W-1:0] encode;
-    input [PV_CANDS-1:0] onehot;
-    integer cand;
-    begin
-      encode = {PV_CAND_W{1'b0}};
-      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-        if (onehot[cand]) begin
-          encode = encode | cand[PV_CAND_W-1:0];
-        end
-      end
-    end
-  endfunction
+  output wire [PV_RANKS-1:0] sch_starve;
 
   // CANDIDATE STATE
   // Bank and kind of an entry change only in its allocation cycle, when the entry is not live,
@@ -325,51 +312,92 @@ module pv_sch_pick (
   end
 
   // WINNER FIELDS
-  reg [PV_PHASE_W-1:0] col_phase_win;
-  reg [PV_BANK_W-1:0] col_bank_win;
-  reg [PV_MASK_W-1:0] col_mask_win;
-  reg col_write_win;
-  reg [PV_PHASE_W-1:0] act_phase_win;
-  reg [PV_BANK_W-1:0] act_bank_win;
-  reg [PV_COST_W-1:0] act_cost_win;
-  reg [PV_PHASE_W-1:0] pre_phase_win;
-  reg [PV_BANK_W-1:0] pre_bank_win;
-  reg pre_closed_win;
+  // Every field bit is one AND-OR over the one-hot winner, with the candidate values laid out
+  // per bit so that the OR is a single reduction.
+  localparam COL_FIELD_W = PV_PHASE_W + PV_BANK_W + PV_MASK_W + 1;
+  localparam ACT_FIELD_W = PV_PHASE_W + PV_BANK_W + PV_COST_W;
+  localparam PRE_FIELD_W = PV_PHASE_W + PV_BANK_W + 1;
 
-  always @(*) begin
-    col_phase_win  = {PV_PHASE_W{1'b0}};
-    col_bank_win   = {PV_BANK_W{1'b0}};
-    col_mask_win   = {PV_MASK_W{1'b0}};
-    col_write_win  = 1'b0;
-    act_phase_win  = {PV_PHASE_W{1'b0}};
-    act_bank_win   = {PV_BANK_W{1'b0}};
-    act_cost_win   = {PV_COST_W{1'b0}};
-    pre_phase_win  = {PV_PHASE_W{1'b0}};
-    pre_bank_win   = {PV_BANK_W{1'b0}};
-    pre_closed_win = 1'b0;
-    sch_starve     = {PV_RANKS{1'b0}};
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      if (col_win[cand]) begin
-        col_phase_win = col_phase_win | col_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        col_bank_win  = col_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
-        col_mask_win  = col_mask_win | rdy_mask[cand*PV_MASK_W+:PV_MASK_W];
-        col_write_win = col_write_win | write_q[cand];
+  wire [COL_FIELD_W*PV_CANDS-1:0] col_field;  // bit f*PV_CANDS+c: field bit f of candidate c
+  wire [ACT_FIELD_W*PV_CANDS-1:0] act_field;
+  wire [PRE_FIELD_W*PV_CANDS-1:0] pre_field;
+  wire [PV_CAND_W*PV_CANDS-1:0] index_field;
+  wire [PV_RANKS*PV_CANDS-1:0] starve_field;
+  wire [COL_FIELD_W-1:0] col_field_win;
+  wire [ACT_FIELD_W-1:0] act_field_win;
+  wire [PRE_FIELD_W-1:0] pre_field_win;
+  wire [PV_CAND_W-1:0] col_index_win;
+  wire [PV_CAND_W-1:0] act_index_win;
+  wire [PV_CAND_W-1:0] pre_index_win;
+  genvar gf;
+
+  generate
+    for (gi = 0; gi < PV_CANDS; gi = gi + 1) begin : g_field_cand
+      wire [COL_FIELD_W-1:0] col_value = {
+        write_q[gi],
+        rdy_mask[gi*PV_MASK_W+:PV_MASK_W],
+        bank_q[gi*PV_BANK_W+:PV_BANK_W],
+        col_phase[gi*PV_PHASE_W+:PV_PHASE_W]
+      };
+      wire [ACT_FIELD_W-1:0] act_value = {
+        rdy_cost[gi*PV_COST_W+:PV_COST_W],
+        bank_q[gi*PV_BANK_W+:PV_BANK_W],
+        act_phase[gi*PV_PHASE_W+:PV_PHASE_W]
+      };
+      wire [PRE_FIELD_W-1:0] pre_value = {
+        rdy_pre_closed[gi],
+        bank_q[gi*PV_BANK_W+:PV_BANK_W],
+        rdy_pre_phase[gi*PV_PHASE_W+:PV_PHASE_W]
+      };
+      localparam [PV_CAND_W-1:0] INDEX = gi;
+      for (gf = 0; gf < COL_FIELD_W; gf = gf + 1) begin : g_col
+        assign col_field[gf*PV_CANDS+gi] = col_win[gi] & col_value[gf];
       end
-      if (act_win[cand]) begin
-        act_phase_win = act_phase_win | act_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        act_bank_win  = act_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
-        act_cost_win  = act_cost_win | rdy_cost[cand*PV_COST_W+:PV_COST_W];
+      for (gf = 0; gf < ACT_FIELD_W; gf = gf + 1) begin : g_act
+        assign act_field[gf*PV_CANDS+gi] = act_win[gi] & act_value[gf];
       end
-      if (pre_win[cand]) begin
-        pre_phase_win  = pre_phase_win | rdy_pre_phase[cand*PV_PHASE_W+:PV_PHASE_W];
-        pre_bank_win   = pre_bank_win | bank_q[cand*PV_BANK_W+:PV_BANK_W];
-        pre_closed_win = pre_closed_win | rdy_pre_closed[cand];
+      for (gf = 0; gf < PRE_FIELD_W; gf = gf + 1) begin : g_pre
+        assign pre_field[gf*PV_CANDS+gi] = pre_win[gi] & pre_value[gf];
       end
-      if (guard_win[cand] && !act_fits[cand]) begin
-        sch_starve[bank_q[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W]] = 1'b1;
+      for (gf = 0; gf < PV_CAND_W; gf = gf + 1) begin : g_index
+        assign index_field[gf*PV_CANDS+gi] = INDEX[gf];
+      end
+      for (gf = 0; gf < PV_RANKS; gf = gf + 1) begin : g_starve
+        localparam [PV_RANK_W-1:0] RANK = gf;
+        assign starve_field[gf*PV_CANDS+gi] = guard_win[gi] && !act_fits[gi] &&
+            (bank_q[gi*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W] == RANK);
       end
     end
-  end
+
+    for (gf = 0; gf < COL_FIELD_W; gf = gf + 1) begin : g_col_or
+      assign col_field_win[gf] = |col_field[gf*PV_CANDS+:PV_CANDS];
+    end
+    for (gf = 0; gf < ACT_FIELD_W; gf = gf + 1) begin : g_act_or
+      assign act_field_win[gf] = |act_field[gf*PV_CANDS+:PV_CANDS];
+    end
+    for (gf = 0; gf < PRE_FIELD_W; gf = gf + 1) begin : g_pre_or
+      assign pre_field_win[gf] = |pre_field[gf*PV_CANDS+:PV_CANDS];
+    end
+    for (gf = 0; gf < PV_CAND_W; gf = gf + 1) begin : g_index_or
+      assign col_index_win[gf] = |(col_win & index_field[gf*PV_CANDS+:PV_CANDS]);
+      assign act_index_win[gf] = |(act_win & index_field[gf*PV_CANDS+:PV_CANDS]);
+      assign pre_index_win[gf] = |(pre_win & index_field[gf*PV_CANDS+:PV_CANDS]);
+    end
+    for (gf = 0; gf < PV_RANKS; gf = gf + 1) begin : g_starve_or
+      assign sch_starve[gf] = |starve_field[gf*PV_CANDS+:PV_CANDS];
+    end
+  endgenerate
+
+  wire [PV_PHASE_W-1:0] col_phase_win = col_field_win[0+:PV_PHASE_W];
+  wire [PV_BANK_W-1:0] col_bank_win = col_field_win[PV_PHASE_W+:PV_BANK_W];
+  wire [PV_MASK_W-1:0] col_mask_win = col_field_win[PV_PHASE_W+PV_BANK_W+:PV_MASK_W];
+  wire col_write_win = col_field_win[COL_FIELD_W-1];
+  wire [PV_PHASE_W-1:0] act_phase_win = act_field_win[0+:PV_PHASE_W];
+  wire [PV_BANK_W-1:0] act_bank_win = act_field_win[PV_PHASE_W+:PV_BANK_W];
+  wire [PV_COST_W-1:0] act_cost_win = act_field_win[PV_PHASE_W+PV_BANK_W+:PV_COST_W];
+  wire [PV_PHASE_W-1:0] pre_phase_win = pre_field_win[0+:PV_PHASE_W];
+  wire [PV_BANK_W-1:0] pre_bank_win = pre_field_win[PV_PHASE_W+:PV_BANK_W];
+  wire pre_closed_win = pre_field_win[PRE_FIELD_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,18 +420,18 @@ module pv_sch_pick (
       guard_q         <= {PV_CANDS{1'b0}};
     end else begin
       pick_col_valid  <= (col_set != {PV_CANDS{1'b0}});
-      pick_col_index  <= encode(col_win);
+      pick_col_index  <= col_index_win;
       pick_col_phase  <= col_phase_win;
       pick_col_bank   <= col_bank_win;
       pick_col_mask   <= col_mask_win;
       pick_col_write  <= col_write_win;
       pick_act_valid  <= (act_set != {PV_CANDS{1'b0}});
-      pick_act_index  <= encode(act_win);
+      pick_act_index  <= act_index_win;
       pick_act_phase  <= act_phase_win;
       pick_act_bank   <= act_bank_win;
       pick_act_cost   <= act_cost_win;
       pick_pre_valid  <= (pre_set != {PV_CANDS{1'b0}});
-      pick_pre_index  <= encode(pre_win);
+      pick_pre_index  <= pre_index_win;
       pick_pre_phase  <= pre_phase_win;
       pick_pre_bank   <= pre_bank_win;
       pick_pre_closed <= pre_closed_win;
