@@ -296,17 +296,24 @@ module pv_sch_rdy (
   end
 
   // PRE OF THIS CYCLE
-  reg [PV_COST_W:0] pre_sectors;
+  reg [PV_COST_W-1:0] pre_sectors;  // eight sectors wrap to zero, as the cost is minus one
   integer bit_idx;
 
+  // Balanced popcount of the eight words
+  reg [1:0] pre_pair[PV_MASK_W/2];
+  reg [2:0] pre_half[2];
+
   always @(*) begin
-    pre_sectors = {(PV_COST_W + 1) {1'b0}};
-    for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
-      pre_sectors = pre_sectors + {{PV_COST_W{1'b0}}, out_pre_mask[bit_idx]};
+    for (bit_idx = 0; bit_idx < PV_MASK_W / 2; bit_idx = bit_idx + 1) begin
+      pre_pair[bit_idx] = {1'b0, out_pre_mask[2*bit_idx]} + {1'b0, out_pre_mask[2*bit_idx+1]};
     end
+    for (bit_idx = 0; bit_idx < 2; bit_idx = bit_idx + 1) begin
+      pre_half[bit_idx] = {1'b0, pre_pair[2*bit_idx]} + {1'b0, pre_pair[2*bit_idx+1]};
+    end
+    pre_sectors = pre_half[0] + pre_half[1];
   end
 
-  wire [PV_COST_W-1:0] pre_cost = pre_sectors[PV_COST_W-1:0] - 1'b1;
+  wire [PV_COST_W-1:0] pre_cost = pre_sectors - 1'b1;
 
   // OPEN-ROW HITS PER BANK
   // A bank with a hit in the current mode keeps its row against conflicting requests. A bank
@@ -316,15 +323,18 @@ module pv_sch_rdy (
   reg [PV_BANKS-1:0] bank_hit_d;
   integer cand;
 
+  // Every bank bit is one wide OR over the requests to that bank.
+  reg [PV_BANKS*PV_CANDS-1:0] bank_hit_cand;  // bit b*PV_CANDS+c: request c hits in bank b
+  integer bank_idx;
+
   always @(*) begin
-    bank_hit_d = {PV_BANKS{1'b0}};
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      if (hit_q[cand]) begin
-        bank_hit_d[cand_bank[cand*PV_BANK_W+:PV_BANK_W]] = 1'b1;
+    for (bank_idx = 0; bank_idx < PV_BANKS; bank_idx = bank_idx + 1) begin
+      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+        bank_hit_cand[bank_idx*PV_CANDS+cand] = hit_q[cand] &&
+            (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == bank_idx[PV_BANK_W-1:0]);
       end
-    end
-    if (out_act_valid) begin
-      bank_hit_d[out_act_bank] = 1'b1;
+      bank_hit_d[bank_idx] = (|bank_hit_cand[bank_idx*PV_CANDS+:PV_CANDS]) ||
+          (out_act_valid && (out_act_bank == bank_idx[PV_BANK_W-1:0]));
     end
   end
 
@@ -335,15 +345,16 @@ module pv_sch_rdy (
   reg [ PV_CANDS-1:0] urgent_q;  // urgent read ready but for the bus rules
   reg [ PV_RANKS-1:0] write_hold_q;
   reg [ PV_RANKS-1:0] write_hold_d;
-  reg [PV_RANK_W-1:0] urgent_rank;
+  reg [PV_RANKS*PV_CANDS-1:0] urgent_rank;  // bit r*PV_CANDS+c: urgent read c is on rank r
+  integer rank_idx;
 
   always @(*) begin
-    write_hold_d = {PV_RANKS{1'b0}};
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      urgent_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
-      if (urgent_q[cand]) begin
-        write_hold_d[urgent_rank] = 1'b1;
+    for (rank_idx = 0; rank_idx < PV_RANKS; rank_idx = rank_idx + 1) begin
+      for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+        urgent_rank[rank_idx*PV_CANDS+cand] = urgent_q[cand] &&
+            (cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W] == rank_idx[PV_RANK_W-1:0]);
       end
+      write_hold_d[rank_idx] = |urgent_rank[rank_idx*PV_CANDS+:PV_CANDS];
     end
   end
 
