@@ -316,28 +316,35 @@ module pv_sch_out (
   // The mask covers every queued request to the bank and row, predicted words included, so the
   // ACT opens all of them.
   wire [PV_ROW_W-1:0] pre_row = cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W];
+  // Each mask bit is one wide OR, with the words of every request laid out per bit.
   reg [PV_CANDS-1:0] pre_same_row;
+  reg [PV_MASK_W*PV_CANDS-1:0] pre_words;  // bit w*PV_CANDS+c: word w of request c
+  reg [PV_MASK_W*PV_RQ_DEPTH-1:0] pre_pred_words;
   reg [PV_MASK_W-1:0] pre_union;
   reg [PV_MASK_W-1:0] pre_mask;
   integer cand;
+  integer word;
 
   always @(*) begin
-    pre_union = {PV_MASK_W{1'b0}};
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
       pre_same_row[cand] = cand_valid[cand] &&
           (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
           (cand_row[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
-      if (pre_same_row[cand]) begin
-        pre_union = pre_union | cand_wide_mask[cand*PV_MASK_W+:PV_MASK_W];
+      for (word = 0; word < PV_MASK_W; word = word + 1) begin
+        pre_words[word*PV_CANDS+cand] = pre_same_row[cand] &&
+            cand_wide_mask[cand*PV_MASK_W+word];
       end
     end
     for (cand = 0; cand < PV_RQ_DEPTH; cand = cand + 1) begin
-      if (pre_same_row[cand]) begin
-        pre_union = pre_union | que_rq_pred[cand*PV_MASK_W+:PV_MASK_W];
+      for (word = 0; word < PV_MASK_W; word = word + 1) begin
+        pre_pred_words[word*PV_RQ_DEPTH+cand] = pre_same_row[cand] &&
+            que_rq_pred[cand*PV_MASK_W+word];
       end
     end
-    if (pick_pre_closed) begin
-      pre_union = pre_union | bnk_lat_mask[pick_pre_bank*PV_MASK_W+:PV_MASK_W];
+    for (word = 0; word < PV_MASK_W; word = word + 1) begin
+      pre_union[word] = (|pre_words[word*PV_CANDS+:PV_CANDS]) ||
+          (|pre_pred_words[word*PV_RQ_DEPTH+:PV_RQ_DEPTH]) ||
+          (pick_pre_closed && bnk_lat_mask[pick_pre_bank*PV_MASK_W+word]);
     end
     pre_mask = cfg_fullrow ? {PV_MASK_W{1'b1}} : pre_union;
   end
