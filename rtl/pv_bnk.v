@@ -239,21 +239,23 @@ module pv_bnk (
 
   // RANK SUMMARY
   // Closed means tRC has run out as well as tRP, which is stricter than needed and keeps one timer.
-  reg [ PV_RANKS-1:0] rank_closed_d;
-  reg [ PV_RANKS-1:0] rank_prea_ok_d;
-  reg [PV_RANK_W-1:0] rank;
+  // Banks are numbered {rank, bg, ba}, so the banks of a rank are one contiguous group.
+  localparam RANK_BANKS = PV_BANKS / PV_RANKS;
+
+  reg [PV_BANKS-1:0] bank_busy;
+  reg [PV_BANKS-1:0] bank_pre_wait;
+  reg [PV_RANKS-1:0] rank_closed_d;
+  reg [PV_RANKS-1:0] rank_prea_ok_d;
+  integer rank;
 
   always @(*) begin
-    rank_closed_d  = {PV_RANKS{1'b1}};
-    rank_prea_ok_d = {PV_RANKS{1'b1}};
     for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      rank = bank[PV_BANK_W-1-:PV_RANK_W];
-      if (open_d[bank] || (act_t_n[bank] != {PV_TIMER_W{1'b0}})) begin
-        rank_closed_d[rank] = 1'b0;
-      end
-      if (open_d[bank] && (pre_t_n[bank] != {PV_TIMER_W{1'b0}})) begin
-        rank_prea_ok_d[rank] = 1'b0;
-      end
+      bank_busy[bank] = open_d[bank] || (act_t_n[bank] != {PV_TIMER_W{1'b0}});
+      bank_pre_wait[bank] = open_d[bank] && (pre_t_n[bank] != {PV_TIMER_W{1'b0}});
+    end
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      rank_closed_d[rank]  = ~|bank_busy[rank*RANK_BANKS+:RANK_BANKS];
+      rank_prea_ok_d[rank] = ~|bank_pre_wait[rank*RANK_BANKS+:RANK_BANKS];
     end
   end
 
