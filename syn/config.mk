@@ -12,6 +12,8 @@ export SDC_FILE            ?= $(ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# The pick and readiness loops run over 112 candidates and 64 banks
+export SYNTH_SLANG_ARGS   = --unroll-limit=20000
 
 # Units are mapped one by one, because ABC on the flat design does not finish within an hour.
 export SYNTH_HIERARCHICAL ?= 1
