@@ -325,6 +325,48 @@ Timing and latency registers are shadowed. On an update pv_reg raises
 the data path is empty. The read latency must not move under traffic, because
 read beats are matched to their bursts by time alone.
 
+Synthesis
+---------
+
+``make synth`` maps every unit as a design of its own in the OpenROAD flow on
+ASAP7, with the short ABC area script, and times each netlist with OpenSTA at
+the slow (SS) and fast (FF) corners. ``syn/unit.sdc`` constrains every unit
+alike: a 2.5 ns clock and 30% of the period for the logic outside the unit on
+each input and output, so a path from an input to an output has 1 ns. The
+flow's area script does not rebalance logic, so every read-side select over
+queue entries or buffer slots is written as an indexed part-select or a wide
+AND-OR reduction, never as a loop that updates its result one candidate at a
+time, which maps to a chain as long as the loop. Before placement only data
+pins are timed, and wires are not modelled.
+
+========  =======  ==========  ==========  ==========  ==========  ==========================================
+unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at SS
+                               (ps)        (ps)        (ps)
+========  =======  ==========  ==========  ==========  ==========  ==========================================
+pv_port   53,493   7,032       646         0           37          ``rdp_cpl_slot`` to the release FIFO
+pv_msk    40,752   5,588       441         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
+pv_que    83,623   10,492      -52         -110,085    37          ``wdp_word_full`` to ``que_rq_pred``
+pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
+pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
+                                                                   ``rdp_fill_data``
+pv_sch    PV_SCH_ROW
+pv_bnk    PV_BNK_ROW
+pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
+pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
+pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
+pv_pwr    3,113    384         1,057       0           31          ``reg_cfg`` (tREFI) to the sequencer
+pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
+                                                                   transfer acknowledge
+========  =======  ==========  ==========  ==========  ==========  ==========================================
+
+pv_port is instantiated four times, so the units add up to about 620,000
+cells. pv_top has not been mapped as a whole, because that is more than the
+flow maps here in one session. pv_wdp and pv_rdp include eight
+fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
+the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
+selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
+recomputed from the issued command word in front of every timer adder).
+
 Clocks and resets
 -----------------
 
@@ -711,7 +753,8 @@ sch_pre_row                16        row the issued PRE latched its mask for
 
 The readiness stage (cycle 3) classifies every candidate as hit, sector miss,
 row conflict, widening PRE or ACT, and the pick stage (cycle 4) chooses one
-column command, one ACT and one PRE, age-capped first and then oldest.
+column command, one ACT and one PRE, age-capped first, then the high QoS
+class, then oldest.
 Readiness is computed for the bundle two cycles on. It starts from the bank
 state and the ``_ahead`` codes, which leave out the bundles of this cycle and
 the next, and applies the bundle of its own cycle exactly:

@@ -17,24 +17,6 @@ Surviving mutants
 Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Their CI
 results are counted as known.
 
-- ``mutant_2``: the read-entry reservation of pv_que also fires without a
-  read in its entry-write stage. ``top_rq_fill_before_init_s1`` queues reads
-  from four ports before init and checks that all 64 read-queue entries fill.
-  It passes on the product. Its run against the mutant had not finished when
-  this list was written, so the row still names its old test.
-- ``mutant_25``: the reset value of a per-ID flag in pv_port. The new test
-  ``top_id_spread_s1`` keeps more read IDs busy on every port than a port may
-  have in flight, from the first read after reset, and passes on the product.
-  Its run against the mutant had not finished.
-- ``mutant_26``: the QOS register rewritten with bits cleared. The new test
-  ``top_reg_rewrite_s1`` writes every RW register but CTRL with all ones and
-  then with patterns that clear bits, QOS field by field, and passes on the
-  product. Its run against the mutant had not finished.
-- ``mutant_28``: the default rank of the refresh sequencer in pv_pwr, which is
-  the rank the self-refresh exit starts from. The new test
-  ``top_pwr_sr_exit_all_s1`` enters and leaves self-refresh on an idle
-  controller three times and checks that every rank leaves it and serves a
-  read. Neither its product run nor its mutant run had finished.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
@@ -54,18 +36,39 @@ results are counted as known.
   The row stays in the table because a row leaves only when it does not build
   or its line is gone, and it survives every test.
 
+Rows 7, 19 and 24 left the table because their lines are gone (the AR accept
+logic of pv_port and the pick of pv_sch were rewritten, and the loop line of
+row 24 occurs three times in pv_msk). Rows 31 and 35, deliberate bugs for the
+pv_bst and pv_bnk checkers, left for the same reason and were planted again as
+rows 37 and 38.
+
+Missed targets
+--------------
+
+The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
+unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
+logic outside the unit on every input and output. These units miss it, after
+two synthesis runs each:
+
+- pv_que, -52 ps (TNS -110 ns). The worst path runs from ``wdp_word_full``
+  through the coverage check of the read in its entry-write stage to
+  ``que_rq_pred``. That view output feeds readiness in pv_sch in the same
+  cycle, so it is a real path at the top level too. The predicted words that a
+  queued write covers in part are dropped in this stage, which added the depth.
+- pv_sch has no figure. The first run was stopped by the memory limit of the
+  machine during mapping, and the second run did not finish in the session.
+  The pick loop was rewritten so that every winner field is one AND-OR over the
+  112 candidates, but it was not measured after that, and we estimate it at 20
+  to 30 gate levels against a budget of about 9. The pick per previous bank
+  group is not built.
+
+pv_top as a whole has not been synthesized. The units add up to about 620,000
+cells (four pv_port of 53,000 each), far more than the flow maps here in a
+session, so the top-level slack and the paths between units are not measured.
+
 Features not yet built
 ----------------------
 
-- The sector predictor. pv_msk passes the demand mask through, and
-  ``CTRL.PRED_EN`` and the ARUSER signature have no effect.
-- QoS ordering inside pv_sch. QoS is applied at the 4:1 read and write
-  arbiters only, with an age cap on each waiting request.
-- Timing at 400 MHz has not been measured. ``make synth`` on the full design
-  was tried twice: flat, ABC was still mapping when the one-hour limit stopped
-  it, and with the units mapped one by one, ABC took about seven minutes for
-  pv_act alone and the run did not finish in the time left. No slack figure
-  exists yet.
 - The coverage and formal targets that CI takes on once every unit runs at
   the top level, and ``make pnr``, which has not been run.
 
@@ -75,21 +78,32 @@ Weaknesses
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.
-- When two or three read bursts end in one DFI cycle, pv_phy hands the later
-  ones to pv_rdp one or two cycles late, so RVALID can come five or six cycles
-  after the last beat in that case. The idle target is met.
-- A read whose coalescing target is picked in its entry-write cycle is turned
-  back and replayed instead of taking an entry of its own, which costs a few
-  cycles on that read.
-- The pick loop of pv_sch is estimated at about 20 gate levels against a
-  budget of 9, and the per-bank-group parallel pick is not built.
-- A command that the bundle stage of pv_sch drops because it no longer fits
-  wastes its slot. ACT and PRE to a bank wait one extra cycle after any
-  command to that bank, and only one rank can be under the starvation guard at
-  a time.
-- ``bst_col_ahead`` of pv_bst predicts the earliest phase one cycle on
-  rather than two, so the readiness stage sees some column commands later
-  than they become legal. The bundle stage checks the exact rules, so nothing
-  illegal is issued, but a column command can lose a cycle.
-- A single-line read burst is accepted at one every two cycles a port, because
-  ARREADY waits for the split register.
+- The bundle stage of pv_sch still drops a column command that fails the bus
+  or spacing rules of the column command issued in the cycle before, because
+  the pick applies only tCCD from it, not the turnarounds, rank switch or
+  write-to-read. A temporary counter in the unit bench saw 5,080 of 19,852
+  column picks dropped in ``unit_sch_timing_random`` (four ranks, mixed reads
+  and writes) and none in ``unit_sch_sector_act_rate``. The throughput targets
+  are met, but mixed traffic loses column slots.
+- A widening PRE and the ACT of its bank go out in one bundle only when the
+  rank's window has room for eight sectors, because the widened cost is known
+  too late to look up. Otherwise the PRE is dropped and issued later.
+- A read whose demand fits the latched mask widens it for its predicted words
+  only while tRP still holds the ACT back. When tRP runs out on exactly the
+  next cycle, the ACT can wait one cycle.
+- The refresh sequencer issues one PREA per refresh, but a rank whose banks
+  are closed while a bank timer still runs (``bnk_rank_closed`` waits for tRC)
+  gets a PREA that closes nothing, one command cycle.
+- ARREADY of a port depends on the same-cycle grant of the read arbiter in
+  pv_msk, a path from the arbiter to the pin.
+- A port picks the same read ID only every other cycle, so one master that
+  streams one-line reads on a single ID and a single 256-bit R beat per line
+  reaches 25% of 25.6 GB/s. With the full line demanded per one-beat AR the
+  channel runs at 99.9% (``top_perf_one_port_s1``).
+- The return queue of pv_rdp relies on one column command a cycle, which
+  bounds the bursts waiting for the buffer write port at two. An assertion
+  checks it.
+- pv_rdp.v has about 850 lines, past the 600 at which a module is split.
+- The predictor's history records the delivered mask at insertion as the
+  fetched words, so a predicted word that the column command later drops
+  still counts as fetched and is cleared by decay when unused.
