@@ -77,7 +77,8 @@ mutants:
 	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)
 
 mutants-ci:
-	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) --ci
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) --ci \
+	  --jobs $(JOBS)
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

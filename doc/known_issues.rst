@@ -17,6 +17,15 @@ Surviving mutants
 Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Their CI
 results are counted as known.
 
+- ``mutant_2``: the read-entry reservation of pv_que also fires without a
+  read in its entry-write stage. It survives ``unit_que_random_traffic`` and
+  ``top_rq_fill_before_init_s1``, which queues reads from four ports before
+  init and checks that all 64 read-queue entries fill. The reservation it
+  adds is released in the next cycle, and no test has shown an entry lost to
+  it.
+- ``mutant_25``: the reset value of a per-ID flag in pv_port. It survives
+  ``top_id_spread_s1``, which keeps more read IDs busy on every port than a
+  port may have in flight from the first read after reset.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
