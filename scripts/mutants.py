@@ -166,6 +166,10 @@ def run_one(row, args, waived):
             verdict, detail = "PASS", "survived, waived in the table"
         else:
             verdict, detail = "FAIL", "survived"
+        test_log = os.path.join(work, "build", "mutant_test.log")
+        if os.path.exists(test_log):
+            with open(test_log) as handle:
+                output += "".join(handle.readlines()[-40:])
         with open(log + ".out", "w") as handle:
             handle.write(output)
     with open(log, "w") as handle:
