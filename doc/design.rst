@@ -350,7 +350,8 @@ pv_wdp    52,117   8,315       704         0           27          ``que_wm_entr
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
 pv_sch    PV_SCH_ROW
-pv_bnk    PV_BNK_ROW
+pv_bnk    177,775  18,172      -2,266      -3,078,252  44          ``reg_cfg`` (tRP) through the four phases
+                                                                   to ``bnk_rank_closed``
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain

@@ -56,9 +56,18 @@ Missed targets
 
 The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
 unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
-logic outside the unit on every input and output. These units miss it, after
-two synthesis runs each:
+logic outside the unit on every input and output. The design was synthesized
+twice. The first run found pv_rdp at -514 ps and pv_bst at -412 ps, and both
+were fixed for the second. In the second run these units miss the target:
 
+- pv_bnk, -2,266 ps (TNS -3,078 ns, 177,775 cells). Every bank applies the
+  commands of a bundle phase by phase, and each phase adds, compares and
+  takes the maximum of the timers from the timing registers, so the four
+  phases form one chain of about 108 cells from ``reg_cfg`` (tRP) to
+  ``bnk_rank_closed`` and the ACT timers. The bank's timer updates must be
+  computed for all phases in parallel, with the register sums formed a cycle
+  ahead. The first run of pv_bnk was stopped before timing, so this is its
+  only figure.
 - pv_que, -52 ps (TNS -110 ns). The worst path runs from ``wdp_word_full``
   through the coverage check of the read in its entry-write stage to
   ``que_rq_pred``. That view output feeds readiness in pv_sch in the same
@@ -66,6 +75,8 @@ two synthesis runs each:
   queued write covers in part are dropped in this stage, which added the depth.
 - pv_sch has no figure. The first run was stopped by the memory limit of the
   machine during mapping, and the second run did not finish in the session.
+  The unroll limit of the flow's slang front end was raised for it
+  (``SYNTH_SLANG_ARGS`` in ``syn/config.mk``).
   The pick loop was rewritten so that every winner field is one AND-OR over the
   112 candidates, but it was not measured after that, and we estimate it at 20
   to 30 gate levels against a budget of about 9. The pick per previous bank

@@ -72,4 +72,4 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 105.7 against 154.3 cycles, maximum 185 against 223 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | not measured, synthesis did not finish | `make synth` |
+| clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 9 of 12 units meet it. pv_bnk misses by 2,266 ps and pv_que by 52 ps, pv_sch did not finish and pv_top was not mapped whole | `make synth` |
