@@ -2417,6 +2417,7 @@ class pv_tests;
       "pred_decay":            test_pred_decay();
       "pred_off":              test_pred_off();
       "pred_clear":            test_pred_clear();
+      "pred_reset_empty":      test_pred_reset_empty();
       "qos_class":             test_qos_class();
       "perf_one_port":         test_perf_one_port();
       "latency_b2b":           test_latency_b2b();

@@ -238,6 +238,17 @@
   task test_pred_off();   pred_clear_sequence(0); endtask
   task test_pred_clear(); pred_clear_sequence(1); endtask
 
+  // PRED_EN is set from core reset on, so only the reset itself empties the table here
+  task test_pred_reset_empty();
+    bit [7:0] ruser;
+    pred_start(1);
+    pred_step(sig_read(0, addr_of(0, 0, 0, 100, 0), 8'h01, SIG_TRAIN), ruser);
+    void'(expect_ruser("first read after reset, untrained signature", ruser, 8'h01));
+    pred_step(sig_read(1, addr_of(0, 1, 0, 200, 0), 8'h10, SIG_QUIET), ruser);
+    void'(expect_ruser("second untrained signature", ruser, 8'h10));
+    settle(200);
+  endtask
+
   // Reads from a few signatures over a small set of lines, so that lines are followed up while in the history
   function pv_axi_txn pred_rand_read(int port);
     bit [15:0] sigs[4] = '{SIG_TRAIN, 16'h0A0B, 16'hBEEF, 16'h0001};
