@@ -76,9 +76,12 @@ model:
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)
 
+# Each mutant copy verilates and compiles the whole design, so at most six run at once to stay within memory
+MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 6 ] && n=6; echo $$n)
+
 mutants-ci:
 	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) --ci \
-	  --jobs $(JOBS)
+	  --jobs $(MUTANT_JOBS)
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

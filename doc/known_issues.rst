@@ -26,6 +26,13 @@ results are counted as known.
 - ``mutant_25``: the reset value of a per-ID flag in pv_port. It survives
   ``top_id_spread_s1``, which keeps more read IDs busy on every port than a
   port may have in flight from the first read after reset.
+- ``mutant_42``: drawn for the predictor. The reset value of the delivered
+  mask in the history's update stage, which is read only with its valid, so
+  the row reads as equivalent. No proof was run.
+- ``mutant_43``: drawn for the pick. Readiness assumes that an ACT with no
+  latched mask opens no sector instead of eight. By reasoning this only costs
+  cycles, because the bundle stage checks every command against the bank
+  state, and no test measures the lost cycles.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
