@@ -26,6 +26,13 @@ results are counted as known.
 - ``mutant_25``: the reset value of a per-ID flag in pv_port. It survives
   ``top_id_spread_s1``, which keeps more read IDs busy on every port than a
   port may have in flight from the first read after reset.
+- ``mutant_40`` and ``mutant_41``: drawn for the predictor. Row 40 leaves the
+  history full of stale lines while PRED_EN is clear, and row 41 resets the
+  table to all ones. Both survive ``top_pred_rand_s1``, whose PRED_EN stays
+  set from reset. Row 40 is expected to fail the predictor checker in
+  ``top_pred_off_s1`` and row 41 to fail ``top_pred_reset_empty_s1``, but
+  neither run had finished when this list was written, so both rows keep
+  their drawn test and stay out of CI.
 - ``mutant_42``: drawn for the predictor. The reset value of the delivered
   mask in the history's update stage, which is read only with its valid, so
   the row reads as equivalent. No proof was run.
