@@ -349,7 +349,7 @@ pv_que    83,623   10,492      -52         -110,085    37          ``wdp_word_fu
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
-pv_sch    PV_SCH_ROW
+pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
 pv_bnk    177,775  18,172      -2,266      -3,078,252  44          ``reg_cfg`` (tRP) through the four phases
                                                                    to ``bnk_rank_closed``
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
