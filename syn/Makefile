@@ -8,7 +8,7 @@ JOBS   ?= 4
 PLAT    = $(FLOW_HOME)/platforms/asap7
 ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk ABC_AREA=1
 
-.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS))
+.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS)) $(addprefix pnr-,$(UNITS))
 
 synth: synth-units
 	$(MAKE) synth-top
@@ -39,5 +39,20 @@ sta:
 	    PLATFORM_DIR=$(PLAT) SDC_FILE=$(SDC) sta -no_init -exit sta.tcl > $(BUILD)/$(DESIGN)/sta_$$corner.log 2>&1 || exit 1; \
 	done
 
+# LAYOUT
+# pv_top whole does not route within the machine's memory, so every unit is laid out on its own
+# with the unit SDC, one after another. PNR_STAGE stops a large unit early (place, grt or finish).
+PNR_UNITS ?= pv_pwr pv_reg pv_bst pv_phy pv_act pv_msk pv_wdp pv_port pv_bnk pv_que pv_rdp pv_sch
+PNR_STAGE ?= finish
+PNR_CORES ?= 4
+
 pnr: check-flow
-	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 finish
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || true; done
+	sh pnr_report.sh $(BUILD)/pnr $(PNR_UNITS)
+
+$(addprefix pnr-,$(UNITS)): pnr-%: check-flow
+	mkdir -p $(BUILD)/pnr/$*
+	start=$$(date +%s); \
+	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
+	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status

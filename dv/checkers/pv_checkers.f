@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 dv/checkers/pv_port_chk.sv
 dv/checkers/pv_msk_chk.sv
 dv/checkers/pv_pred_chk.sv

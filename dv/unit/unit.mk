@@ -43,7 +43,7 @@ UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIG
 # Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly
 UNIT_FLAGS = --binary --timing --assert --timescale 1ns/1ps -j 2 --unroll-count 8 --x-assign unique \
              --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
-             --x-initial unique $(UNIT_WAIVERS) +incdir+rtl/include
+             --x-initial unique $(UNIT_WAIVERS) +incdir+rtl/include +incdir+dv/checkers
 
 unit_bin = $(UNIT_BUILD)/$(1)/Vtb_$(1)
 
