@@ -1,4 +1,4 @@
-# Post-synthesis timing of one netlist at one corner (SS or FF)
+# Timing of one netlist at one corner (SS or FF), after synthesis or after routing
 set platform $::env(PLATFORM_DIR)
 set corner $::env(CORNER)
 
@@ -12,6 +12,12 @@ read_liberty $platform/lib/NLDM/fakeregfile_64x64.lib
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN)
 read_sdc $::env(SDC_FILE)
+
+# Routed netlist: extracted parasitics and the built clock tree
+if {[info exists ::env(SPEF)]} {
+  read_spef $::env(SPEF)
+  set_propagated_clock [all_clocks]
+}
 
 puts "CORNER $corner"
 report_checks -path_delay max -group_path_count 5 -format end
