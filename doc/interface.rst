@@ -495,6 +495,14 @@ Each bank has an open row, a set of open sectors and a latched mask.
   reset, REF, PREA or self-refresh, it opens all eight.
 - PREA closes every open bank of the rank and clears every latched mask of the
   rank.
+
+A closed bank's latched mask belongs to the row it was latched for. A PRE that
+replaces it for another row is issued only when no queued request of the
+current mode is to the latched row, or when the request for the other row has
+reached the age cap. Two rows that wait on one closed bank therefore never
+trade PREs: starting from row C open, with reads to rows A and B queued before
+the first PRE, the bank sees one PRE for A and, once A has been served, one
+for B. MRW and ZQC are issued only in the init sequence.
 - With ``CTRL.FULLROW`` set, every PRE the controller issues carries 0xFF.
   Bursts stay variable.
 
@@ -660,8 +668,10 @@ Refresh
 ~~~~~~~
 
 Refresh is per rank, all banks, one REF every tREFI on average. With
-``CTRL.REF_EN`` set, a busy rank may postpone up to 8 refreshes and an idle
-rank may pull in up to 8. Independently of that credit, once 8 x tREFI have
+``CTRL.REF_EN`` set, a rank with queued requests postpones its refreshes, up
+to 8, and a rank without queued requests takes the refreshes it owes and pulls
+in up to 8 more. Continuous traffic to a rank therefore reaches the forced
+refresh below. Independently of that credit, once 8 x tREFI have
 passed since a rank's last REF or SRX, the controller blocks the rank,
 precharges it and refreshes it ahead of every request. It has a whole tREFI
 left for that.
@@ -870,6 +880,9 @@ a row-hit read's command on the DFI within     idle controller. With the AR hand
 one port alone streaming one-beat reads of a   refresh excluded. One 256-bit R channel moves
 full line (ARUSER demand 0xFF) keeps the       half a line a cycle, so this measures the
 DRAM data bus at 90% of 25.6 GB/s or more      channel, not the port's R data
+one port alone streaming single-ID reads to    RREADY held high, refresh excluded, for one-beat
+sequential lines returns at least 0.9 R beats  reads (ARLEN 0, ARSIZE 5, derived mask) and for
+per cycle                                      full-line reads (ARLEN 1)
 RVALID within 4 cycles of the last PHY beat    idle controller, ECC correction included. With
                                                the last beat on ``dfi_rddata`` in cycle T,
                                                RVALID is high by cycle T+4. This holds for
