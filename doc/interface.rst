@@ -661,6 +661,7 @@ then sets ``CTRL.INIT``. The sequence is:
 #. Each rank gets a ZQC, and after tZQ ``STATUS.INIT_DONE`` is set.
 
 The order across ranks is free. ``CTRL.INIT`` is ignored once init has started.
+MRW and ZQC are issued only in this sequence.
 CL and CWL reach the device only through init, so software must not change
 them afterwards without a core reset and a new init.
 
