@@ -37,7 +37,7 @@ tb-build: $(TB_BIN)
 # The units' own bound checkers run in every top-level test as well
 $(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_RTL_F) $(TB_RTL) $(wildcard $(TB_CHK_F) dv/checkers/*.sv)
 	mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(TB_FLAGS) -f $(TB_RTL_F) $(TB_CHK) $(TB_SRC)
+	$(VERILATOR) $(TB_FLAGS) -f $(TB_RTL_F) $(TB_CHK) $(TB_SRC) || { rm -f $@; exit 1; }
 
 # One test: make tb-run TEST=smoke SEED=1
 TEST ?= smoke
@@ -45,13 +45,16 @@ SEED ?= 1
 tb-run: $(TB_BIN)
 	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# Every test of the list; each log ends in PASS or FAIL for the summary. A list line is
-# the test, its seed and any plusargs of its own.
-test-top: $(TB_BIN)
+# Every test of the list; each log ends in PASS or FAIL for the summary, a bench that does not
+# build included. A list line is the test, its seed and any plusargs of its own.
+test-top:
+	-@$(MAKE) --no-print-directory tb-build
 	@mkdir -p $(RESULTS); \
 	grep -v '^[[:space:]]*$$' $(TB_LIST) | xargs -P $(JOBS) -L 1 sh -c ' \
-	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; test=$$0; seed=$$1; shift 2; \
-	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
+	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; test=$$0; seed=$$1; shift; \
+	  if [ ! -x $(TB_BIN) ]; then \
+	    echo "top-level testbench did not build" > $$log; echo "FAIL $$tag" | tee -a $$log; \
+	  elif timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
 	       +verilator+rand+reset+2 "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$tag"; \
 	  else \
