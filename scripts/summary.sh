@@ -7,6 +7,9 @@ pass=0
 fail=0
 knownfail=0
 shopt -s nullglob
+
+# A known failure is named at the head of a bullet of the known-issues list, before its colon
+known_names=$(grep -E '^- ``' "$known" 2>/dev/null | sed 's/:.*//' | grep -o '``[A-Za-z0-9_]*``' | tr -d '`')
 logs=("$results"/*.log)
 if [ ${#logs[@]} -eq 0 ]; then
   echo "no test results in $results"
@@ -17,7 +20,7 @@ for log in "${logs[@]}"; do
   name=$(basename "$log" .log)
   if grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     pass=$((pass + 1))
-  elif grep -qF -- "\`\`$name\`\`" "$known" 2>/dev/null; then
+  elif grep -qxF -- "$name" <<< "$known_names"; then
     echo "KNOWN $name"
     knownfail=$((knownfail + 1))
   else
