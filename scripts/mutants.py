@@ -89,6 +89,19 @@ def read_table(path):
         return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
+def row_problem(row):
+    """Names what is wrong with a table row that cannot be run, or returns None."""
+    if None in row or any(row.get(field) is None for field in FIELDS):
+        return "wrong number of fields"
+    if not row["id"].isdigit() or not row["line"].isdigit():
+        return "id or line is not a number"
+    if not re.fullmatch(r"(unit|top)_\w+", row["test"]):
+        return "test is neither unit_<bench>_<test> nor top_<test>_s<seed>"
+    if row["ci"] not in ("yes", "no", "waived"):
+        return "ci is not yes, no or waived"
+    return None
+
+
 def write_table(path, rows):
     with open(path, "w") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
@@ -144,28 +157,44 @@ def apply(row, root):
     return True
 
 
+def verdict_of(output, ident, waived):
+    if "MUTANT-BUILD-ERROR" in output:
+        return "FAIL", "does not build, row to be removed"
+    if "MUTANT-TIMEOUT" in output:
+        return "FAIL", "test ran out of wall-clock time, which is not a kill"
+    if re.search(r"^FAIL (unit|top)_", output, re.M):
+        return "PASS", "killed"
+    if re.search(r"^PASS (unit|top)_", output, re.M):
+        if ident in waived:
+            return "PASS", "survived, waived in the table"
+        return "FAIL", "survived"
+    return "FAIL", "test did not run"
+
+
 def run_one(row, args, waived):
-    work = os.path.join(args.build, f"m{row['id']}")
+    log = os.path.join(args.results, f"mutant_{row['id']}.log")
+    problem = row_problem(row)
+    if problem:
+        with open(log, "w") as handle:
+            handle.write(f"mutant {row['id']} table row not usable: {problem}\nFAIL\n")
+        return row["id"], "FAIL", problem
+
+    work = os.path.abspath(os.path.join(args.build, f"m{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-    log = os.path.join(args.results, f"mutant_{row['id']}.log")
     if not apply(row, work):
         verdict, detail = "FAIL", "line no longer matches the table"
     else:
+        # Every copy shares one object cache. Paths under the copy are hashed as relative ones,
+        # so an unchanged generated file hits whatever folder its copy was built in.
+        env = dict(os.environ, CCACHE_DIR=args.cache, CCACHE_BASEDIR=work, CCACHE_NOHASHDIR="true")
         proc = subprocess.run(
-            ["make", "-C", work, "BUILD=build", "RESULTS=build/results", "JOBS=2",
+            ["make", "-C", work, "BUILD=build", "RESULTS=build/results", f"JOBS={args.build_jobs}",
              f"mutant-test-{row['test']}"],
-            capture_output=True, text=True,
+            capture_output=True, text=True, env=env,
         )
         output = proc.stdout + proc.stderr
-        if "MUTANT-BUILD-ERROR" in output:
-            verdict, detail = "FAIL", "does not build, row to be removed"
-        elif re.search(r"^FAIL", output, re.M):
-            verdict, detail = "PASS", "killed"
-        elif row["id"] in waived:
-            verdict, detail = "PASS", "survived, waived in the table"
-        else:
-            verdict, detail = "FAIL", "survived"
+        verdict, detail = verdict_of(output, row["id"], waived)
         test_log = os.path.join(work, "build", "mutant_test.log")
         if os.path.exists(test_log):
             with open(test_log) as handle:
@@ -181,13 +210,25 @@ def run_one(row, args, waived):
 def run(args):
     rows = read_table(args.table)
     os.makedirs(args.results, exist_ok=True)
-    waived = {row["id"] for row in rows if row["ci"] == "waived"}
-    chosen = [row for row in rows if not args.ci or row["ci"] == "yes"]
+    args.cache = os.path.abspath(args.cache or os.environ.get("CCACHE_DIR") or os.path.join(args.build, "ccache"))
+
+    # The runner's own result stays FAIL unless every chosen row gets a verdict
+    runner_log = os.path.join(args.results, "mutants_runner.log")
+    with open(runner_log, "w") as handle:
+        handle.write("runner did not finish\nFAIL\n")
+
+    waived = {row["id"] for row in rows if row.get("ci") == "waived"}
+    chosen = [row for row in rows if not args.ci or row.get("ci") == "yes" or row_problem(row)]
+
+    # Top-level rows take longest, so they start first
+    chosen.sort(key=lambda row: not str(row.get("test")).startswith("top_"))
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, detail in pool.map(lambda row: run_one(row, args, waived), chosen):
-            print(f"mutant {ident}: {detail}")
+            print(f"mutant {ident}: {detail}", flush=True)
             failed += verdict == "FAIL"
+    with open(runner_log, "w") as handle:
+        handle.write(f"{len(chosen)} rows run, {failed} failed\nPASS\n")
     return 1 if failed else 0
 
 
@@ -205,6 +246,8 @@ def main():
     run_cmd.add_argument("--results", required=True)
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--build-jobs", type=int, default=2)
+    run_cmd.add_argument("--cache")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)

@@ -40,9 +40,11 @@ UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en
 UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
                 -Wno-CASEINCOMPLETE -Wno-PINCONNECTEMPTY
 
-# Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly
+# Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly.
+# The benches share the object cache of the top-level build, which the mutant copies reuse.
+UNIT_OBJCACHE := $(shell command -v ccache 2>/dev/null)
 UNIT_FLAGS = --binary --timing --assert --timescale 1ns/1ps -j 2 --unroll-count 8 --x-assign unique \
-             --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+             --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OBJCACHE=$(UNIT_OBJCACHE)" \
              --x-initial unique $(UNIT_WAIVERS) +incdir+rtl/include +incdir+dv/checkers
 
 unit_bin = $(UNIT_BUILD)/$(1)/Vtb_$(1)
@@ -96,9 +98,12 @@ mutant-test-unit_%:
 	if ! $(MAKE) --no-print-directory $(UNIT_BUILD)/$$tb/Vtb_$$tb > $(UNIT_BUILD)/$$tb/make.log 2>&1; then \
 	  echo MUTANT-BUILD-ERROR; exit 1; \
 	fi; \
-	log=$(UNIT_BUILD)/$$tb/$$test.log; \
-	if timeout $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet \
-	     > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	log=$(BUILD)/mutant_test.log; \
+	timeout -k 10 $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet \
+	  > $$log 2>&1; status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo MUTANT-TIMEOUT; exit 1; \
+	elif [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo "PASS unit_$*"; \
 	else \
 	  echo "FAIL unit_$*"; exit 1; \
