@@ -101,8 +101,12 @@ model:
 	$(MAKE) -C model
 
 # MUTANTS
+# The unmutated benches are built first, so every copy finds the objects of its unchanged files in the cache
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)
+	-$(MAKE) --no-print-directory tb-build
+	-$(MAKE) --no-print-directory -k -j 2 unit-build
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) \
+	  --jobs $(MUTANT_JOBS)
 
 # Each mutant copy verilates and compiles the whole design, so at most six run at once to stay within memory
 MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 6 ] && n=6; echo $$n)
