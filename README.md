@@ -53,11 +53,11 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 
 | command | what it does |
 |---|---|
-| `make ci` | lint, elab and tests side by side, then the mutants of the units whose tests pass, with one summary line |
+| `make ci` | lint, elab and tests side by side, then the CI rows of the mutant table, with one summary line |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make test` | unit and top-level tests under Verilator |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
-| `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis of each unit in the OpenROAD flow and timing at both corners, outside CI |
 
@@ -73,3 +73,81 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 105.7 against 154.3 cycles, maximum 185 against 223 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 9 of 12 units meet it. pv_bnk misses by 2,266 ps and pv_que by 52 ps, pv_sch did not finish and pv_top was not mapped whole | `make synth` |
+
+## Continuous integration
+
+`.ci/run` installs the Debian packages that the checks use (make, g++,
+python3, git, ccache and time), checks that Verilator, slang and Yosys are on
+the path, and runs `make ci`. Every check leaves a log in `build/results` that
+ends in PASS or FAIL, and the run ends with the line `N passed, N failed`. A
+check that cannot run is counted as failed, whether a tool or file is
+missing, a table row does not parse, or a step crashes or times out. Failures
+named at the head of a bullet in `doc/known_issues.rst` are reported as known
+and do not fail the run.
+
+These checks run in CI:
+
+- `make lint` and `make elab`
+- every unit test and every top-level test of `dv/tests/top.list`, as in
+  `make test`
+- the rows of `dv/mutants/mutants.tsv` whose ci column is `yes`, which keep at
+  least one killed row for every unit
+
+These run outside CI:
+
+- `make mutants`, which runs every row of the table. Each top-level row
+  verilates and compiles the whole testbench, so the full table does not fit
+  in the CI time.
+- `make coverage` and `make formal`. Either joins CI as a step with its own
+  log through `make ci CI_MORE="coverage formal"`. Their time in CI has not
+  been measured yet.
+- `make model`, `make synth` and `make pnr`
+
+A mutant row is applied to a copy of the repository. The copy builds only the
+bench of the row's test (the unit bench for a `unit_` test, the top-level
+bench for a `top_` test) and runs that one test. All copies share the compiler
+cache of the unmutated build, so a copy compiles only the generated files
+that its fault changes, unless the fault changes the generated header, when
+every file is compiled again. A build error or a wall-clock time-out fails
+the row and is never a kill. A failure of the testbench's own cycle watchdog
+is a kill.
+
+### CI time
+
+The requirements aim CI at half an hour. We hold `.ci/run` to 90 minutes on
+two cores and 45 minutes on eight, inside the CI limit of 120 minutes. Neither
+has been shown yet.
+
+The last measurement was `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a
+clean clone, on a shared eight-core machine that other jobs kept at a load
+average near 40 with almost no free memory, and it had not finished when the
+figures below were taken. They come from `build/ci_times.txt`, except the
+verilation of the top-level bench, which was read from the process. The
+processor time is the better guide to a machine of our own, because the load
+stretched the wall time several times over.
+
+| stage | wall time | processor time |
+|---|---|---|
+| lint | 42 min | 6.5 min |
+| elab | 14 min | 2.3 min |
+| unit benches, build | not finished after 60 min | |
+| top-level bench, verilation | 45 min | 7.2 min |
+| top-level bench, compile | not finished after 60 min | |
+| unit tests, top-level tests, mutants | not reached | |
+
+The run on eight cores has not been measured.
+
+### Mutant table
+
+CI runs 17 rows of the table: at least one killed row for each of the 14
+units, and rows 2, 11 and 25, which survive and are listed in
+`doc/known_issues.rst`. The other 24 rows run only in `make mutants`.
+
+The whole table has not been run on the current tree. `make mutants JOBS=3`
+was started on 2026-12-21 and stopped while it built the unmutated top-level
+bench, because under the load above it could not finish that day. The nine
+rows whose test is a unit test were then run by the same script with three
+jobs (`scripts/mutants.py run --jobs 3` on a table of those rows). Rows 1, 5,
+8 and 29 were killed and row 16 survived, as listed in the known issues. Rows
+12, 30, 43 and 44 had not finished.
+
