@@ -141,7 +141,7 @@ The run on eight cores has not been measured.
 
 CI runs 17 rows of the table: at least one killed row for each of the 14
 units, and rows 2, 11 and 25, which survive and are listed in
-`doc/known_issues.rst`. The other 24 rows run only in `make mutants`.
+`doc/known_issues.rst`. The other 22 rows run only in `make mutants`.
 
 The whole table has not been run on the current tree. `make mutants JOBS=3`
 was started on 2026-12-21 and stopped while it built the unmutated top-level
