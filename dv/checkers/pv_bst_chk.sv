@@ -15,6 +15,7 @@ module pv_bst_chk (
   `include "pv_regs.vh"
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
+  `include "pv_chk_dfi.svh"
 
   localparam BURSTS = 32;  // bursts kept for the overlap check
   localparam CLASS_W = 1 + PV_RANK_W + PV_BG_W;
@@ -75,15 +76,16 @@ module pv_bst_chk (
     col_bg    = '0;
     col_mask  = '0;
     for (int ph = 0; ph < PV_PHASES; ph++) begin
-      logic [PV_OP_W-1:0] op;
-      op = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W];
-      if (sch_cmd_valid[ph] && ((op == PV_OP_RD) || (op == PV_OP_WR))) begin
+      pv_chk_cmd_t cmd;
+      cmd = pv_chk_decode(sch_cmd_valid[ph], sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W],
+                          sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W]);
+      if (cmd.is_col) begin
         col_count++;
         col_phase = ph;
-        col_write = (op == PV_OP_WR);
-        col_rank  = sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W];
-        col_bg    = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W];
-        col_mask  = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W];
+        col_write = cmd.is_wr;
+        col_rank  = cmd.rank;
+        col_bg    = cmd.bg;
+        col_mask  = cmd.cmask;
       end
     end
     now = PV_PHASES * cycle_q + col_phase;
@@ -253,6 +255,7 @@ module pv_bst_beat_chk (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
+  `include "pv_chk_dfi.svh"
 
   localparam POSITIONS = 4096;  // beat positions kept ahead, past the largest latency
 
@@ -319,21 +322,20 @@ module pv_bst_beat_chk (
 
       // The command of cycle N is on the DFI in cycle N+1, at T = 4(N+1) + phase
       for (int ph = 0; ph < PV_PHASES; ph++) begin
-        logic [PV_DFI_ADDR_W-1:0] word;
-        logic [PV_OP_W-1:0] op;
+        pv_chk_cmd_t cmd;
         int first;
         int beats;
-        word = sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W];
-        op = word[PV_DA_OP_LSB+:PV_OP_W];
-        beats = $countones(word[PV_DA_CMASK_LSB+:PV_MASK_W]);
-        if (sch_cmd_valid[ph] && (op == PV_OP_WR)) begin
+        cmd = pv_chk_decode(sch_cmd_valid[ph], {PV_RANK_W{1'b0}},
+                            sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W]);
+        beats = $countones(cmd.cmask);
+        if (cmd.is_wr) begin
           first = 2 * (PV_PHASES * (cycle_q + 1) + ph + wr_lat);
           for (int beat = 0; beat < beats; beat++) begin
             taken = taken | wr_next[(first+beat)%POSITIONS];
             wr_next[(first+beat)%POSITIONS] = 1'b1;
           end
         end
-        if (sch_cmd_valid[ph] && (op == PV_OP_RD)) begin
+        if (cmd.is_rd) begin
           first = 2 * (PV_PHASES * (cycle_q + 1) + ph + rd_lat);
           for (int beat = 0; beat < beats; beat++) begin
             taken = taken | rd_next[(first+beat)%POSITIONS];
