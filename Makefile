@@ -11,7 +11,7 @@ TOP_F  := rtl/pv_top.f
 RESULTS := $(BUILD)/results
 SUMMARY  = scripts/summary.sh $(RESULTS) doc/known_issues.rst
 
-.PHONY: all ci lint test elab model mutants mutants-ci synth pnr clean summary
+.PHONY: all ci lint test elab formal model mutants mutants-ci synth pnr clean summary
 
 all: lint test elab
 
@@ -67,6 +67,10 @@ mutant-test-top_%:
 	else \
 	  echo "FAIL top_$*"; exit 1; \
 	fi
+
+# UNIT PROOFS
+formal:
+	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal
 
 # ORDERING MODELS, OUTSIDE CI
 model:
