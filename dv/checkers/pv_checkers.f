@@ -15,3 +15,4 @@ dv/checkers/pv_act_chk.sv
 dv/checkers/pv_bst_chk.sv
 dv/checkers/pv_fifo_chk.sv
 dv/checkers/pv_arb_chk.sv
+dv/checkers/pv_secded_chk.sv

@@ -148,6 +148,8 @@ module pv_pred_chk (
   assert property (!other_change);
   a_empty_when_off :
   assert property (!pred_en |=> table_q == '0 && hist_valid == '0);
+  a_empty_after_reset :
+  assert property ($rose(rst_n) |-> table_q == '0 && hist_valid == '0);
 
   // One history line per line address
   a_one_line :
