@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes a whole-module miter of one mutant row against its product module, for a bounded search."""
+"""Writes a whole-module miter of one mutant row against its product module, for a bounded search or a proof."""
 import argparse
 import csv
 import os
@@ -7,11 +7,11 @@ import subprocess
 import sys
 
 SBY = """[options]
-mode bmc
+mode {mode}
 depth {depth}
 
 [engines]
-smtbmc yices
+{engine}
 
 [script]
 read_rtlil miter.il
@@ -37,6 +37,7 @@ def main():
     parser.add_argument("--row", required=True)
     parser.add_argument("--depth", type=int, default=14)
     parser.add_argument("--work", required=True)
+    parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
     args = parser.parse_args()
 
     row = mutant_row(args.table, args.row)
@@ -71,11 +72,16 @@ write_rtlil miter.il
     with open(os.path.join(args.work, "miter.ys"), "w") as handle:
         handle.write(script)
     with open(os.path.join(args.work, "bmc.sby"), "w") as handle:
-        handle.write(SBY.format(depth=args.depth))
+        if args.prove:
+            handle.write(SBY.format(mode="prove", depth=args.depth, engine="abc pdr"))
+        else:
+            handle.write(SBY.format(mode="bmc", depth=args.depth, engine="smtbmc yices"))
     subprocess.run(["yosys", "-q", "miter.ys"], cwd=args.work, check=True)
     proc = subprocess.run(["sby", "-f", "bmc.sby"], cwd=args.work, capture_output=True, text=True)
     summary = [line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line]
     print("\n".join(summary))
+    if args.prove and "DONE (PASS" not in proc.stdout:
+        return 1
     return 0
 
 
