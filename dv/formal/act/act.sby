@@ -12,6 +12,12 @@ abc pdr
 window: read_slang -I include pv_act.v pv_act_prop.sv --top pv_act_prop -G CHECK_SPACING=0
 spacing: read_slang -I include pv_act.v pv_act_prop.sv --top pv_act_prop -G CHECK_WINDOW=0
 prep -top pv_act_prop
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+setundef -anyseq
 
 [files]
 include/pv_cfg.vh ../../../rtl/include/pv_cfg.vh

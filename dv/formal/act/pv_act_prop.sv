@@ -5,7 +5,9 @@ module pv_act_prop #(
 ) (
     clk,
     rst_n,
-    reg_cfg,
+    t_faw,
+    t_rrd_s,
+    t_rrd_l,
     sch_cmd_valid,
     sch_cmd_addr,
     sch_act_valid,
@@ -27,12 +29,35 @@ module pv_act_prop #(
 
   input wire clk;
   input wire rst_n;
-  input wire [PV_CFG_W-1:0] reg_cfg;
+  input wire [PV_T_W-1:0] t_faw;
+  input wire [PV_T_W-1:0] t_rrd_s;
+  input wire [PV_T_W-1:0] t_rrd_l;
   input wire [PV_PHASES-1:0] sch_cmd_valid;
   input wire [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
   input wire sch_act_valid;
   input wire [PV_MASK_W-1:0] sch_act_mask;
   input wire [PV_RANKS-1:0] sch_starve;
+
+  // CONFIGURATION
+  // Timing fields are written only while the scheduler is stopped, so they are held constant.
+  // pv_act reads no other field.
+  reg [PV_T_W-1:0] t_faw_q;
+  reg [PV_T_W-1:0] t_rrd_s_q;
+  reg [PV_T_W-1:0] t_rrd_l_q;
+  reg [PV_CFG_W-1:0] reg_cfg;
+
+  always @(posedge clk) begin
+    t_faw_q   <= t_faw;
+    t_rrd_s_q <= t_rrd_s;
+    t_rrd_l_q <= t_rrd_l;
+  end
+
+  always @(*) begin
+    reg_cfg = {PV_CFG_W{1'b0}};
+    reg_cfg[PV_CFG_TFAW+:PV_T_W] = t_faw;
+    reg_cfg[PV_CFG_TRRD_S+:PV_T_W] = t_rrd_s;
+    reg_cfg[PV_CFG_TRRD_L+:PV_T_W] = t_rrd_l;
+  end
 
   // Every command goes to rank 0. The window of each rank is its own copy of the same logic.
   wire [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank = {(PV_PHASES * PV_RANK_W) {1'b0}};
@@ -69,18 +94,8 @@ module pv_act_prop #(
     if (!started) assume (!rst_n);
   end
 
-  // CONFIGURATION
-  // Timing fields are written only while the scheduler is stopped, so they are held constant.
-  reg [PV_CFG_W-1:0] cfg_q;
-
-  always @(posedge clk) cfg_q <= reg_cfg;
-
-  wire [PV_T_W-1:0] t_faw = reg_cfg[PV_CFG_TFAW+:PV_T_W];
-  wire [PV_T_W-1:0] t_rrd_s = reg_cfg[PV_CFG_TRRD_S+:PV_T_W];
-  wire [PV_T_W-1:0] t_rrd_l = reg_cfg[PV_CFG_TRRD_L+:PV_T_W];
-
   always @(*) begin
-    if (started) assume (reg_cfg == cfg_q);
+    if (started) assume ((t_faw == t_faw_q) && (t_rrd_s == t_rrd_s_q) && (t_rrd_l == t_rrd_l_q));
     assume ((t_faw != {PV_T_W{1'b0}}) && (t_faw <= FAW_MAX));
     assume ((t_rrd_s <= RRD_MAX) && (t_rrd_l <= RRD_MAX));
   end
