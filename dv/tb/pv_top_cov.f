@@ -1,0 +1,2 @@
+-f dv/checkers/pv_checkers.f
+dv/tb/pv_top_cov.sv
