@@ -48,6 +48,7 @@ elab:
 # TESTS
 include dv/tests.mk
 include dv/unit/unit.mk
+include dv/coverage.mk
 
 test: test-unit test-top
 	$(SUMMARY)

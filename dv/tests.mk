@@ -45,6 +45,9 @@ SEED ?= 1
 tb-run: $(TB_BIN)
 	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# A coverage run names one data file per test
+TB_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/$$tag.dat)
+
 # Every test of the list; each log ends in PASS or FAIL for the summary. A list line is
 # the test, its seed and any plusargs of its own.
 test-top: $(TB_BIN)
@@ -52,7 +55,7 @@ test-top: $(TB_BIN)
 	grep -v '^[[:space:]]*$$' $(TB_LIST) | xargs -P $(JOBS) -L 1 sh -c ' \
 	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; test=$$0; seed=$$1; shift 2; \
 	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	       +verilator+rand+reset+2 $(TB_COV_ARGS) "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$tag"; \
 	  else \
 	    echo "FAIL $$tag" | tee -a $$log; \

@@ -75,6 +75,9 @@ unit-build.%:
 	@$(MAKE) --no-print-directory $(call unit_bin,$*) > $(UNIT_BUILD)/$*/make.log 2>&1 \
 	  && echo "built tb_$*" || { echo "build of tb_$* failed"; exit 1; }
 
+# A coverage run names one data file per test
+UNIT_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/unit_$${tb}_$$test.dat)
+
 # Every test leaves a log ending in PASS or FAIL, a build failure included
 unit-run.%:
 	@tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
@@ -82,7 +85,7 @@ unit-run.%:
 	if [ ! -x $$bin ]; then \
 	  { echo "build of tb_$$tb failed"; cat $(UNIT_BUILD)/$$tb/make.log 2>/dev/null; echo FAIL; } > $$log; \
 	  echo "FAIL unit_$${tb}_$$test"; \
-	elif timeout $(UNIT_TIMEOUT) $$bin +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet > $$log 2>&1 \
+	elif timeout $(UNIT_TIMEOUT) $$bin +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet $(UNIT_COV_ARGS) > $$log 2>&1 \
 	     && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo PASS >> $$log; echo "PASS unit_$${tb}_$$test"; \
 	else \
