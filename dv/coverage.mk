@@ -22,7 +22,7 @@ coverage:
 	-$(COV_MAKE) -j $(JOBS) $(UNIT_RUNS) | tee $(COV_BUILD)/unit_summary.txt
 	-$(COV_MAKE) test-top
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/coverage.dat $(COV_BUILD)/dat/*.dat
-	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate $(COV_BUILD)/coverage.dat > /dev/null
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate --annotate-all --annotate-min 1 $(COV_BUILD)/coverage.dat > /dev/null
 	status=0; \
 	python3 scripts/coverage.py $(COV_BUILD)/coverage.dat $(COV_BUILD)/annotate $(TB_RTL_F) \
 	  dv/coverage_waivers.txt || status=1; \

@@ -85,7 +85,7 @@ for number, line in enumerate(open(dat_path, encoding="latin-1"), 1):
         continue
     points[key] = max(points[key], int(match.group(2)))
 
-line_hit = defaultdict(dict)      # file, line: every point on it hit
+line_hit = defaultdict(dict)      # file, line: every point spanning it hit
 arm_total = defaultdict(int)
 arm_hit = defaultdict(int)
 bins = {}
@@ -95,9 +95,8 @@ for key, count in points.items():
             bins[key[1]] = count
         continue
     kind, path, first, column, comment, span = key
-    if kind == "line":
-        for source_line in spans(span):
-            line_hit[path][source_line] = line_hit[path].get(source_line, True) and count > 0
+    for source_line in spans(span):
+        line_hit[path][source_line] = line_hit[path].get(source_line, True) and count > 0
     if comment in ARMS and int(first) not in waived_lines[path]:
         arm_total[path] += 1
         arm_hit[path] += count > 0
@@ -108,7 +107,7 @@ uncovered = {}
 for path in rtl_files:
     if not line_hit.get(path):
         errors.append(f"{path} has no coverage points")
-    annotated = os.path.join(annotate_dir, path)
+    annotated = os.path.join(annotate_dir, os.path.basename(path))
     if not os.path.exists(annotated):
         errors.append(f"{annotated} is missing")
         source = []

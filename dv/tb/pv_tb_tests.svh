@@ -2347,6 +2347,7 @@ class pv_tests;
   endtask
 
 `include "pv_tb_tests_feat.svh"
+`include "pv_tb_tests_cov.svh"
 
   task run_test(input string name);
     case (name)
@@ -2427,7 +2428,7 @@ class pv_tests;
       "id_spread":             test_id_spread();
       "pwr_ref_rotation":      test_pwr_ref_rotation();
       "pwr_sr_exit_all":       test_pwr_sr_exit_all();
-      default: tb_fail("test", $sformatf("no test named %s", name));
+      default: run_cov_test(name);
     endcase
   endtask
 endclass
