@@ -5,7 +5,9 @@ COV_BUILD      ?= $(BUILD)/cov
 COV_BUILD_JOBS ?= $(JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
 
-COV_MAKE = $(MAKE) --no-print-directory VERILATOR="$(VERILATOR) --coverage-line --coverage-user" \
+# Instrumented code makes the default compile units, one a build job, of the top-level bench large
+# enough to be killed for memory on a shared machine, so it is compiled in 16 smaller ones
+COV_MAKE = $(MAKE) --no-print-directory VERILATOR="$(VERILATOR) --coverage-line --coverage-user --output-groups 16" \
            RESULTS=$(COV_BUILD)/results COV_DAT=$(abspath $(COV_BUILD))/dat \
            TB_BUILD=$(COV_BUILD)/tb TB_CHK_F=dv/tb/pv_top_cov.f UNIT_BUILD=$(COV_BUILD)/unit
 
