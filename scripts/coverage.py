@@ -6,7 +6,7 @@ import sys
 from collections import defaultdict
 
 UNITS = ["pv_port", "pv_msk", "pv_que", "pv_wdp", "pv_rdp", "pv_sch", "pv_bnk", "pv_act",
-         "pv_bst", "pv_phy", "pv_pwr", "pv_reg", "pv_top", "common"]
+         "pv_bst", "pv_phy", "pv_pwr", "pv_reg", "common"]
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 LINE_TARGET = 90.0        # lines and branches of the whole RTL, from the requirements
 UNIT_LINE_TARGET = 95.0   # lines of each unit, from the test plan
@@ -44,12 +44,12 @@ for line in open(file_list):
     line = line.strip()
     if line and not line.startswith("+"):
         rtl_files.append(os.path.normpath(line))
-        if unit_of(rtl_files[-1]) is None:
-            errors.append(f"{line} belongs to no unit")
 
-# WAIVERS: "line <file> <first>[-<last>] <reason>" or "bin <covergroup bin> <reason>"
+# WAIVERS: "line <file> <first>[-<last>] <reason>", "bin <covergroup bin> <reason>" or
+# "file <file> <reason>" for a file without statements
 waived_lines = defaultdict(dict)
 waived_bins = {}
+waived_files = {}
 for number, line in enumerate(open(waiver_path), 1):
     fields = line.split(None, 3)
     if not fields or line.startswith("#"):
@@ -57,8 +57,8 @@ for number, line in enumerate(open(waiver_path), 1):
     if fields[0] == "line" and len(fields) == 4:
         for source_line in spans(fields[2]):
             waived_lines[fields[1]][source_line] = fields[3].strip()
-    elif fields[0] == "bin" and len(fields) >= 3:
-        waived_bins[fields[1]] = line.split(None, 2)[2].strip()
+    elif fields[0] in ("bin", "file") and len(fields) >= 3:
+        (waived_bins if fields[0] == "bin" else waived_files)[fields[1]] = line.split(None, 2)[2].strip()
     else:
         errors.append(f"{waiver_path}:{number} not understood")
 
@@ -105,8 +105,15 @@ for key, count in points.items():
 table = {unit: [0, 0, 0, 0] for unit in UNITS}
 uncovered = {}
 for path in rtl_files:
+    if path in waived_files:
+        if line_hit.get(path):
+            errors.append(f"{path} is waived as a file without statements but has coverage points")
+        continue
     if not line_hit.get(path):
         errors.append(f"{path} has no coverage points")
+    if unit_of(path) is None:
+        errors.append(f"{path} belongs to no unit")
+        continue
     annotated = os.path.join(annotate_dir, os.path.basename(path))
     if not os.path.exists(annotated):
         errors.append(f"{annotated} is missing")
@@ -147,14 +154,16 @@ if percent(total[0], total[1]) < LINE_TARGET or percent(total[2], total[3]) < LI
 
 print("\nUNCOVERED LINES")
 for path in rtl_files:
-    runs, source = uncovered[path]
+    runs, source = uncovered.get(path, ([], []))
     for first, last in runs:
         text = source[first - 1].strip() if first <= len(source) else ""
         text = re.sub(r"^[%~ ]?\d+\s*", "", text)
         where = f"{first}" if first == last else f"{first}-{last}"
         print(f"{path}:{where}  {text[:70]}")
 
-print("\nWAIVED LINES")
+print("\nWAIVED FILES AND LINES")
+for path, reason in waived_files.items():
+    print(f"{path}  {reason}")
 for path, lines in waived_lines.items():
     for first, last in groups(lines):
         print(f"{path}:{first}-{last}  {lines[first]}")
