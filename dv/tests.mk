@@ -45,6 +45,9 @@ SEED ?= 1
 tb-run: $(TB_BIN)
 	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# A coverage run names one data file per test
+TB_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/$$tag.dat)
+
 # Every test of the list; each log ends in PASS or FAIL for the summary, a bench that does not
 # build included. A list line is the test, its seed and any plusargs of its own.
 test-top:
@@ -55,7 +58,7 @@ test-top:
 	  if [ ! -x $(TB_BIN) ]; then \
 	    echo "top-level testbench did not build" > $$log; echo "FAIL $$tag" | tee -a $$log; \
 	  elif timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	       +verilator+rand+reset+2 $(TB_COV_ARGS) "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$tag"; \
 	  else \
 	    echo "FAIL $$tag" | tee -a $$log; \
