@@ -65,6 +65,9 @@ class pv_dev_model;
   int     act_log_bank[$];
   bit [7:0] act_log_sectors[$];
   int     bank_pre_count[64];   // PRE and PREA, whether or not the bank was open
+  bit     act_unused[64];       // opened by an ACT that no column command has used yet
+  int     act_repeat_count;     // ACTs to a bank whose previous ACT was never used
+  longint ref_gap_max[4];       // longest REF or SRX to REF or SRE interval seen, in nCK
   longint last_rd_cycle;
   longint last_cmd_cycle[4];
 
@@ -81,6 +84,7 @@ class pv_dev_model;
     for (int b = 0; b < 64; b++) begin
       bank_open[b] = 0;
       bank_latch_valid[b] = 0;
+      act_unused[b] = 0;
       t_act[b] = -100000; t_pre[b] = -100000; t_rd[b] = -100000; t_pre_ok_wr[b] = -100000;
     end
     for (int r = 0; r < 4; r++) begin
@@ -291,6 +295,7 @@ class pv_dev_model;
   endfunction
 
   function void check_gap(int rank, longint t);
+    if (ref_armed[rank] && t - last_ref[rank] > ref_gap_max[rank]) ref_gap_max[rank] = t - last_ref[rank];
     if (ref_armed[rank] && check_refresh && tm.ref_en && t - last_ref[rank] > 9 * tm.trefi)
       violation("tREFI_GAP", $sformatf("rank %0d refreshed at %0d after %0d", rank, last_ref[rank], t));
   endfunction
@@ -299,6 +304,8 @@ class pv_dev_model;
     int cost = bank_latch_valid[b] ? popcount8(bank_latch[b]) : 8;
     int window = cost;
     if (bank_open[b]) violation("ACT_OPEN", $sformatf("ACT to open %s", where(b)));
+    if (act_unused[b]) act_repeat_count++;
+    act_unused[b] = 1;
     if (t - t_pre[b] < tm.trp) violation("tRP", $sformatf("ACT at %0d, PRE at %0d, %s", t, t_pre[b], where(b)));
     if (t - t_act[b] < tm.trc) violation("tRC", $sformatf("ACT at %0d, ACT at %0d, %s", t, t_act[b], where(b)));
     for (int g = 0; g < 4; g++) begin
@@ -350,6 +357,7 @@ class pv_dev_model;
     int k = 0;
     string op = is_read ? "RD" : "WR";
     if (n == 0) violation("EMPTY_MASK", $sformatf("%s with no words, %s", op, where(b)));
+    act_unused[b] = 0;
     if (!bank_open[b]) violation("BANK_CLOSED", $sformatf("%s to closed %s", op, where(b)));
     else begin
       if (t - t_act[b] < tm.trcd) violation("tRCD", $sformatf("%s at %0d, ACT at %0d, %s", op, t, t_act[b], where(b)));

@@ -192,6 +192,7 @@ class pv_scoreboard;
   longint      last_progress;
   longint      phy_window_lo = -1;
   longint      phy_window_hi = -1;
+  bit          exact_delivery;        // PRED_EN and COAL_EN are clear, so RUSER is the demand
 
   // Read lines per line address, and how far the PHY error and burst logs have been read
   pv_read_line read_lines[bit [28:0]][$];
@@ -339,6 +340,9 @@ class pv_scoreboard;
       line_left[port] = txn.group_beats[group];
       if ((ruser & txn.group_demand[group]) != txn.group_demand[group])
         tb_fail("scoreboard", $sformatf("port %0d RUSER %02x misses demand %02x, %s", port, ruser, txn.group_demand[group], txn.describe()));
+      else if (exact_delivery && ruser != txn.group_demand[group])
+        tb_fail("scoreboard", $sformatf("port %0d RUSER %02x is not the demand %02x with PRED_EN and COAL_EN clear, %s",
+                                        port, ruser, txn.group_demand[group], txn.describe()));
     end else if (ruser != txn.group_ruser[group]) begin
       tb_fail("scoreboard", $sformatf("port %0d RUSER changed within a line, %02x then %02x", port, txn.group_ruser[group], ruser));
     end
