@@ -2347,6 +2347,7 @@ class pv_tests;
   endtask
 
 `include "pv_tb_tests_feat.svh"
+`include "pv_tb_tests_sched.svh"
 
   task run_test(input string name);
     case (name)
@@ -2427,6 +2428,18 @@ class pv_tests;
       "id_spread":             test_id_spread();
       "pwr_ref_rotation":      test_pwr_ref_rotation();
       "pwr_sr_exit_all":       test_pwr_sr_exit_all();
+      "mix_util":              test_mix_util();
+      "port_rate_beat":        test_port_rate_beat();
+      "port_rate_line":        test_port_rate_line();
+      "act_once":              test_act_once();
+      "ref_force_hit":         test_ref_force_hit();
+      "sr_under_hits":         test_sr_under_hits();
+      "pre_trade":             test_pre_trade();
+      "pred_ue":               test_pred_ue();
+      "coal_ue_partner":       test_coal_ue_partner();
+      "coal_pred_join":        test_coal_pred_join();
+      "race_ref_dense":        test_race_ref_dense();
+      "race_sr_queued":        test_race_sr_queued();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase
   endtask
