@@ -68,6 +68,7 @@ class pv_dev_model;
   bit     act_unused[64];       // opened by an ACT that no column command has used yet
   int     act_repeat_count;     // ACTs to a bank whose previous ACT was never used
   longint ref_gap_max[4];       // longest REF or SRX to REF or SRE interval seen, in nCK
+  longint ref_times[4][$];
   longint last_rd_cycle;
   longint last_cmd_cycle[4];
 
@@ -236,6 +237,7 @@ class pv_dev_model;
         last_ref[rank] = t;
         ref_armed[rank] = 1;
         ref_count[rank]++;
+        ref_times[rank].push_back(t);
       end
       PV_OP_MRW: begin
         int index = address[PV_DA_MRA_LSB+:PV_DA_MRA_W];

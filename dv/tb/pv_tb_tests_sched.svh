@@ -182,12 +182,33 @@
     settle(500);
   endtask
 
-  // A short tREFI lets the postponed refreshes of a busy rank run out, so the forced refresh lands in
-  // the middle of the row-hit stream. With tREFI 160 the forced refresh is due 1280 nCK after the last.
+  // REF intervals of a rank with both ends in [from, to), in nCK, and how many reached 8 x tREFI
+  function int ref_intervals(int rank, longint from, longint to, output int forced, output longint longest);
+    int count = 0;
+    forced = 0;
+    longest = 0;
+    for (int i = 1; i < dev.ref_times[rank].size(); i++)
+      if (dev.ref_times[rank][i-1] >= 4 * from && dev.ref_times[rank][i] < 4 * to) begin
+        longint gap = dev.ref_times[rank][i] - dev.ref_times[rank][i-1];
+        count++;
+        if (gap >= 8 * tm.trefi) forced++;
+        if (gap > longest) longest = gap;
+      end
+    return count;
+  endfunction
+
+  // Row hits stream to rank 0 at a short tREFI, so the forced refresh lands among picked RDs.
+  // In the first part the rank idles between bursts of traffic and pulls refreshes in, so each burst
+  // runs into the forced refresh whatever the postponement does. In the second part the traffic is
+  // continuous, and a rank with queued requests must postpone until the forced refresh.
   task test_ref_force_hit();
     int slverr_before;
     int poison_before;
-    int refs;
+    int forced;
+    int intervals;
+    int rounds_forced = 0;
+    longint longest;
+    longint t_start;
     tm.trefi = 160;
     tm.trfc = 24;
     tm.txs = 32;
@@ -198,22 +219,45 @@
     hit_preload(0, 300);
     slverr_before = sb.slverr_beats;
     poison_before = dev.poison_reads;
-    refs = dev.ref_count[0];
-    dev.ref_gap_max[0] = 0;
+
+    // Idle long enough to pull in 8 refreshes but short of 8 x tREFI (320 cycles), then traffic
+    for (int round = 0; round < 12; round++) begin
+      longint t_round;
+      repeat (120 + 7 * round) @(posedge vif.clk);
+      t_round = now_cycle;
+      feed_on = 1;
+      fork
+        hit_stream(0, 300);
+      join_none
+      repeat (700) @(posedge vif.clk);
+      feed_on = 0;
+      wait_idle();
+      foreach (dev.ref_times[0][i])
+        if (i > 0 && dev.ref_times[0][i] >= 4 * t_round && dev.ref_times[0][i] < 4 * now_cycle &&
+            dev.ref_times[0][i] - dev.ref_times[0][i-1] >= 8 * tm.trefi) begin
+          rounds_forced++;
+          break;
+        end
+    end
+    $display("MEASURE ref_force_hit idle then traffic: %0d of 12 rounds reached a forced refresh under row hits", rounds_forced);
+    if (rounds_forced == 0) tb_fail("test", "no round reached 8 x tREFI, so the forced refresh under row hits was not exercised");
+
+    // Continuous traffic
+    t_start = now_cycle;
     feed_on = 1;
     fork
       hit_stream(0, 300);
     join_none
     repeat (12000) @(posedge vif.clk);
     feed_on = 0;
+    intervals = ref_intervals(0, t_start + 500, now_cycle, forced, longest);
     wait_idle();
-    refs = dev.ref_count[0] - refs;
-    $display("MEASURE ref_force_hit rank 0: %0d REFs under row hits, longest REF interval %0d nCK = %0.2f x tREFI (limit 9), %0d SLVERR beats",
-             refs, dev.ref_gap_max[0], real'(dev.ref_gap_max[0]) / real'(tm.trefi), sb.slverr_beats - slverr_before);
-    if (refs == 0) tb_fail("test", "no REF to rank 0 under traffic");
-    if (dev.ref_gap_max[0] < 8 * tm.trefi)
-      tb_fail("test", $sformatf("no refresh interval reached 8 x tREFI, so the forced refresh was not exercised (longest %0d nCK)",
-                                dev.ref_gap_max[0]));
+    $display("MEASURE ref_force_hit continuous row hits: %0d REF intervals, %0d of them at least 8 x tREFI, longest %0.2f x tREFI (limit 9), %0d SLVERR beats",
+             intervals, forced, real'(longest) / real'(tm.trefi), sb.slverr_beats - slverr_before);
+    if (intervals == 0) tb_fail("test", "no REF to rank 0 under continuous traffic");
+    if (forced == 0)
+      tb_fail("test", $sformatf("%0d REF intervals under continuous traffic and none reached 8 x tREFI, so refreshes were not postponed",
+                                intervals));
     if (sb.slverr_beats != slverr_before) tb_fail("test", $sformatf("%0d SLVERR beats under row hits", sb.slverr_beats - slverr_before));
     if (dev.poison_reads != poison_before) tb_fail("test", "a RD reached a closed sector");
     settle();
