@@ -214,3 +214,71 @@ cases. Each held for the plan and was settled as shown.
        Otherwise it is kept as a normal write and its still-partial words are
        stored poisoned.
      - ``top_rev2_scrub_phyerr_s1`` (fails, scrub not built)
+
+Review of the scheduler, bank-state and read-return rework
+----------------------------------------------------------
+
+One reviewer read the requirements and the reworked plan (readiness from
+per-entry bank status, bus rules carried in the pick feedback, the predictor,
+the QoS class and the area budgets) and found five cases. The pick per
+previous bank group of item 13 of the plan review was withdrawn in this
+rework, because at 112 candidates it multiplies the pick's area by sixteen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Pick N takes an entry's ACT, which issues in N+1. Readiness for pick
+       N+2 is computed in N+1 from a status that lacks that ACT, so the entry
+       is picked again and dropped, and a rank gets one ACT per 8 nCK instead
+       of the 6 the activation target needs. Updating the status at the pick
+       instead leaves a refused ACT's entry marked open.
+     - high
+     - Readiness computed in N+1 applies the bundle issued in N+1, and only
+       issued commands update the entry status.
+     - ``top_perf_act_s1``, ``top_act_once_s1``
+   * - 2
+     - A row-hit RD is picked for a rank, and in the next cycle pv_pwr reaches
+       the postponement limit and puts PREA in phase 0 of the same bundle. The
+       RD finds its bank closed and returns poison with SLVERR. SRE races the
+       same way.
+     - high
+     - pv_pwr claims a rank at least the pick-to-issue depth before its first
+       command, and pv_sch picks nothing for a claimed rank.
+     - ``top_ref_force_hit_s1`` (fails, no postponement under traffic),
+       ``top_sr_under_hits_s1``, ``top_race_ref_dense_s1`` and ``_s2``,
+       ``top_race_sr_queued_s1`` and ``_s2``
+   * - 3
+     - A read demands word 0 and the predicted word 3 is uncorrectable. The
+       beat returns OKAY with word 3 in RUSER, and the master keeps corrupt
+       data.
+     - high
+     - A bad word outside a response's demand is cleared from its delivered
+       mask and raises no SLVERR.
+     - ``top_pred_ue_s1``, ``top_coal_ue_partner_s1``
+   * - 4
+     - A read demands word 0 with word 1 predicted and hits a row open in
+       sector 0 only. A second read demands word 1 and joins it. Word 1 is
+       already in the combined mask, so nothing widens, and the RD moves only
+       the open word 0. The second read never gets its demand word.
+     - high
+     - A join adds the new read's demand words to the entry's demand mask and
+       its predicted words to the predicted mask, and predictions are no
+       longer ORed into the demand mask.
+     - ``top_coal_pred_join_s1``
+   * - 5
+     - A closed bank holds a latch for one row. A request to another row is
+       not covered and sends a PRE that replaces the latch, the first request
+       sends one back, and the two alternate, wasting PRE slots and delaying
+       the ACT.
+     - medium
+     - A latch belongs to its row. A request to another row replaces it only
+       when no queued request of the current mode is to the latched row, or
+       at the age cap.
+     - ``top_pre_trade_s1``

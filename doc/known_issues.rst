@@ -9,7 +9,16 @@ known, so it does not fail CI.
 Failing tests
 -------------
 
-None at present.
+- ``top_port_rate_beat_s1``: one port streaming single-ID one-beat reads
+  (ARLEN 0, ARSIZE 5) to sequential lines returns 0.50 R beats per cycle
+  against the 0.9 of the targets table, because an AR is accepted only every
+  other cycle. The same stream of two-beat full-line reads reaches 1.00
+  (``top_port_rate_line_s1``).
+- ``top_ref_force_hit_s1``: under continuous row hits to rank 0 at tREFI 160,
+  every REF interval is 1.0 x tREFI, so refreshes are not postponed as
+  "Refresh" requires for a rank with queued requests. The forced refresh
+  itself is reached after idle periods and meets row hits without SLVERR or
+  poison.
 
 Surviving mutants
 -----------------
