@@ -61,39 +61,117 @@ module pv_bnk (
   output reg [PV_RANKS-1:0] bnk_rank_closed;
   output reg [PV_RANKS-1:0] bnk_rank_prea_ok;
 
-  // TIMING FIELDS
-  wire    [    PV_T_W-1:0] cfg_trcd = reg_cfg[PV_CFG_TRCD+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_trp = reg_cfg[PV_CFG_TRP+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_tras = reg_cfg[PV_CFG_TRAS+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_trc = reg_cfg[PV_CFG_TRC+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_trtp = reg_cfg[PV_CFG_TRTP+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_twr = reg_cfg[PV_CFG_TWR+:PV_T_W];
-  wire    [    PV_T_W-1:0] cfg_cwl = reg_cfg[PV_CFG_CWL+:PV_T_W];
+  localparam CLOCKS_W = 2;  // burst clocks less one, 1 to 4 clocks
+  localparam WR_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
+  localparam COL_KEYS = PV_PHASES + WR_KEYS;  // RD by phase, then WR by key
+  localparam RANK_BANKS = PV_BANKS / PV_RANKS;
 
-  // BUNDLE DECODE
-  reg     [ PV_PHASES-1:0] cmd_act;
-  reg     [ PV_PHASES-1:0] cmd_pre;
-  reg     [ PV_PHASES-1:0] cmd_rd;
-  reg     [ PV_PHASES-1:0] cmd_wr;
-  reg     [ PV_PHASES-1:0] cmd_prea;
-  reg     [ PV_PHASES-1:0] cmd_clear;
-  reg     [ PV_BANK_W-1:0] cmd_bank                                [PV_PHASES];
-  reg     [ PV_RANK_W-1:0] cmd_rank                                [PV_PHASES];
-  reg     [  PV_ROW_W-1:0] cmd_row                                 [PV_PHASES];
-  reg     [ PV_MASK_W-1:0] cmd_pmask                               [PV_PHASES];
-  reg     [PV_TIMER_W-1:0] load_rcd                                [PV_PHASES];
-  reg     [PV_TIMER_W-1:0] load_ras                                [PV_PHASES];
-  reg     [PV_TIMER_W-1:0] load_rc                                 [PV_PHASES];
-  reg     [PV_TIMER_W-1:0] load_rp                                 [PV_PHASES];
-  reg     [PV_TIMER_W-1:0] load_col_pre                            [PV_PHASES];
-  reg     [   PV_OP_W-1:0] cmd_op;
-  reg     [ PV_MASK_W-1:0] cmd_cmask;
-  integer                  ph;
+  // TIMING FIELDS
+  wire [PV_TIMER_W-1:0] cfg_trcd = {2'b00, reg_cfg[PV_CFG_TRCD+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trp = {2'b00, reg_cfg[PV_CFG_TRP+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tras = {2'b00, reg_cfg[PV_CFG_TRAS+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trc = {2'b00, reg_cfg[PV_CFG_TRC+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtp = {2'b00, reg_cfg[PV_CFG_TRTP+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twr = {2'b00, reg_cfg[PV_CFG_TWR+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_cwl = {2'b00, reg_cfg[PV_CFG_CWL+:PV_T_W]};
+
+  // LOAD TABLES
+  // A command at phase p sets its timer to p + t, which reads p + t - 4 a cycle later. Every
+  // table holds that stepped value per phase, summed a cycle ahead of its use. The timing
+  // registers change only in a shadow update, when nothing issues, so no command meets a
+  // stale entry.
+  reg [PV_TIMER_W-1:0] rcd_table_q[PV_PHASES];
+  reg [PV_TIMER_W-1:0] ras_table_q[PV_PHASES];
+  reg [PV_TIMER_W-1:0] rc_table_q[PV_PHASES];
+  reg [PV_TIMER_W-1:0] rp_table_q[PV_PHASES];
+  reg [PV_TIMER_W-1:0] col_table_q[COL_KEYS];  // column to PRE
+
+  reg [PV_TIMER_W-1:0] rcd_table_d[PV_PHASES];
+  reg [PV_TIMER_W-1:0] ras_table_d[PV_PHASES];
+  reg [PV_TIMER_W-1:0] rc_table_d[PV_PHASES];
+  reg [PV_TIMER_W-1:0] rp_table_d[PV_PHASES];
+  reg [PV_TIMER_W-1:0] col_table_d[COL_KEYS];
+
+  reg [PV_TIMER_W-1:0] key_phase;
+  reg [PV_TIMER_W-1:0] key_clocks;
+  integer key;
+
+  always @(*) begin
+    for (key = 0; key < PV_PHASES; key = key + 1) begin
+      key_phase = key[PV_TIMER_W-1:0];
+      rcd_table_d[key] = timer_step(key_phase + cfg_trcd);
+      ras_table_d[key] = timer_step(key_phase + cfg_tras);
+      rc_table_d[key] = timer_step(key_phase + cfg_trc);
+      rp_table_d[key] = timer_step(key_phase + cfg_trp);
+      col_table_d[key] = timer_step(key_phase + cfg_trtp);
+    end
+    for (key = 0; key < WR_KEYS; key = key + 1) begin
+      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key[CLOCKS_W+:PV_PHASE_W]};
+      key_clocks = {{(PV_TIMER_W - CLOCKS_W) {1'b0}}, key[0+:CLOCKS_W]} + 1'b1;
+      col_table_d[PV_PHASES+key] = timer_step(key_phase + cfg_cwl + key_clocks + cfg_twr);
+    end
+  end
+
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < PV_PHASES; entry = entry + 1) begin
+        rcd_table_q[entry] <= {PV_TIMER_W{1'b0}};
+        ras_table_q[entry] <= {PV_TIMER_W{1'b0}};
+        rc_table_q[entry]  <= {PV_TIMER_W{1'b0}};
+        rp_table_q[entry]  <= {PV_TIMER_W{1'b0}};
+      end
+      for (entry = 0; entry < COL_KEYS; entry = entry + 1) begin
+        col_table_q[entry] <= {PV_TIMER_W{1'b0}};
+      end
+    end else begin
+      for (entry = 0; entry < PV_PHASES; entry = entry + 1) begin
+        rcd_table_q[entry] <= rcd_table_d[entry];
+        ras_table_q[entry] <= ras_table_d[entry];
+        rc_table_q[entry]  <= rc_table_d[entry];
+        rp_table_q[entry]  <= rp_table_d[entry];
+      end
+      for (entry = 0; entry < COL_KEYS; entry = entry + 1) begin
+        col_table_q[entry] <= col_table_d[entry];
+      end
+    end
+  end
+
+  // Table key of a burst, ceil(popcount / 2) - 1
+  function automatic [CLOCKS_W-1:0] burst_key;
+    input [PV_MASK_W-1:0] mask;
+    reg [3:0] beats;
+    // The key is bits 2:1 of the count less one. A zero mask wraps to the longest burst.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [3:0] less_one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      beats = (({3'd0, mask[0]} + {3'd0, mask[1]}) + ({3'd0, mask[2]} + {3'd0, mask[3]})) +
+          (({3'd0, mask[4]} + {3'd0, mask[5]}) + ({3'd0, mask[6]} + {3'd0, mask[7]}));
+      less_one = beats - 4'd1;
+      burst_key = less_one[1+:CLOCKS_W];
+    end
+  endfunction
+
+  // PHASE DECODE
+  reg [PV_PHASES-1:0] is_act;
+  reg [PV_PHASES-1:0] is_pre;
+  reg [PV_PHASES-1:0] is_rd;
+  reg [PV_PHASES-1:0] is_wr;
+  reg [PV_PHASES-1:0] is_prea;
+  reg [PV_PHASES-1:0] is_clear;
+  reg [PV_BANK_W-1:0] cmd_bank[PV_PHASES];
+  reg [PV_RANK_W-1:0] cmd_rank[PV_PHASES];
+  reg [PV_ROW_W-1:0] cmd_row[PV_PHASES];
+  reg [PV_MASK_W-1:0] cmd_pmask[PV_PHASES];
+  reg [CLOCKS_W-1:0] cmd_clocks[PV_PHASES];
+  reg [PV_OP_W-1:0] cmd_op;
+  integer ph;
 
   always @(*) begin
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
       cmd_op = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W];
-      cmd_cmask = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W];
       cmd_rank[ph] = sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W];
       cmd_bank[ph] = {
         cmd_rank[ph],
@@ -102,23 +180,139 @@ module pv_bnk (
       };
       cmd_row[ph] = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_ROW_LSB+:PV_ROW_W];
       cmd_pmask[ph] = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_PMASK_LSB+:PV_MASK_W];
-      cmd_act[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_ACT);
-      cmd_pre[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_PRE);
-      cmd_rd[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_RD);
-      cmd_wr[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_WR);
-      cmd_prea[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_PREA);
-      cmd_clear[ph] = sch_cmd_valid[ph] &&
+      cmd_clocks[ph] = burst_key(sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W]);
+      is_act[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_ACT);
+      is_pre[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_PRE);
+      is_rd[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_RD);
+      is_wr[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_WR);
+      is_prea[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_PREA);
+      is_clear[ph] = sch_cmd_valid[ph] &&
           ((cmd_op == PV_OP_PREA) || (cmd_op == PV_OP_REF) || (cmd_op == PV_OP_SRE));
-      load_rcd[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_trcd};
-      load_ras[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_tras};
-      load_rc[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_trc};
-      load_rp[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_trp};
-      if (cmd_wr[ph]) begin
-        load_col_pre[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_cwl} + {2'b00, cfg_twr} +
-            burst_clocks(cmd_cmask);
-      end else begin
-        load_col_pre[ph] = ph[PV_TIMER_W-1:0] + {2'b00, cfg_trtp};
+    end
+  end
+
+  // BUNDLE COMMANDS
+  // A bundle holds at most one ACT, one PRE and one column command, or one pv_pwr command
+  // alone, so the fields of each kind are an OR over the phases. A PRE to the ACT's bank comes
+  // only in an earlier phase, for a closed bank.
+  reg [PV_BANK_W*PV_PHASES-1:0] act_bank_terms;
+  reg [PV_ROW_W*PV_PHASES-1:0] act_row_terms;
+  reg [PV_BANK_W*PV_PHASES-1:0] pre_bank_terms;
+  reg [PV_MASK_W*PV_PHASES-1:0] pre_mask_terms;
+  reg [PV_BANK_W*PV_PHASES-1:0] col_bank_terms;
+  reg [PV_RANK_W*PV_PHASES-1:0] rank_terms;
+  reg [PV_TIMER_W*PV_PHASES-1:0] rcd_terms;
+  reg [PV_TIMER_W*PV_PHASES-1:0] ras_terms;
+  reg [PV_TIMER_W*PV_PHASES-1:0] rc_terms;
+  reg [PV_TIMER_W*PV_PHASES-1:0] rp_terms;
+  reg [PV_TIMER_W*COL_KEYS-1:0] col_terms;
+  reg [PV_PHASES-1:0] is_close;  // PRE or PREA, whichever the bundle holds
+  reg [PV_PHASES-1:0] ras_live_terms;
+  reg [PV_PHASES-1:0] rp_live_terms;
+  reg [COL_KEYS-1:0] col_key_hit;
+  reg [COL_KEYS-1:0] col_live_terms;
+  reg [PV_PHASES-1:0] pre_early_terms;
+  integer sel_ph;
+  integer sel_key;
+  integer sel_bit;
+
+  always @(*) begin
+    is_close = is_pre | is_prea;
+    for (sel_ph = 0; sel_ph < PV_PHASES; sel_ph = sel_ph + 1) begin
+      col_key_hit[sel_ph] = is_rd[sel_ph];
+      ras_live_terms[sel_ph] = is_act[sel_ph] && (ras_table_q[sel_ph] != {PV_TIMER_W{1'b0}});
+      rp_live_terms[sel_ph] = is_close[sel_ph] && (rp_table_q[sel_ph] != {PV_TIMER_W{1'b0}});
+      pre_early_terms[sel_ph] = is_pre[sel_ph] && |(is_act >> (sel_ph + 1));
+      for (sel_bit = 0; sel_bit < PV_BANK_W; sel_bit = sel_bit + 1) begin
+        act_bank_terms[sel_bit*PV_PHASES+sel_ph] = is_act[sel_ph] && cmd_bank[sel_ph][sel_bit];
+        pre_bank_terms[sel_bit*PV_PHASES+sel_ph] = is_pre[sel_ph] && cmd_bank[sel_ph][sel_bit];
+        col_bank_terms[sel_bit*PV_PHASES+sel_ph] = (is_rd[sel_ph] || is_wr[sel_ph]) &&
+            cmd_bank[sel_ph][sel_bit];
       end
+      for (sel_bit = 0; sel_bit < PV_ROW_W; sel_bit = sel_bit + 1) begin
+        act_row_terms[sel_bit*PV_PHASES+sel_ph] = is_act[sel_ph] && cmd_row[sel_ph][sel_bit];
+      end
+      for (sel_bit = 0; sel_bit < PV_MASK_W; sel_bit = sel_bit + 1) begin
+        pre_mask_terms[sel_bit*PV_PHASES+sel_ph] = is_pre[sel_ph] && cmd_pmask[sel_ph][sel_bit];
+      end
+      for (sel_bit = 0; sel_bit < PV_RANK_W; sel_bit = sel_bit + 1) begin
+        rank_terms[sel_bit*PV_PHASES+sel_ph] = is_clear[sel_ph] && cmd_rank[sel_ph][sel_bit];
+      end
+      for (sel_bit = 0; sel_bit < PV_TIMER_W; sel_bit = sel_bit + 1) begin
+        rcd_terms[sel_bit*PV_PHASES+sel_ph] = is_act[sel_ph] && rcd_table_q[sel_ph][sel_bit];
+        ras_terms[sel_bit*PV_PHASES+sel_ph] = is_act[sel_ph] && ras_table_q[sel_ph][sel_bit];
+        rc_terms[sel_bit*PV_PHASES+sel_ph]  = is_act[sel_ph] && rc_table_q[sel_ph][sel_bit];
+        rp_terms[sel_bit*PV_PHASES+sel_ph]  = is_close[sel_ph] && rp_table_q[sel_ph][sel_bit];
+      end
+    end
+    for (sel_key = 0; sel_key < WR_KEYS; sel_key = sel_key + 1) begin
+      col_key_hit[PV_PHASES+sel_key] = is_wr[sel_key>>CLOCKS_W] &&
+          (cmd_clocks[sel_key>>CLOCKS_W] == sel_key[CLOCKS_W-1:0]);
+    end
+    for (sel_key = 0; sel_key < COL_KEYS; sel_key = sel_key + 1) begin
+      col_live_terms[sel_key] = col_key_hit[sel_key] &&
+          (col_table_q[sel_key] != {PV_TIMER_W{1'b0}});
+      for (sel_bit = 0; sel_bit < PV_TIMER_W; sel_bit = sel_bit + 1) begin
+        col_terms[sel_bit*COL_KEYS+sel_key] = col_key_hit[sel_key] && col_table_q[sel_key][sel_bit];
+      end
+    end
+  end
+
+  reg act_any;
+  reg pre_any;
+  reg col_any;
+  reg pre_early;  // the PRE is in an earlier phase than the ACT
+  reg [PV_BANK_W-1:0] act_bank;
+  reg [PV_ROW_W-1:0] act_row;
+  reg [PV_BANK_W-1:0] pre_bank;
+  reg [PV_MASK_W-1:0] pre_mask;
+  reg [PV_BANK_W-1:0] col_bank;
+  reg [PV_RANK_W-1:0] clear_rank;
+  reg [PV_RANKS-1:0] rank_prea;
+  reg [PV_RANKS-1:0] rank_clear;
+  reg [PV_TIMER_W-1:0] rcd_load;
+  reg [PV_TIMER_W-1:0] ras_load;
+  reg [PV_TIMER_W-1:0] rc_load;
+  reg [PV_TIMER_W-1:0] rp_load;
+  reg [PV_TIMER_W-1:0] col_load;
+  reg ras_live;
+  reg rp_live;
+  reg col_live;
+  integer red_bit;
+  integer red_rank;
+
+  always @(*) begin
+    act_any   = |is_act;
+    pre_any   = |is_pre;
+    col_any   = |(is_rd | is_wr);
+    pre_early = |pre_early_terms;
+    ras_live  = |ras_live_terms;
+    rp_live   = |rp_live_terms;
+    col_live  = |col_live_terms;
+    for (red_bit = 0; red_bit < PV_BANK_W; red_bit = red_bit + 1) begin
+      act_bank[red_bit] = |act_bank_terms[red_bit*PV_PHASES+:PV_PHASES];
+      pre_bank[red_bit] = |pre_bank_terms[red_bit*PV_PHASES+:PV_PHASES];
+      col_bank[red_bit] = |col_bank_terms[red_bit*PV_PHASES+:PV_PHASES];
+    end
+    for (red_bit = 0; red_bit < PV_ROW_W; red_bit = red_bit + 1) begin
+      act_row[red_bit] = |act_row_terms[red_bit*PV_PHASES+:PV_PHASES];
+    end
+    for (red_bit = 0; red_bit < PV_MASK_W; red_bit = red_bit + 1) begin
+      pre_mask[red_bit] = |pre_mask_terms[red_bit*PV_PHASES+:PV_PHASES];
+    end
+    for (red_bit = 0; red_bit < PV_RANK_W; red_bit = red_bit + 1) begin
+      clear_rank[red_bit] = |rank_terms[red_bit*PV_PHASES+:PV_PHASES];
+    end
+    for (red_bit = 0; red_bit < PV_TIMER_W; red_bit = red_bit + 1) begin
+      rcd_load[red_bit] = |rcd_terms[red_bit*PV_PHASES+:PV_PHASES];
+      ras_load[red_bit] = |ras_terms[red_bit*PV_PHASES+:PV_PHASES];
+      rc_load[red_bit]  = |rc_terms[red_bit*PV_PHASES+:PV_PHASES];
+      rp_load[red_bit]  = |rp_terms[red_bit*PV_PHASES+:PV_PHASES];
+      col_load[red_bit] = |col_terms[red_bit*COL_KEYS+:COL_KEYS];
+    end
+    for (red_rank = 0; red_rank < PV_RANKS; red_rank = red_rank + 1) begin
+      rank_prea[red_rank]  = |is_prea && (clear_rank == red_rank[PV_RANK_W-1:0]);
+      rank_clear[red_rank] = |is_clear && (clear_rank == red_rank[PV_RANK_W-1:0]);
     end
   end
 
@@ -133,129 +327,156 @@ module pv_bnk (
   reg [PV_TIMER_W-1:0] act_t_q[PV_BANKS];  // earliest ACT
   reg [PV_TIMER_W-1:0] pre_t_q[PV_BANKS];  // earliest PRE to the open bank
 
+  // Commands of the bundle per bank
+  reg [PV_BANKS-1:0] act_hit;
+  reg [PV_BANKS-1:0] pre_hit;
+  reg [PV_BANKS-1:0] col_hit;
+  reg [PV_BANKS-1:0] close_hit;  // PRE or PREA to the open bank
+  reg [PV_BANKS-1:0] clear_hit;
+  integer hit_bank;
+
+  always @(*) begin
+    for (hit_bank = 0; hit_bank < PV_BANKS; hit_bank = hit_bank + 1) begin
+      act_hit[hit_bank] = act_any && (act_bank == hit_bank[PV_BANK_W-1:0]);
+      pre_hit[hit_bank] = pre_any && (pre_bank == hit_bank[PV_BANK_W-1:0]);
+      col_hit[hit_bank] = col_any && (col_bank == hit_bank[PV_BANK_W-1:0]);
+      close_hit[hit_bank] = open_q[hit_bank] &&
+          (pre_hit[hit_bank] || rank_prea[hit_bank[PV_BANK_W-1-:PV_RANK_W]]);
+      clear_hit[hit_bank] = rank_clear[hit_bank[PV_BANK_W-1-:PV_RANK_W]];
+    end
+  end
+
+  // Next state
   reg [PV_BANKS-1:0] open_d;
   reg [PV_ROW_W-1:0] row_d[PV_BANKS];
   reg [PV_MASK_W-1:0] open_mask_d[PV_BANKS];
   reg [PV_BANKS-1:0] lat_valid_d;
   reg [PV_MASK_W-1:0] lat_mask_d[PV_BANKS];
   reg [PV_ROW_W-1:0] lat_row_d[PV_BANKS];
-  reg [PV_TIMER_W-1:0] col_t_d[PV_BANKS];
-  reg [PV_TIMER_W-1:0] act_t_d[PV_BANKS];
-  reg [PV_TIMER_W-1:0] pre_t_d[PV_BANKS];
+  reg [PV_MASK_W-1:0] act_mask[PV_BANKS];
   integer bank;
-  integer cph;
 
   always @(*) begin
     for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      open_d[bank]      = open_q[bank];
-      row_d[bank]       = row_q[bank];
-      open_mask_d[bank] = open_mask_q[bank];
-      lat_valid_d[bank] = lat_valid_q[bank];
-      lat_mask_d[bank]  = lat_mask_q[bank];
-      lat_row_d[bank]   = lat_row_q[bank];
-      col_t_d[bank]     = col_t_q[bank];
-      act_t_d[bank]     = act_t_q[bank];
-      pre_t_d[bank]     = pre_t_q[bank];
+      // An ACT after a PRE to its bank in the same bundle opens the newly latched mask
+      if (pre_hit[bank] && pre_early) begin
+        act_mask[bank] = pre_mask;
+      end else if (lat_valid_q[bank]) begin
+        act_mask[bank] = lat_mask_q[bank];
+      end else begin
+        act_mask[bank] = {PV_MASK_W{1'b1}};
+      end
 
-      for (cph = 0; cph < PV_PHASES; cph = cph + 1) begin
-        if (cmd_bank[cph] == bank[PV_BANK_W-1:0]) begin
-          if (cmd_act[cph]) begin
-            open_d[bank]      = 1'b1;
-            row_d[bank]       = cmd_row[cph];
-            // A widening PRE in an earlier phase of this bundle has already latched its mask
-            open_mask_d[bank] = lat_valid_d[bank] ? lat_mask_d[bank] : {PV_MASK_W{1'b1}};
-            col_t_d[bank]     = timer_max(col_t_d[bank], load_rcd[cph]);
-            pre_t_d[bank]     = timer_max(pre_t_d[bank], load_ras[cph]);
-            act_t_d[bank]     = timer_max(act_t_d[bank], load_rc[cph]);
-          end
-          if (cmd_pre[cph]) begin
-            lat_valid_d[bank] = 1'b1;
-            lat_mask_d[bank]  = cmd_pmask[cph];
-            lat_row_d[bank]   = sch_pre_row;
-            if (open_q[bank]) begin
-              open_d[bank]  = 1'b0;
-              act_t_d[bank] = timer_max(act_t_d[bank], load_rp[cph]);
-            end
-          end
-          if (cmd_rd[cph] || cmd_wr[cph]) begin
-            pre_t_d[bank] = timer_max(pre_t_d[bank], load_col_pre[cph]);
-          end
-        end
+      open_d[bank]      = act_hit[bank] || (open_q[bank] && !close_hit[bank]);
+      row_d[bank]       = act_hit[bank] ? act_row : row_q[bank];
+      open_mask_d[bank] = act_hit[bank] ? act_mask[bank] : open_mask_q[bank];
+      lat_valid_d[bank] = pre_hit[bank] || (lat_valid_q[bank] && !clear_hit[bank]);
+      lat_mask_d[bank]  = pre_hit[bank] ? pre_mask : lat_mask_q[bank];
+      lat_row_d[bank]   = pre_hit[bank] ? sch_pre_row : lat_row_q[bank];
+    end
+  end
 
-        // Rank commands
-        if (cmd_rank[cph] == bank[PV_BANK_W-1-:PV_RANK_W]) begin
-          if (cmd_prea[cph] && open_q[bank]) begin
-            open_d[bank]  = 1'b0;
-            act_t_d[bank] = timer_max(act_t_d[bank], load_rp[cph]);
-          end
-          if (cmd_clear[cph]) begin
-            lat_valid_d[bank] = 1'b0;
-          end
-        end
+  // TIMERS ONE CYCLE ON
+  // A legal ACT finds its bank's ACT and PRE timers run out, and the column timer it replaces
+  // was set by an earlier ACT, so the ACT loads all three without a compare. A PRE, PREA or
+  // column command can meet a later time already in its timer, and takes the later one.
+  reg [PV_TIMER_W-1:0] col_step[PV_BANKS];
+  reg [PV_TIMER_W-1:0] act_step[PV_BANKS];
+  reg [PV_TIMER_W-1:0] pre_step[PV_BANKS];
+  reg [PV_TIMER_W-1:0] col_t_n[PV_BANKS];
+  reg [PV_TIMER_W-1:0] act_t_n[PV_BANKS];
+  reg [PV_TIMER_W-1:0] pre_t_n[PV_BANKS];
+  reg [PV_BANKS-1:0] rp_later;
+  reg [PV_BANKS-1:0] col_later;
+  integer timer_bank;
+
+  always @(*) begin
+    for (timer_bank = 0; timer_bank < PV_BANKS; timer_bank = timer_bank + 1) begin
+      col_step[timer_bank]  = timer_step(col_t_q[timer_bank]);
+      act_step[timer_bank]  = timer_step(act_t_q[timer_bank]);
+      pre_step[timer_bank]  = timer_step(pre_t_q[timer_bank]);
+      rp_later[timer_bank]  = rp_load > act_step[timer_bank];
+      col_later[timer_bank] = col_load > pre_step[timer_bank];
+
+      if (act_hit[timer_bank]) begin
+        col_t_n[timer_bank] = rcd_load;
+      end else begin
+        col_t_n[timer_bank] = col_step[timer_bank];
+      end
+
+      if (act_hit[timer_bank]) begin
+        act_t_n[timer_bank] = rc_load;
+      end else if (close_hit[timer_bank] && rp_later[timer_bank]) begin
+        act_t_n[timer_bank] = rp_load;
+      end else begin
+        act_t_n[timer_bank] = act_step[timer_bank];
+      end
+
+      if (act_hit[timer_bank]) begin
+        pre_t_n[timer_bank] = ras_load;
+      end else if (col_hit[timer_bank] && col_later[timer_bank]) begin
+        pre_t_n[timer_bank] = col_load;
+      end else begin
+        pre_t_n[timer_bank] = pre_step[timer_bank];
       end
     end
   end
 
-  // Timers one cycle on
-  reg [PV_TIMER_W-1:0] col_t_n[PV_BANKS];
-  reg [PV_TIMER_W-1:0] act_t_n[PV_BANKS];
-  reg [PV_TIMER_W-1:0] pre_t_n[PV_BANKS];
-
-  always @(*) begin
-    for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      col_t_n[bank] = timer_step(col_t_d[bank]);
-      act_t_n[bank] = timer_step(act_t_d[bank]);
-      pre_t_n[bank] = timer_step(pre_t_d[bank]);
-    end
-  end
+  integer reg_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q      <= {PV_BANKS{1'b0}};
       lat_valid_q <= {PV_BANKS{1'b0}};
-      for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-        row_q[bank]       <= {PV_ROW_W{1'b0}};
-        open_mask_q[bank] <= {PV_MASK_W{1'b0}};
-        lat_mask_q[bank]  <= {PV_MASK_W{1'b0}};
-        lat_row_q[bank]   <= {PV_ROW_W{1'b0}};
-        col_t_q[bank]     <= {PV_TIMER_W{1'b0}};
-        act_t_q[bank]     <= {PV_TIMER_W{1'b0}};
-        pre_t_q[bank]     <= {PV_TIMER_W{1'b0}};
+      for (reg_bank = 0; reg_bank < PV_BANKS; reg_bank = reg_bank + 1) begin
+        row_q[reg_bank]       <= {PV_ROW_W{1'b0}};
+        open_mask_q[reg_bank] <= {PV_MASK_W{1'b0}};
+        lat_mask_q[reg_bank]  <= {PV_MASK_W{1'b0}};
+        lat_row_q[reg_bank]   <= {PV_ROW_W{1'b0}};
+        col_t_q[reg_bank]     <= {PV_TIMER_W{1'b0}};
+        act_t_q[reg_bank]     <= {PV_TIMER_W{1'b0}};
+        pre_t_q[reg_bank]     <= {PV_TIMER_W{1'b0}};
       end
     end else begin
       open_q      <= open_d;
       lat_valid_q <= lat_valid_d;
-      for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-        row_q[bank]       <= row_d[bank];
-        open_mask_q[bank] <= open_mask_d[bank];
-        lat_mask_q[bank]  <= lat_mask_d[bank];
-        lat_row_q[bank]   <= lat_row_d[bank];
-        col_t_q[bank]     <= col_t_n[bank];
-        act_t_q[bank]     <= act_t_n[bank];
-        pre_t_q[bank]     <= pre_t_n[bank];
+      for (reg_bank = 0; reg_bank < PV_BANKS; reg_bank = reg_bank + 1) begin
+        row_q[reg_bank]       <= row_d[reg_bank];
+        open_mask_q[reg_bank] <= open_mask_d[reg_bank];
+        lat_mask_q[reg_bank]  <= lat_mask_d[reg_bank];
+        lat_row_q[reg_bank]   <= lat_row_d[reg_bank];
+        col_t_q[reg_bank]     <= col_t_n[reg_bank];
+        act_t_q[reg_bank]     <= act_t_n[reg_bank];
+        pre_t_q[reg_bank]     <= pre_t_n[reg_bank];
       end
     end
   end
 
   // RANK SUMMARY
-  // Closed means tRC has run out as well as tRP, which is stricter than needed and keeps one timer.
-  // Banks are numbered {rank, bg, ba}, so the banks of a rank are one contiguous group.
-  localparam RANK_BANKS = PV_BANKS / PV_RANKS;
-
+  // Closed means tRC has run out as well as tRP, which is stricter than needed and keeps one
+  // timer. Whether a timer is zero a cycle on is taken from the step and the load separately,
+  // to keep the compares off this path.
   reg [PV_BANKS-1:0] bank_busy;
   reg [PV_BANKS-1:0] bank_pre_wait;
   reg [PV_RANKS-1:0] rank_closed_d;
   reg [PV_RANKS-1:0] rank_prea_ok_d;
-  integer rank;
+  integer sum_bank;
+  integer sum_rank;
 
   always @(*) begin
-    for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      bank_busy[bank] = open_d[bank] || (act_t_n[bank] != {PV_TIMER_W{1'b0}});
-      bank_pre_wait[bank] = open_d[bank] && (pre_t_n[bank] != {PV_TIMER_W{1'b0}});
+    for (sum_bank = 0; sum_bank < PV_BANKS; sum_bank = sum_bank + 1) begin
+      bank_busy[sum_bank] = open_d[sum_bank] ||
+          (act_step[sum_bank] != {PV_TIMER_W{1'b0}}) || (close_hit[sum_bank] && rp_live);
+      if (act_hit[sum_bank]) begin
+        bank_pre_wait[sum_bank] = ras_live;
+      end else begin
+        bank_pre_wait[sum_bank] = open_q[sum_bank] && !close_hit[sum_bank] &&
+            ((pre_step[sum_bank] != {PV_TIMER_W{1'b0}}) || (col_hit[sum_bank] && col_live));
+      end
     end
-    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-      rank_closed_d[rank]  = ~|bank_busy[rank*RANK_BANKS+:RANK_BANKS];
-      rank_prea_ok_d[rank] = ~|bank_pre_wait[rank*RANK_BANKS+:RANK_BANKS];
+    for (sum_rank = 0; sum_rank < PV_RANKS; sum_rank = sum_rank + 1) begin
+      rank_closed_d[sum_rank]  = ~|bank_busy[sum_rank*RANK_BANKS+:RANK_BANKS];
+      rank_prea_ok_d[sum_rank] = ~|bank_pre_wait[sum_rank*RANK_BANKS+:RANK_BANKS];
     end
   end
 
@@ -269,6 +490,16 @@ module pv_bnk (
     end
   end
 
+  // Code two cycles on, as code_ahead. The timer then reads 8 less, which keeps its low bits.
+  function automatic [PV_CODE_W-1:0] code_two_on;
+    input [PV_TIMER_W-1:0] value;
+    begin
+      code_two_on[PV_CODE_OK] = value < 3 * PV_PHASES;
+      code_two_on[PV_PHASE_W-1:0] = (value > 2 * PV_PHASES) ? value[PV_PHASE_W-1:0] :
+          {PV_PHASE_W{1'b0}};
+    end
+  endfunction
+
   // STATE TO THE SCHEDULER
   genvar gb;
   generate
@@ -279,9 +510,9 @@ module pv_bnk (
       assign bnk_lat_valid[gb]                      = lat_valid_q[gb];
       assign bnk_lat_mask[gb*PV_MASK_W+:PV_MASK_W]  = lat_mask_q[gb];
       assign bnk_lat_row[gb*PV_ROW_W+:PV_ROW_W]     = lat_row_q[gb];
-      assign bnk_col_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_ahead(col_t_q[gb]);
-      assign bnk_act_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_ahead(act_t_q[gb]);
-      assign bnk_pre_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_ahead(pre_t_q[gb]);
+      assign bnk_col_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_two_on(col_t_q[gb]);
+      assign bnk_act_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_two_on(act_t_q[gb]);
+      assign bnk_pre_ahead[gb*PV_CODE_W+:PV_CODE_W] = code_two_on(pre_t_q[gb]);
       assign bnk_col_now[gb*PV_CODE_W+:PV_CODE_W]   = code_now(col_t_q[gb]);
       assign bnk_act_now[gb*PV_CODE_W+:PV_CODE_W]   = code_now(act_t_q[gb]);
       assign bnk_pre_now[gb*PV_CODE_W+:PV_CODE_W]   = code_now(pre_t_q[gb]);

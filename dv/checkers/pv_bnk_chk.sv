@@ -13,6 +13,9 @@ module pv_bnk_chk (
     bnk_lat_valid,
     bnk_lat_mask,
     bnk_lat_row,
+    bnk_col_ahead,
+    bnk_act_ahead,
+    bnk_pre_ahead,
     bnk_col_now,
     bnk_act_now,
     bnk_pre_now,
@@ -22,6 +25,7 @@ module pv_bnk_chk (
 
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
+  `include "pv_chk_dfi.svh"
   `include "pv_regs.vh"
   `include "pv_timer.vh"
 
@@ -38,6 +42,9 @@ module pv_bnk_chk (
   input logic [PV_BANKS-1:0] bnk_lat_valid;
   input logic [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
   input logic [PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
+  input logic [PV_BANKS*PV_CODE_W-1:0] bnk_col_ahead;
+  input logic [PV_BANKS*PV_CODE_W-1:0] bnk_act_ahead;
+  input logic [PV_BANKS*PV_CODE_W-1:0] bnk_pre_ahead;
   input logic [PV_BANKS*PV_CODE_W-1:0] bnk_col_now;
   input logic [PV_BANKS*PV_CODE_W-1:0] bnk_act_now;
   input logic [PV_BANKS*PV_CODE_W-1:0] bnk_pre_now;
@@ -70,12 +77,14 @@ module pv_bnk_chk (
   assign t_cwl = int'(reg_cfg[PV_CFG_CWL+:PV_T_W]);
 
   // BUNDLE DECODE
+  pv_chk_cmd_t cmd[PV_PHASES];
   logic [PV_PHASES-1:0] is_act;
   logic [PV_PHASES-1:0] is_pre;
   logic [PV_PHASES-1:0] is_col;
   logic [PV_PHASES-1:0] is_wr;
   logic [PV_PHASES-1:0] is_prea;
   logic [PV_PHASES-1:0] is_clear;
+  logic [PV_PHASES-1:0] is_rank_cmd;  // a pv_pwr command
   logic [PV_BANK_W-1:0] cmd_bank[PV_PHASES];
   logic [PV_RANK_W-1:0] cmd_rank[PV_PHASES];
   logic [PV_ROW_W-1:0] cmd_row[PV_PHASES];
@@ -84,24 +93,76 @@ module pv_bnk_chk (
 
   always_comb begin
     for (int ph = 0; ph < PV_PHASES; ph++) begin
-      logic [PV_DFI_ADDR_W-1:0] word;
-      logic [PV_OP_W-1:0] op;
-      word = sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W];
-      op = word[PV_DA_OP_LSB+:PV_OP_W];
-      cmd_rank[ph] = sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W];
-      cmd_bank[ph] = {cmd_rank[ph], word[PV_DA_BG_LSB+:PV_BG_W], word[PV_DA_BA_LSB+:PV_BA_W]};
-      cmd_row[ph] = word[PV_DA_ROW_LSB+:PV_ROW_W];
-      cmd_pmask[ph] = word[PV_DA_PMASK_LSB+:PV_MASK_W];
-      cmd_cmask[ph] = word[PV_DA_CMASK_LSB+:PV_MASK_W];
-      is_act[ph] = sch_cmd_valid[ph] && (op == PV_OP_ACT);
-      is_pre[ph] = sch_cmd_valid[ph] && (op == PV_OP_PRE);
-      is_col[ph] = sch_cmd_valid[ph] && ((op == PV_OP_RD) || (op == PV_OP_WR));
-      is_wr[ph] = sch_cmd_valid[ph] && (op == PV_OP_WR);
-      is_prea[ph] = sch_cmd_valid[ph] && (op == PV_OP_PREA);
-      is_clear[ph] = sch_cmd_valid[ph] &&
-          ((op == PV_OP_PREA) || (op == PV_OP_REF) || (op == PV_OP_SRE));
+      cmd[ph] = pv_chk_decode(sch_cmd_valid[ph], sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W],
+                              sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W]);
+      cmd_rank[ph] = cmd[ph].rank;
+      cmd_bank[ph] = cmd[ph].bank;
+      cmd_row[ph] = cmd[ph].row;
+      cmd_pmask[ph] = cmd[ph].pmask;
+      cmd_cmask[ph] = cmd[ph].cmask;
+      is_act[ph] = cmd[ph].is_act;
+      is_pre[ph] = cmd[ph].is_pre;
+      is_col[ph] = cmd[ph].is_col;
+      is_wr[ph] = cmd[ph].is_wr;
+      is_prea[ph] = cmd[ph].is_prea;
+      is_clear[ph] = cmd[ph].is_clear;
+      is_rank_cmd[ph] = cmd[ph].valid && (cmd[ph].op != PV_OP_NOP) && !cmd[ph].is_act &&
+          !cmd[ph].is_pre && !cmd[ph].is_col;
     end
   end
+
+  // BUNDLE SHAPE
+  // pv_bnk applies the phases of a bundle in parallel and relies on this shape: at most one ACT,
+  // one PRE and one column command, to different banks, except a PRE to the closed bank of the
+  // ACT in an earlier phase, and a pv_pwr command alone.
+  logic shape_wrong;
+
+  always_comb begin
+    shape_wrong = ($countones(is_act) > 1) || ($countones(is_pre) > 1) ||
+        ($countones(is_col) > 1) ||
+        ((is_rank_cmd != '0) && ($countones(sch_cmd_valid) > 1));
+    for (int ph = 0; ph < PV_PHASES; ph++) begin
+      for (int other = 0; other < PV_PHASES; other++) begin
+        if (is_col[ph] && (is_act[other] || is_pre[other]) && (cmd_bank[ph] == cmd_bank[other]))
+          shape_wrong = 1'b1;
+        if (is_pre[ph] && is_act[other] && (cmd_bank[ph] == cmd_bank[other]) &&
+            ((ph > other) || bnk_open[cmd_bank[ph]]))
+          shape_wrong = 1'b1;
+      end
+    end
+  end
+
+  a_bundle_shape :
+  assert property (!shape_wrong);
+
+  // The load tables of pv_bnk are formed from the timing registers a cycle ahead, so no command
+  // may come in the cycle after they change or in the first cycle after reset.
+  logic [7*PV_T_W-1:0] table_fields;
+  logic [7*PV_T_W-1:0] table_fields_q;
+  logic tables_loaded_q;
+
+  assign table_fields = {
+    reg_cfg[PV_CFG_TRCD+:PV_T_W],
+    reg_cfg[PV_CFG_TRP+:PV_T_W],
+    reg_cfg[PV_CFG_TRAS+:PV_T_W],
+    reg_cfg[PV_CFG_TRC+:PV_T_W],
+    reg_cfg[PV_CFG_TRTP+:PV_T_W],
+    reg_cfg[PV_CFG_TWR+:PV_T_W],
+    reg_cfg[PV_CFG_CWL+:PV_T_W]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tables_loaded_q <= 1'b0;
+      table_fields_q  <= '0;
+    end else begin
+      tables_loaded_q <= 1'b1;
+      table_fields_q  <= table_fields;
+    end
+  end
+
+  a_tables_current :
+  assert property ((sch_cmd_valid != '0) |-> tables_loaded_q && (table_fields == table_fields_q));
 
   function automatic logic code_allows(logic [PV_CODE_W-1:0] code, int phase);
     return code[PV_CODE_OK] && (phase >= int'(code[PV_PHASE_W-1:0]));
@@ -250,6 +311,31 @@ module pv_bnk_chk (
     end
   end
 
+  // Codes against the shadow times, this cycle and two cycles on
+  function automatic logic [PV_CODE_W-1:0] expect_code(int at, int from);
+    int left;
+    left = (at > from) ? at - from : 0;
+    return {left < PV_PHASES, PV_PHASE_W'(left)};
+  endfunction
+
+  logic [PV_BANKS-1:0] code_wrong;
+
+  always_comb begin
+    for (int bank = 0; bank < PV_BANKS; bank++) begin
+      int now;
+      int ahead;
+      now = PV_PHASES * cycle_q;
+      ahead = PV_PHASES * (cycle_q + 2);
+      code_wrong[bank] =
+          (bnk_col_now[bank*PV_CODE_W+:PV_CODE_W] != expect_code(col_at_q[bank], now)) ||
+          (bnk_act_now[bank*PV_CODE_W+:PV_CODE_W] != expect_code(act_at_q[bank], now)) ||
+          (bnk_pre_now[bank*PV_CODE_W+:PV_CODE_W] != expect_code(pre_at_q[bank], now)) ||
+          (bnk_col_ahead[bank*PV_CODE_W+:PV_CODE_W] != expect_code(col_at_q[bank], ahead)) ||
+          (bnk_act_ahead[bank*PV_CODE_W+:PV_CODE_W] != expect_code(act_at_q[bank], ahead)) ||
+          (bnk_pre_ahead[bank*PV_CODE_W+:PV_CODE_W] != expect_code(pre_at_q[bank], ahead));
+    end
+  end
+
   a_open_state :
   assert property (open_wrong == '0);
   a_latch_state :
@@ -258,6 +344,8 @@ module pv_bnk_chk (
   assert property (closed_wrong == '0);
   a_rank_prea_ok :
   assert property (prea_ok_wrong == '0);
+  a_codes_exact :
+  assert property (code_wrong == '0);
 
   // COMMANDS OF THE BUNDLE
   genvar gp;
@@ -341,6 +429,9 @@ bind pv_bnk pv_bnk_chk u_bnk_chk (
     .bnk_lat_valid   (bnk_lat_valid),
     .bnk_lat_mask    (bnk_lat_mask),
     .bnk_lat_row     (bnk_lat_row),
+    .bnk_col_ahead   (bnk_col_ahead),
+    .bnk_act_ahead   (bnk_act_ahead),
+    .bnk_pre_ahead   (bnk_pre_ahead),
     .bnk_col_now     (bnk_col_now),
     .bnk_act_now     (bnk_act_now),
     .bnk_pre_now     (bnk_pre_now),
