@@ -353,23 +353,36 @@ module pv_bnk (
   reg [PV_BANKS-1:0] lat_valid_d;
   reg [PV_MASK_W-1:0] lat_mask_d[PV_BANKS];
   reg [PV_ROW_W-1:0] lat_row_d[PV_BANKS];
-  reg [PV_MASK_W-1:0] act_mask[PV_BANKS];
+  reg [PV_MASK_W-1:0] act_mask;
+  reg [PV_BANKS*(PV_MASK_W+1)-1:0] act_latch_terms;
+  reg [PV_MASK_W:0] act_latch;  // {valid, mask} of the ACT's bank
   integer bank;
+  integer latch_bit;
 
   always @(*) begin
     for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      // An ACT after a PRE to its bank in the same bundle opens the newly latched mask
-      if (pre_hit[bank] && pre_early) begin
-        act_mask[bank] = pre_mask;
-      end else if (lat_valid_q[bank]) begin
-        act_mask[bank] = lat_mask_q[bank];
-      end else begin
-        act_mask[bank] = {PV_MASK_W{1'b1}};
+      for (latch_bit = 0; latch_bit < PV_MASK_W; latch_bit = latch_bit + 1) begin
+        act_latch_terms[latch_bit*PV_BANKS+bank] = act_hit[bank] && lat_mask_q[bank][latch_bit];
       end
+      act_latch_terms[PV_MASK_W*PV_BANKS+bank] = act_hit[bank] && lat_valid_q[bank];
+    end
+    for (latch_bit = 0; latch_bit <= PV_MASK_W; latch_bit = latch_bit + 1) begin
+      act_latch[latch_bit] = |act_latch_terms[latch_bit*PV_BANKS+:PV_BANKS];
+    end
 
+    // An ACT after a PRE to its bank in the same bundle opens the newly latched mask
+    if (pre_any && pre_early && (pre_bank == act_bank)) begin
+      act_mask = pre_mask;
+    end else if (act_latch[PV_MASK_W]) begin
+      act_mask = act_latch[PV_MASK_W-1:0];
+    end else begin
+      act_mask = {PV_MASK_W{1'b1}};
+    end
+
+    for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
       open_d[bank]      = act_hit[bank] || (open_q[bank] && !close_hit[bank]);
       row_d[bank]       = act_hit[bank] ? act_row : row_q[bank];
-      open_mask_d[bank] = act_hit[bank] ? act_mask[bank] : open_mask_q[bank];
+      open_mask_d[bank] = act_hit[bank] ? act_mask : open_mask_q[bank];
       lat_valid_d[bank] = pre_hit[bank] || (lat_valid_q[bank] && !clear_hit[bank]);
       lat_mask_d[bank]  = pre_hit[bank] ? pre_mask : lat_mask_q[bank];
       lat_row_d[bank]   = pre_hit[bank] ? sch_pre_row : lat_row_q[bank];
@@ -387,17 +400,31 @@ module pv_bnk (
   reg [PV_TIMER_W-1:0] act_t_n[PV_BANKS];
   reg [PV_TIMER_W-1:0] pre_t_n[PV_BANKS];
   reg [PV_BANKS-1:0] rp_later;
-  reg [PV_BANKS-1:0] col_later;
+  reg [PV_TIMER_W*PV_BANKS-1:0] col_pre_terms;
+  reg [PV_TIMER_W-1:0] col_pre_step;  // PRE timer of the column command's bank
+  reg col_later;
   integer timer_bank;
+  integer timer_bit;
 
+  // A PREA reaches every bank of its rank, so the tRP compare is made per bank. The column
+  // command has one bank, whose PRE timer is selected for a single compare.
   always @(*) begin
     for (timer_bank = 0; timer_bank < PV_BANKS; timer_bank = timer_bank + 1) begin
-      col_step[timer_bank]  = timer_step(col_t_q[timer_bank]);
-      act_step[timer_bank]  = timer_step(act_t_q[timer_bank]);
-      pre_step[timer_bank]  = timer_step(pre_t_q[timer_bank]);
-      rp_later[timer_bank]  = rp_load > act_step[timer_bank];
-      col_later[timer_bank] = col_load > pre_step[timer_bank];
+      col_step[timer_bank] = timer_step(col_t_q[timer_bank]);
+      act_step[timer_bank] = timer_step(act_t_q[timer_bank]);
+      pre_step[timer_bank] = timer_step(pre_t_q[timer_bank]);
+      rp_later[timer_bank] = rp_load > act_step[timer_bank];
+      for (timer_bit = 0; timer_bit < PV_TIMER_W; timer_bit = timer_bit + 1) begin
+        col_pre_terms[timer_bit*PV_BANKS+timer_bank] = col_hit[timer_bank] &&
+            pre_step[timer_bank][timer_bit];
+      end
+    end
+    for (timer_bit = 0; timer_bit < PV_TIMER_W; timer_bit = timer_bit + 1) begin
+      col_pre_step[timer_bit] = |col_pre_terms[timer_bit*PV_BANKS+:PV_BANKS];
+    end
+    col_later = col_load > col_pre_step;
 
+    for (timer_bank = 0; timer_bank < PV_BANKS; timer_bank = timer_bank + 1) begin
       if (act_hit[timer_bank]) begin
         col_t_n[timer_bank] = rcd_load;
       end else begin
@@ -414,7 +441,7 @@ module pv_bnk (
 
       if (act_hit[timer_bank]) begin
         pre_t_n[timer_bank] = ras_load;
-      end else if (col_hit[timer_bank] && col_later[timer_bank]) begin
+      end else if (col_hit[timer_bank] && col_later) begin
         pre_t_n[timer_bank] = col_load;
       end else begin
         pre_t_n[timer_bank] = pre_step[timer_bank];
