@@ -350,8 +350,8 @@ pv_wdp    52,117   8,315       704         0           27          ``que_wm_entr
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
 pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
-pv_bnk    177,775  18,172      -2,266      -3,078,252  44          ``reg_cfg`` (tRP) through the four phases
-                                                                   to ``bnk_rank_closed``
+pv_bnk    41,603   5,240       757         0           45          ``sch_cmd_addr`` (column mask) through the
+                                                                   WR burst key to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
@@ -367,6 +367,10 @@ fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
 recomputed from the issued command word in front of every timer adder).
+pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
+bundle one after another. Its figure above is for the parallel update, before
+the ACT mask lookup and the column compare were shared across the banks,
+which changed no function (proved with Yosys equivalence checking).
 
 Clocks and resets
 -----------------
@@ -789,8 +793,21 @@ phase of the same bundle and the ACT opens the widened mask. The widened cost
 is known too late to look up, so the pair needs room for eight sectors in the
 activation window, and otherwise the PRE is dropped.
 
-pv_bnk applies the commands of a bundle in phase order, so an ACT after a PRE
-in the same bundle opens the newly latched mask. pv_bst drives both of its
+pv_bnk applies the four phases of a bundle in parallel. A bundle holds at most
+one ACT, one PRE and one column command, or one pv_pwr command, so every bank
+meets at most one command of each kind and each timer needs one compare at
+most. The stepped loads ``p + t - 4`` of every rule are tabled per phase a
+cycle ahead from the timing registers, the WR to PRE loads also per burst
+length, and a command selects its entry by phase. An ACT loads its bank's
+timers outright, because a legal ACT finds the ACT and PRE timers run out and
+follows the ACT that set the column timer. A PRE, a PREA or a column command
+keeps the later of the table entry and the running timer. When the PRE to the
+ACT's bank comes in an earlier phase, the ACT opens the mask that PRE latches.
+The tables lag the registers by one cycle, which is safe because nothing
+issues in the cycle after a shadow update. The bound checker asserts the
+bundle shape and that rule.
+
+pv_bst drives both of its
 codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
 when no column command issues in between, like the bank codes.
 
