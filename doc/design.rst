@@ -822,8 +822,9 @@ Power, refresh and registers
 =========================  ========  =========================================================
 pwr_cmd_valid              1         pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
 pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr's own timers
-                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out, and for a rank
-                                     in power-down or self-refresh
+                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out, for a rank in
+                                     power-down or self-refresh, and for every rank until init
+                                     is done
 pwr_init_done              1         the scheduler may issue
 pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
@@ -838,9 +839,18 @@ reg_upd_stop               1         hold issue, the shadow registers are copied
                                      sch_quiet, pwr_quiet and phy_idle are all high
 =========================  ========  =========================================================
 
-For a refresh, a power-down or a self-refresh entry, pv_pwr blocks the rank
-and waits three cycles for the commands that pv_sch picked before the block.
-It then issues one PREA unless bnk_rank_closed is already high, and issues the
-REF, PDE or SRE once the rank reads closed. bnk_rank_closed also waits for tRC,
+pv_pwr claims a rank with pwr_rank_block before it sends the rank any
+command, and holds the claim for at least ``PV_CLAIM_CYCLES`` (3) cycles
+first. pv_sch picks nothing for a claimed rank, and a command picked before
+the claim issues within that depth, so no rank command meets a command of
+pv_sch that was picked before it. Both halves of the rule are asserted.
+
+For a refresh, a power-down or a self-refresh entry, pv_pwr claims the rank
+and waits three cycles. It then issues one PREA unless bnk_rank_closed is
+already high, and issues the REF, PDE or SRE once the rank reads closed. The
+first command therefore follows the claim by five cycles. Every rank is
+claimed from reset until init is done, which covers the MRW and ZQC of the
+init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
+or SRX needs no wait. bnk_rank_closed also waits for tRC,
 so a rank whose banks were all closed by pv_sch a moment earlier still gets
 its PREA, which closes nothing and costs one command cycle.

@@ -51,7 +51,7 @@ module pv_pwr_ref (
   localparam DEBT_W = 5;  // signed, owed refreshes, -8 to +9
   localparam signed [DEBT_W-1:0] DEBT_POSTPONE = PV_REF_POSTPONE;
   localparam signed [DEBT_W-1:0] DEBT_PULLIN = -PV_REF_PULLIN;
-  localparam [1:0] SETTLE_CYCLES = 2'd3;
+  localparam [1:0] SETTLE_CYCLES = PV_CLAIM_CYCLES;
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -144,8 +144,9 @@ module pv_pwr_ref (
     end
   end
 
+  // Every rank is claimed until init is done, which covers the MRW and ZQC of the init sequence.
   assign pwr_rank_block = seq_block_q | gap_block_q | rank_timer_busy | in_sr_q | in_pd_q |
-      {PV_RANKS{sr_entry_q}};
+      {PV_RANKS{sr_entry_q || !pwr_init_done}};
   assign pwr_pd_rank = in_pd_q;
 
   // A rank past the gap limit is kept free of new traffic until its REF, so its
@@ -254,7 +255,8 @@ module pv_pwr_ref (
         end
       end
 
-      // Commands that pv_sch picked before the block still reach pv_bnk.
+      // Commands that pv_sch picked before the claim still issue. The claim is held for
+      // SETTLE_CYCLES here, then one more cycle in ST_CLOSE and one in the command register.
       ST_SETTLE: begin
         if (settle_q == 2'd0) begin
           state_next = ST_CLOSE;

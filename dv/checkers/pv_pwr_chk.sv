@@ -1,21 +1,40 @@
 // Assertions on init, refresh, power-down and self-refresh control
 module pv_pwr_chk (
-    input wire clk,
-    input wire rst_n,
-    input wire pwr_cmd_valid,
-    input wire [1:0] pwr_cmd_rank,
-    input wire [23:0] pwr_cmd_addr,
-    input wire [3:0] pwr_rank_block,
-    input wire [3:0] pwr_cke,
-    input wire pwr_init_done,
-    input wire pwr_sr_ack,
-    input wire pwr_sr_active,
-    input wire [3:0] pwr_pd_rank,
-    input wire reg_upd_stop,
-    input wire pwr_quiet,
-    input wire init_cmd_valid,
-    input wire ref_cmd_valid
+    clk,
+    rst_n,
+    pwr_cmd_valid,
+    pwr_cmd_rank,
+    pwr_cmd_addr,
+    pwr_rank_block,
+    pwr_cke,
+    pwr_init_done,
+    pwr_sr_ack,
+    pwr_sr_active,
+    pwr_pd_rank,
+    reg_upd_stop,
+    pwr_quiet,
+    init_cmd_valid,
+    ref_cmd_valid
 );
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic pwr_cmd_valid;
+  input logic [PV_RANK_W-1:0] pwr_cmd_rank;
+  input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  input logic [PV_RANKS-1:0] pwr_rank_block;
+  input logic [PV_RANKS-1:0] pwr_cke;
+  input logic pwr_init_done;
+  input logic pwr_sr_ack;
+  input logic pwr_sr_active;
+  input logic [PV_RANKS-1:0] pwr_pd_rank;
+  input logic reg_upd_stop;
+  input logic pwr_quiet;
+  input logic init_cmd_valid;
+  input logic ref_cmd_valid;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -28,32 +47,124 @@ module pv_pwr_chk (
     end
   end
 
-  wire [3:0] op = pwr_cmd_addr[3:0];
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  wire [PV_OP_W-1:0] op = pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
+
+  // CLAIM AGE
+  // Cycles before this one in which the rank was claimed without a break, saturating.
+  localparam HELD_W = 4;
+  logic [HELD_W-1:0] held_q[PV_RANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) held_q[rank] <= '0;
+    end else begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        if (!pwr_rank_block[rank]) held_q[rank] <= '0;
+        else if (held_q[rank] != '1) held_q[rank] <= held_q[rank] + 1'b1;
+      end
+    end
+  end
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(init_cmd_valid && ref_cmd_valid));
+  assert property (!(init_cmd_valid && ref_cmd_valid));
 
-  // After init, every command goes to a blocked rank
-  a_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pwr_cmd_valid && pwr_init_done |-> pwr_rank_block[pwr_cmd_rank]);
+  // Every command goes to a rank claimed for the pick-to-issue depth of pv_sch, init included
+  a_claim_held :
+  assert property (pwr_cmd_valid |->
+      pwr_rank_block[pwr_cmd_rank] && (int'(held_q[pwr_cmd_rank]) >= PV_CLAIM_CYCLES));
 
   // Only PDX or SRX reach a rank whose CKE is low
   a_cke_low :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pwr_cmd_valid && !pwr_cke[pwr_cmd_rank] |-> (op == 4'hA) || (op == 4'hC));
+  assert property (pwr_cmd_valid && !pwr_cke[pwr_cmd_rank] |-> (op == PV_OP_PDX) || (op == PV_OP_SRX));
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pwr_quiet |-> !pwr_cmd_valid);
+  assert property (pwr_quiet |-> !pwr_cmd_valid);
 
   a_pd_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (pwr_pd_rank & ~pwr_rank_block) == 4'h0);
+  assert property ((pwr_pd_rank & ~pwr_rank_block) == '0);
 
   a_sr_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pwr_sr_active |-> pwr_sr_ack && pwr_cke == 4'h0);
+  assert property (pwr_sr_active |-> pwr_sr_ack && pwr_cke == '0);
 
-  c_sre : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pwr_cmd_valid && op == 4'hB);
-  c_pde : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pwr_cmd_valid && op == 4'h9);
+  c_sre : cover property (pwr_cmd_valid && op == PV_OP_SRE);
+  c_pde : cover property (pwr_cmd_valid && op == PV_OP_PDE);
+  c_forced_prea : cover property (pwr_cmd_valid && op == PV_OP_PREA && pwr_init_done);
+
+endmodule
+
+// pv_sch issues nothing to a rank that pv_pwr has claimed for the full depth
+module pv_pwr_claim_chk (
+    clk,
+    rst_n,
+    pwr_rank_block,
+    pwr_cmd_valid,
+    sch_cmd_valid,
+    sch_cmd_rank,
+    sch_cmd_addr
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_chk_dfi.svh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PV_RANKS-1:0] pwr_rank_block;
+  input logic pwr_cmd_valid;
+  input logic [PV_PHASES-1:0] sch_cmd_valid;
+  input logic [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
+  input logic [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
+
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  // Cycles before this one in which the rank was claimed without a break, saturating
+  localparam HELD_W = 4;
+  logic [HELD_W-1:0] held_q[PV_RANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) held_q[rank] <= '0;
+    end else begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        if (!pwr_rank_block[rank]) held_q[rank] <= '0;
+        else if (held_q[rank] != '1) held_q[rank] <= held_q[rank] + 1'b1;
+      end
+    end
+  end
+
+  // A bundle with a pv_pwr command carries it alone, on phase 0
+  a_pwr_alone :
+  assert property (pwr_cmd_valid |-> sch_cmd_valid == PV_PHASES'(1));
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < PV_PHASES; gp = gp + 1) begin : g_phase
+      pv_chk_cmd_t cmd;
+
+      assign cmd = pv_chk_decode(sch_cmd_valid[gp], sch_cmd_rank[gp*PV_RANK_W+:PV_RANK_W],
+                                 sch_cmd_addr[gp*PV_DFI_ADDR_W+:PV_DFI_ADDR_W]);
+
+      a_claimed_rank_idle :
+      assert property (cmd.valid && !pwr_cmd_valid |->
+          !(pwr_rank_block[cmd.rank] && (int'(held_q[cmd.rank]) >= PV_CLAIM_CYCLES)));
+    end
+  endgenerate
 
 endmodule
 
@@ -73,4 +184,14 @@ bind pv_pwr pv_pwr_chk u_pwr_chk (
     .pwr_quiet     (pwr_quiet),
     .init_cmd_valid(init_cmd_valid),
     .ref_cmd_valid (ref_cmd_valid)
+);
+
+bind pv_top pv_pwr_claim_chk u_pwr_claim_chk (
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .pwr_rank_block(pwr_rank_block),
+    .pwr_cmd_valid (pwr_cmd_valid),
+    .sch_cmd_valid (sch_cmd_valid),
+    .sch_cmd_rank  (sch_cmd_rank),
+    .sch_cmd_addr  (sch_cmd_addr)
 );

@@ -68,6 +68,11 @@ localparam PV_PHASE_W     = 2;
 localparam PV_DFI_BEATS   = 8;    // data beats per controller cycle
 localparam PV_NCK_W       = 12;   // width of nCK timers
 
+// RANK CLAIM
+// pv_pwr holds pwr_rank_block this many cycles before a command to the rank, and pv_sch issues
+// nothing to a rank held that long, so the claim covers pv_sch's pick-to-issue depth.
+localparam PV_CLAIM_CYCLES = 3;
+
 // QUEUES AND BUFFERS
 localparam PV_RQ_DEPTH    = 64;
 localparam PV_RQ_W        = 6;
