@@ -350,8 +350,7 @@ pv_wdp    52,117   8,315       704         0           27          ``que_wm_entr
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
 pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
-pv_bnk    41,603   5,240       757         0           45          ``sch_cmd_addr`` (column mask) through the
-                                                                   WR burst key to the PRE timers
+pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
@@ -368,9 +367,10 @@ the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
 recomputed from the issued command word in front of every timer adder).
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
-bundle one after another. Its figure above is for the parallel update, before
-the ACT mask lookup and the column compare were shared across the banks,
-which changed no function (proved with Yosys equivalence checking).
+bundle one after another, and at 41,603 cells and 757 ps with the parallel
+update before the ACT mask lookup and the column compare were shared across
+the banks. Sharing changed no function, which Yosys equivalence checking
+proved.
 
 Clocks and resets
 -----------------
