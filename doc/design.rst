@@ -350,8 +350,7 @@ pv_wdp    52,117   8,315       704         0           27          ``que_wm_entr
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
 pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
-pv_bnk    177,775  18,172      -2,266      -3,078,252  44          ``reg_cfg`` (tRP) through the four phases
-                                                                   to ``bnk_rank_closed``
+pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
@@ -367,6 +366,11 @@ fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
 recomputed from the issued command word in front of every timer adder).
+pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
+bundle one after another, and at 41,603 cells and 757 ps with the parallel
+update before the ACT mask lookup and the column compare were shared across
+the banks. Sharing changed no function, which Yosys equivalence checking
+proved.
 
 Clocks and resets
 -----------------
@@ -789,8 +793,21 @@ phase of the same bundle and the ACT opens the widened mask. The widened cost
 is known too late to look up, so the pair needs room for eight sectors in the
 activation window, and otherwise the PRE is dropped.
 
-pv_bnk applies the commands of a bundle in phase order, so an ACT after a PRE
-in the same bundle opens the newly latched mask. pv_bst drives both of its
+pv_bnk applies the four phases of a bundle in parallel. A bundle holds at most
+one ACT, one PRE and one column command, or one pv_pwr command, so every bank
+meets at most one command of each kind and each timer needs one compare at
+most. The stepped loads ``p + t - 4`` of every rule are tabled per phase a
+cycle ahead from the timing registers, the WR to PRE loads also per burst
+length, and a command selects its entry by phase. An ACT loads its bank's
+timers outright, because a legal ACT finds the ACT and PRE timers run out and
+follows the ACT that set the column timer. A PRE, a PREA or a column command
+keeps the later of the table entry and the running timer. When the PRE to the
+ACT's bank comes in an earlier phase, the ACT opens the mask that PRE latches.
+The tables lag the registers by one cycle, which is safe because nothing
+issues in the cycle after a shadow update. The bound checker asserts the
+bundle shape and that rule.
+
+pv_bst drives both of its
 codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
 when no column command issues in between, like the bank codes.
 
@@ -805,8 +822,9 @@ Power, refresh and registers
 =========================  ========  =========================================================
 pwr_cmd_valid              1         pv_pwr issues pwr_cmd_addr to rank pwr_cmd_rank this cycle
 pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr's own timers
-                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out, and for a rank
-                                     in power-down or self-refresh
+                                     (tRFC, tXP, tXS, tMRD, tZQ) have run out, for a rank in
+                                     power-down or self-refresh, and for every rank until init
+                                     is done
 pwr_init_done              1         the scheduler may issue
 pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
@@ -821,9 +839,18 @@ reg_upd_stop               1         hold issue, the shadow registers are copied
                                      sch_quiet, pwr_quiet and phy_idle are all high
 =========================  ========  =========================================================
 
-For a refresh, a power-down or a self-refresh entry, pv_pwr blocks the rank
-and waits three cycles for the commands that pv_sch picked before the block.
-It then issues one PREA unless bnk_rank_closed is already high, and issues the
-REF, PDE or SRE once the rank reads closed. bnk_rank_closed also waits for tRC,
+pv_pwr claims a rank with pwr_rank_block before it sends the rank any
+command, and holds the claim for at least ``PV_CLAIM_CYCLES`` (3) cycles
+first. pv_sch picks nothing for a claimed rank, and a command picked before
+the claim issues within that depth, so no rank command meets a command of
+pv_sch that was picked before it. Both halves of the rule are asserted.
+
+For a refresh, a power-down or a self-refresh entry, pv_pwr claims the rank
+and waits three cycles. It then issues one PREA unless bnk_rank_closed is
+already high, and issues the REF, PDE or SRE once the rank reads closed. The
+first command therefore follows the claim by five cycles. Every rank is
+claimed from reset until init is done, which covers the MRW and ZQC of the
+init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
+or SRX needs no wait. bnk_rank_closed also waits for tRC,
 so a rank whose banks were all closed by pv_sch a moment earlier still gets
 its PREA, which closes nothing and costs one command cycle.
