@@ -53,7 +53,7 @@ TB_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/$$tag.dat)
 test-top: $(TB_BIN)
 	@mkdir -p $(RESULTS); \
 	grep -v '^[[:space:]]*$$' $(TB_LIST) | xargs -P $(JOBS) -L 1 sh -c ' \
-	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; test=$$0; seed=$$1; shift 2; \
+	  tag=top_$$0_s$$1; log=$(RESULTS)/$$tag.log; test=$$0; seed=$$1; shift; \
 	  if timeout $(TB_TIMEOUT) $(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
 	       +verilator+rand+reset+2 $(TB_COV_ARGS) "$$@" > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$tag"; \
