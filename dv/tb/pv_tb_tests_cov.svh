@@ -38,12 +38,12 @@
     settle();
   endtask
 
-  // Refresh credit at both ends. Idle ranks pull in, and one busy rank with tRFC longer than
+  // Refresh credit at both ends. Idle ranks pull in, and one busy rank whose tRFC takes most of
   // tREFI postpones until the credit is spent and refreshes back to back at the limit.
   task test_cov_ref_credit();
     tm.trefi = 64;
-    tm.trfc = 200;
-    tm.txs = 208;
+    tm.trfc = 40;
+    tm.txs = 48;
     watchdog_limit = 600000;
     tb_start();
     repeat (2000) @(posedge vif.clk);
