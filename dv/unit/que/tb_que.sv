@@ -312,6 +312,7 @@ module tb_que;
   bit target_picked;  // this cycle's RD is on a join target held for the first cycle
   int target_slot;
   int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
+  int joins, joins_on_predicted;  // joins, and those whose demand the entry only predicted
   bit [7:0] pred_s3;  // predicted words of the read in the entry-write stage
   int pred_offered, pred_kept, pred_forwarded, pred_partial_dropped;
   int reads_issued, writes_issued, rmws_issued, copies;
@@ -548,9 +549,15 @@ module tb_que;
 
     else if (target_picked && que_ins_fail) targets_turned_back++;
     for (int e = 0; e < PV_RQ_DEPTH; e++) rq_joined[e] = 1'b0;
-    if (que_rins_valid && !que_rins_new)
+    if (que_rins_valid && !que_rins_new) begin
+      int id = tag_read[que_rins_port][que_rins_tag];
+      joins++;
       for (int e = 0; e < PV_RQ_DEPTH; e++)
-        if (que_rq_valid[e] && que_rq_slot[7*e+:7] == que_rins_slot) rq_joined[e] = 1'b1;
+        if (que_rq_valid[e] && que_rq_slot[7*e+:7] == que_rins_slot) begin
+          rq_joined[e] = 1'b1;
+          if (id >= 0 && (read_demand[id] & que_rq_pred[8*e+:8]) != 8'd0) joins_on_predicted++;
+        end
+    end
 
     // Copy
     if (que_cpy_valid) begin
@@ -1114,6 +1121,9 @@ module tb_que;
     $display("%0d predicted words left out of bursts", pred_words_dropped);
     if (test_name == "pred_beside_write" && (pred_forwarded == 0 || pred_partial_dropped == 0))
       fail("no predicted word was forwarded or dropped beside a partial write");
+    $display("%0d joins, %0d of them on a word the entry only predicted", joins, joins_on_predicted);
+    if (test_name == "join_on_predicted" && joins_on_predicted == 0)
+      fail("no read joined an entry that only predicted its demand word");
     if (pick_target_percent > 0) begin
       $display("%0d join targets picked in the entry-write cycle, %0d own entries, %0d turned back",
                targets_picked, own_entries, targets_turned_back);
@@ -1213,6 +1223,16 @@ module tb_que;
         read_percent = 100;
         pick_read_percent = 20;
         pick_target_percent = 90;
+      end
+      // Every predicted word is left out of the burst, so a joining read's demand word that
+      // stays in the predicted mask is lost and fails the slot check at the RD.
+      "join_on_predicted": begin
+        line_count = 2;
+        sig_count = 1;
+        read_percent = 100;
+        one_word_reads = 1'b1;
+        pick_read_percent = 15;
+        pred_drop_percent = 100;
       end
       "random_traffic": begin
         line_count = 24;
