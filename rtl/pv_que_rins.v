@@ -207,7 +207,9 @@ module pv_que_rins (
   // FORWARDING CHECK
   // A predicted word that the write covers in part is dropped, so that a prediction never
   // makes the read wait. Predicted words from DRAM are dropped too when every demand word
-  // is forwarded, because the read then makes no DRAM access.
+  // is forwarded, because the read then makes no DRAM access. An entry is written only
+  // when some demand word needs DRAM, so the words written into it and shown in the view
+  // leave that term out, which keeps the wide OR off the view path.
   wire [PV_MASK_W-1:0] que_ri_full = wdp_word_full[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
       {PV_WORDS{que_ri_wq_hit}};
   wire [PV_MASK_W-1:0] que_ri_part = wdp_word_part[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
@@ -215,12 +217,12 @@ module pv_que_rins (
   wire [PV_MASK_W-1:0] que_ri_overlap = que_ri_mask_s3 & que_ri_part;
   wire [PV_MASK_W-1:0] que_ri_dram_demand = que_ri_mask_s3 & ~que_ri_full;
   wire que_ri_need_dram = |que_ri_dram_demand;
-  wire [PV_MASK_W-1:0] que_ri_pred_kept = que_ri_pred_s3 & ~que_ri_part &
-      (que_ri_full | {PV_WORDS{que_ri_need_dram}});
-  wire [PV_MASK_W-1:0] que_ri_new_dlv = que_ri_mask_s3 | que_ri_pred_kept;
-  wire [PV_MASK_W-1:0] que_ri_cover = que_ri_new_dlv & que_ri_full;
-  wire [PV_MASK_W-1:0] que_ri_dram_pred = que_ri_pred_kept & ~que_ri_full;
-  wire [PV_MASK_W-1:0] que_ri_new_dram = que_ri_dram_demand | que_ri_dram_pred;
+  wire [PV_MASK_W-1:0] que_ri_pred_ok = que_ri_pred_s3 & ~que_ri_part;
+  wire [PV_MASK_W-1:0] que_ri_cover = (que_ri_mask_s3 | que_ri_pred_ok) & que_ri_full;
+  wire [PV_MASK_W-1:0] que_ri_dram_pred = que_ri_pred_ok & ~que_ri_full;
+  wire [PV_MASK_W-1:0] que_ri_new_dram = {PV_WORDS{que_ri_need_dram}} &
+      (que_ri_dram_demand | que_ri_dram_pred);
+  wire [PV_MASK_W-1:0] que_ri_new_dlv = que_ri_cover | que_ri_new_dram | que_ri_mask_s3;
   wire que_ri_need_copy = |que_ri_cover;
 
   // COALESCING

@@ -257,13 +257,16 @@ module pv_que_rq (
 
   // SCHEDULER VIEW
   // The entry written in this cycle is shown from the insertion stage, and a late entry
-  // from its flops one cycle on, with its allocation pulse then.
+  // from its flops one cycle on, with its allocation pulse then. The fields of the entry
+  // promised to the insertion stage come from that stage whether or not it is written.
+  // The entry is free, so its fields are not read without que_rq_valid, and the wide
+  // select then waits only on flops instead of on the forwarding check.
   always @(*) begin
     que_rq_rank_busy = {PV_RANKS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_rq_alloc[entry] = que_rq_show_dec[entry] || que_rq_late_q[entry];
       que_rq_valid[entry] = que_rq_valid_q[entry] || que_rq_show_dec[entry];
-      if (que_rq_show_dec[entry]) begin
+      if (que_rq_resv_dec[entry]) begin
         que_rq_line = que_rq_ins_line;
         que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_mask;
         que_rq_pred[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_pred;
