@@ -195,40 +195,73 @@ module pv_port #(
   output wire port_rel_valid;
   output wire [PV_SLOT_W-1:0] port_rel_slot;
 
-  // RUN FLAG
-  // Every ready is gated by this flop, so it stays low during reset and for the
-  // first cycle after it.
-  reg port_run_q;
+  wire [   PV_AXI_QOS_W-1:0] port_prio = reg_cfg[PV_CFG_PRIO+PV_AXI_QOS_W*PORT_INDEX+:PV_AXI_QOS_W];
+
+  // AR SKID REGISTER
+  // Every AXI ready is a flop that is reset low, so it stays low during reset and
+  // for the first cycle after it. An AR that arrives while the split register is
+  // busy waits here, and ARREADY is low for as long as it does. The register is
+  // bypassed when empty, so an AR on an idle port reaches the split register in the
+  // next cycle.
+  reg                        ar_ready_q;
+  reg                        skid_valid_q;
+  reg  [    PV_AXI_ID_W-1:0] skid_id_q;
+  reg  [  PV_AXI_ADDR_W-1:0] skid_addr_q;
+  reg  [   PV_AXI_LEN_W-1:0] skid_len_q;
+  reg  [  PV_AXI_SIZE_W-1:0] skid_size_q;
+  reg  [                1:0] skid_burst_q;
+  reg  [   PV_AXI_QOS_W-1:0] skid_qos_q;
+  reg  [PV_AXI_ARUSER_W-1:0] skid_user_q;
+
+  wire                       split_free;
+
+  assign axi_arready = ar_ready_q;
+
+  wire ar_accept = axi_arvalid & ar_ready_q;
+  wire ar_take = split_free & (skid_valid_q | ar_accept);
+  wire skid_valid_d = (skid_valid_q | ar_accept) & ~split_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_run_q <= 1'b0;
+      ar_ready_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      port_run_q <= 1'b1;
+      ar_ready_q   <= ~skid_valid_d;
+      skid_valid_q <= skid_valid_d;
     end
   end
 
-  wire [ PV_AXI_QOS_W-1:0] port_prio = reg_cfg[PV_CFG_PRIO+PV_AXI_QOS_W*PORT_INDEX+:PV_AXI_QOS_W];
+  always @(posedge clk) begin
+    if (ar_accept) begin
+      skid_id_q    <= axi_arid;
+      skid_addr_q  <= axi_araddr;
+      skid_len_q   <= axi_arlen;
+      skid_size_q  <= axi_arsize;
+      skid_burst_q <= axi_arburst;
+      skid_qos_q   <= axi_arqos;
+      skid_user_q  <= axi_aruser;
+    end
+  end
 
   // AR DECODE
-  reg                      split_valid_q;
-  wire                     rd_cam_ok;
+  wire [PV_AXI_ID_W-1:0] ar_id = skid_valid_q ? skid_id_q : axi_arid;
+  wire [PV_AXI_ADDR_W-1:0] ar_addr = skid_valid_q ? skid_addr_q : axi_araddr;
+  wire [PV_AXI_LEN_W-1:0] ar_len = skid_valid_q ? skid_len_q : axi_arlen;
+  wire [PV_AXI_SIZE_W-1:0] ar_size = skid_valid_q ? skid_size_q : axi_arsize;
+  wire [1:0] ar_burst = skid_valid_q ? skid_burst_q : axi_arburst;
+  wire [PV_AXI_QOS_W-1:0] ar_qos_in = skid_valid_q ? skid_qos_q : axi_arqos;
+  wire [PV_AXI_ARUSER_W-1:0] ar_user = skid_valid_q ? skid_user_q : axi_aruser;
+
+  reg split_valid_q;
+  wire rd_cam_ok;
   wire [PORT_ID_IDX_W-1:0] rd_cam_idx;
 
-  // The split register takes a new AR in the cycle its last line goes to pv_msk, so
-  // ARREADY follows the grant of that cycle and single-line bursts flow at one a cycle.
-  wire split_free;
-
-  assign axi_arready = port_run_q & split_free;
-
-  wire ar_accept = axi_arvalid & axi_arready;
-  wire ar_wrap = (axi_arburst == PV_BURST_WRAP);
-  wire ar_wrap_len_ok = (axi_arlen == 8'd1) | (axi_arlen == 8'd3) | (axi_arlen == 8'd7) |
-      (axi_arlen == 8'd15);
-  wire ar_err = (axi_arburst == PV_BURST_FIXED) | (axi_arburst == PORT_BURST_RESERVED) |
-      (axi_arsize > PORT_SIZE_MAX) | (ar_wrap & ~ar_wrap_len_ok);
-  wire [8:0] ar_cmask = {axi_arlen[3:0], 5'h1F} >> (PORT_SIZE_MAX - axi_arsize);
-  wire [PV_AXI_QOS_W-1:0] ar_qos = (axi_arqos > port_prio) ? axi_arqos : port_prio;
+  wire ar_wrap = (ar_burst == PV_BURST_WRAP);
+  wire ar_wrap_len_ok = (ar_len == 8'd1) | (ar_len == 8'd3) | (ar_len == 8'd7) | (ar_len == 8'd15);
+  wire ar_err = (ar_burst == PV_BURST_FIXED) | (ar_burst == PORT_BURST_RESERVED) |
+      (ar_size > PORT_SIZE_MAX) | (ar_wrap & ~ar_wrap_len_ok);
+  wire [8:0] ar_cmask = {ar_len[3:0], 5'h1F} >> (PORT_SIZE_MAX - ar_size);
+  wire [PV_AXI_QOS_W-1:0] ar_qos = (ar_qos_in > port_prio) ? ar_qos_in : port_prio;
 
   // SPLIT REGISTER
   reg [PV_AXI_ADDR_W-1:0] split_addr_q;  // address of the next beat
@@ -248,11 +281,11 @@ module pv_port #(
   reg split_idx_ok_q;  // the ID has its table entry
 
   // FIRST LINE OF A BURST
-  wire [5:0] ar_lsbs = ~(6'h3F << axi_arsize);
-  wire [5:0] ar_aoff = axi_araddr[5:0] & ~ar_lsbs;
+  wire [5:0] ar_lsbs = ~(6'h3F << ar_size);
+  wire [5:0] ar_aoff = ar_addr[5:0] & ~ar_lsbs;
   wire ar_in_line = ar_wrap & (ar_cmask[8:6] == 3'd0);
   wire [6:0] ar_cap = (ar_err | ar_in_line) ? PV_LINE_BYTES[6:0] :
-      ({1'b0, (~ar_aoff) >> axi_arsize} + 7'd1);
+      ({1'b0, (~ar_aoff) >> ar_size} + 7'd1);
 
   // LINE OF THE NEXT BEAT
   // The end word of a line that does not finish the burst is always word 7, so
@@ -333,16 +366,16 @@ module pv_port #(
 
   // SPLIT CONTROL
   wire split_done = split_go & split_last;
-  wire split_valid_d = ar_accept | (split_valid_q & ~split_done);
-  wire split_err_d = ar_accept ? ar_err : split_err_q;
+  wire split_valid_d = ar_take | (split_valid_q & ~split_done);
+  wire split_err_d = ar_take ? ar_err : split_err_q;
 
   assign split_free = ~split_valid_q | split_done;
 
-  // An AR with a new ID is taken while the ID table is full and waits here for
-  // a free entry. This keeps ARID out of the ARREADY path.
+  // An AR with a new ID is taken while the ID table is full and waits here for a
+  // free entry.
   wire split_id_wait = split_valid_q & ~split_idx_ok_q;
-  wire [PV_AXI_ID_W-1:0] cam_id = split_id_wait ? split_id_q : axi_arid;
-  wire cam_alloc = ar_accept | split_id_wait;
+  wire [PV_AXI_ID_W-1:0] cam_id = split_id_wait ? split_id_q : ar_id;
+  wire cam_alloc = ar_take | split_id_wait;
   wire split_idx_ok_d = cam_alloc ? rd_cam_ok : split_idx_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -364,19 +397,19 @@ module pv_port #(
       split_idx_q <= rd_cam_idx;
     end
 
-    if (ar_accept) begin
-      split_addr_q      <= axi_araddr;
-      split_left_q      <= {1'b0, axi_arlen} + 9'd1;
+    if (ar_take) begin
+      split_addr_q      <= ar_addr;
+      split_left_q      <= {1'b0, ar_len} + 9'd1;
       split_cap_q       <= ar_cap;
-      split_size_q      <= axi_arsize;
+      split_size_q      <= ar_size;
       split_lsbs_q      <= ar_lsbs;
       split_wrap_q      <= ar_wrap;
       split_in_line_q   <= ar_in_line;
       split_cmask_q     <= ar_wrap ? ar_cmask : 9'h1FF;
-      split_user_mask_q <= axi_aruser[PV_ARUSER_MASK_LSB+:PV_MASK_W];
-      split_sig_q       <= axi_aruser[PV_ARUSER_SIG_LSB+:PV_SIG_W];
+      split_user_mask_q <= ar_user[PV_ARUSER_MASK_LSB+:PV_MASK_W];
+      split_sig_q       <= ar_user[PV_ARUSER_SIG_LSB+:PV_SIG_W];
       split_qos_q       <= ar_qos;
-      split_id_q        <= axi_arid;
+      split_id_q        <= ar_id;
     end else if (split_go && !split_last) begin
       split_addr_q <= split_next_addr;
       split_left_q <= split_left_q - {2'b0, split_beats};
@@ -446,7 +479,6 @@ module pv_port #(
   pv_port_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .port_run      (port_run_q),
       .port_prio     (port_prio),
       .axi_awvalid   (axi_awvalid),
       .axi_awready   (axi_awready),

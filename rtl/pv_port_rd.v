@@ -60,7 +60,11 @@ module pv_port_rd #(
   localparam REL_DEPTH = 8;  // releases waiting for their slot to be done
   localparam REL_PTR_W = 3;
   localparam [REL_PTR_W:0] REL_LIMIT = 4'd5;
-  localparam RB_DEPTH = 2;  // lines picked and not yet sent
+  // Three lines cover the pick-to-send time of a line read from the buffer, so
+  // such lines also leave at one a cycle.
+  localparam RB_DEPTH = 3;  // lines picked and not yet sent
+  localparam RB_PTR_W = 2;
+  localparam [RB_PTR_W-1:0] RB_LAST = RB_DEPTH - 1;
   localparam HALF_WORDS = PV_MASK_W / 2;  // words in one AXI beat
 
   // LINE INFO FIELDS
@@ -136,23 +140,28 @@ module pv_port_rd #(
   wire rins_here = que_rins_valid & (que_rins_port == PORT_INDEX[PV_PORT_W-1:0]);
 
   // ID TABLE
+  // Each ID keeps its head line and the line behind it in flops. A pick moves the
+  // second line to the head on the pick edge, so the ID can be picked again in the
+  // next cycle. The line behind the new head is read from the tag table in that
+  // next cycle, and goes straight to the head if the ID is picked once more.
   reg [PV_AXI_ID_W-1:0] id_axi_q[0:PV_PORT_IDS-1];
   reg [PV_TAG_W:0] id_count_q[0:PV_PORT_IDS-1];  // linked lines not yet picked
   reg [PV_TAG_W-1:0] id_head_q[0:PV_PORT_IDS-1];
   reg [PV_TAG_W-1:0] id_second_q[0:PV_PORT_IDS-1];
   reg [PV_TAG_W-1:0] id_tail_q[0:PV_PORT_IDS-1];
   reg [INFO_W-1:0] id_info_q[0:PV_PORT_IDS-1];  // head line
+  reg [INFO_W-1:0] id_sinfo_q[0:PV_PORT_IDS-1];  // second line
   reg [PV_SLOT_W-1:0] id_slot_q[0:PV_PORT_IDS-1];  // head slot
   reg [PV_SLOT_W-1:0] id_sslot_q[0:PV_PORT_IDS-1];  // second slot
   reg [PV_PORT_IDS-1:0] id_ins_q;  // head inserted, slot known
   reg [PV_PORT_IDS-1:0] id_done_q;  // head slot done, one cycle late
   reg [PV_PORT_IDS-1:0] id_sins_q;  // second inserted
   reg [PV_PORT_IDS-1:0] id_sdone_q;  // second slot done, one cycle late
-  reg [PV_PORT_IDS-1:0] id_sstale_q;  // second replaced last cycle
+  reg [PV_PORT_IDS-1:0] id_refill_q;  // second line is read from the tag table now
 
   // TAG TABLE
-  // Each tag keeps the slot of the line behind it, so that a head advance
-  // finds the new second line's slot with one table read.
+  // Each tag keeps the slot of the line behind it, so that the refill finds the
+  // slot of the new second line with one table read.
   reg [INFO_W-1:0] tag_info_q[0:PV_TAGS-1];
   reg [PV_TAG_W-1:0] tag_next_q[0:PV_TAGS-1];
   reg [PV_TAG_W-1:0] tag_prev_q[0:PV_TAGS-1];
@@ -188,29 +197,33 @@ module pv_port_rd #(
   assign rd_cam_idx = (|id_hit) ? cam_hit_idx : cam_free_idx;
 
   // HEAD READINESS
-  reg                      lrd_req_q;
-  reg                      lrd_wait_q;
-  reg                      pick_valid_q;
-  reg  [PORT_ID_IDX_W-1:0] pick_idx_q;
-  reg  [     PV_TAG_W-1:0] pick_second_q;
-  reg  [              1:0] rb_credit_q;
-  wire                     rb_pop;
+  reg                               lrd_req_q;
+  reg                               lrd_wait_q;
+  reg  [              PV_TAG_W-1:0] pick_tag_q;  // head after the last pick
+  reg  [                RB_PTR_W:0] rb_credit_q;
+  wire                              rb_pop;
 
-  reg  [  PV_PORT_IDS-1:0] id_pop;
-  reg  [  PV_PORT_IDS-1:0] id_link;
-  reg  [  PV_PORT_IDS-1:0] head_from_link;
-  reg  [  PV_PORT_IDS-1:0] head_advance;
-  reg  [  PV_PORT_IDS-1:0] head_rins;
-  reg  [  PV_PORT_IDS-1:0] second_from_link;
-  reg  [  PV_PORT_IDS-1:0] second_rins;
-  reg  [  PV_PORT_IDS-1:0] id_fixed;
-  reg  [  PV_PORT_IDS-1:0] id_cpl_hit;
+  reg  [           PV_PORT_IDS-1:0] id_pop;
+  reg  [           PV_PORT_IDS-1:0] id_link;
+  reg  [           PV_PORT_IDS-1:0] head_from_link;
+  reg  [           PV_PORT_IDS-1:0] head_from_second;
+  reg  [           PV_PORT_IDS-1:0] head_from_refill;
+  reg  [           PV_PORT_IDS-1:0] head_rins;
+  reg  [           PV_PORT_IDS-1:0] second_from_link;
+  reg  [           PV_PORT_IDS-1:0] second_from_refill;
+  reg  [           PV_PORT_IDS-1:0] second_rins;
+  reg  [           PV_PORT_IDS-1:0] second_here_rins;  // the second line is inserted now
+  reg  [           PV_PORT_IDS-1:0] refill_next;
+  reg  [           PV_PORT_IDS-1:0] id_fixed;
+  reg  [           PV_PORT_IDS-1:0] id_cpl_hit;
   reg  [PV_PORT_IDS*RET_BURSTS-1:0] id_cpl_sel;  // channel that completes the head
-  reg  [  PV_PORT_IDS-1:0] id_req;
+  reg  [           PV_PORT_IDS-1:0] id_req;
 
   // A line taken straight from rdp_cpl or with no data enters the line buffer
-  // in the pick cycle, so it must not overtake an lrd read still in flight.
-  wire                     bypass_ok = ~lrd_req_q & ~lrd_wait_q;
+  // in the pick cycle, so it must not overtake an lrd read still in flight. A
+  // new lrd read may start in the cycle the one before it is granted.
+  wire                              bypass_ok = ~lrd_req_q & ~lrd_wait_q;
+  wire                              lrd_free = ~lrd_req_q | rdp_lrd_ready;
 
   always @(*) begin : b_ready
     integer idx;
@@ -224,16 +237,14 @@ module pv_port_rd #(
       end
       id_cpl_hit[idx] = |id_cpl_sel[idx*RET_BURSTS+:RET_BURSTS];
       id_req[idx] = (id_count_q[idx] != {(PV_TAG_W + 1) {1'b0}}) &
-          ~(pick_valid_q & (pick_idx_q == idx[PORT_ID_IDX_W-1:0])) &
-          ((bypass_ok & (id_fixed[idx] | id_cpl_hit[idx])) |
-           (~lrd_req_q & id_done_q[idx]));
+          ((bypass_ok & (id_fixed[idx] | id_cpl_hit[idx])) | (lrd_free & id_done_q[idx]));
     end
   end
 
   // PICK
   wire [PV_PORT_IDS-1:0] id_grant;
   wire [REL_PTR_W:0] rel_count;
-  wire credit_ok = ((rb_credit_q != RB_DEPTH[1:0]) | rb_pop) & (rel_count <= REL_LIMIT);
+  wire credit_ok = ((rb_credit_q != RB_DEPTH[RB_PTR_W:0]) | rb_pop) & (rel_count <= REL_LIMIT);
   wire pick_fire = (|id_req) & credit_ok;
 
   pv_arb_rr #(
@@ -246,36 +257,34 @@ module pv_port_rd #(
       .arb_grant (id_grant)
   );
 
-  reg [PORT_ID_IDX_W-1:0] pick_idx;
   reg [PV_AXI_ID_W-1:0] pick_axi;
   reg [PV_TAG_W-1:0] pick_head;
   reg [PV_TAG_W-1:0] pick_second;
   reg [INFO_W-1:0] pick_info;
   reg [PV_SLOT_W-1:0] pick_slot;
+  reg pick_refill;
   reg pick_bypass;
   reg [RET_BURSTS-1:0] pick_cpl_sel;
 
-  // A line linked in the pick cycle behind a lone head becomes the second line
-  // that the head advance reads, so it is taken from the link port.
   always @(*) begin : b_pick_mux
     integer idx;
 
-    pick_idx    = {PORT_ID_IDX_W{1'b0}};
-    pick_axi    = {PV_AXI_ID_W{1'b0}};
-    pick_head   = {PV_TAG_W{1'b0}};
-    pick_second = {PV_TAG_W{1'b0}};
-    pick_info   = {INFO_W{1'b0}};
-    pick_slot   = {PV_SLOT_W{1'b0}};
-    pick_bypass = 1'b0;
+    pick_axi     = {PV_AXI_ID_W{1'b0}};
+    pick_head    = {PV_TAG_W{1'b0}};
+    pick_second  = {PV_TAG_W{1'b0}};
+    pick_info    = {INFO_W{1'b0}};
+    pick_slot    = {PV_SLOT_W{1'b0}};
+    pick_refill  = 1'b0;
+    pick_bypass  = 1'b0;
     pick_cpl_sel = {RET_BURSTS{1'b0}};
     for (idx = 0; idx < PV_PORT_IDS; idx = idx + 1) begin
       if (id_grant[idx]) begin
-        pick_idx = pick_idx | idx[PORT_ID_IDX_W-1:0];
         pick_axi = pick_axi | id_axi_q[idx];
         pick_head = pick_head | id_head_q[idx];
-        pick_second = pick_second | (second_from_link[idx] ? link_tag : id_second_q[idx]);
+        pick_second = pick_second | id_second_q[idx];
         pick_info = pick_info | id_info_q[idx];
         pick_slot = pick_slot | id_slot_q[idx];
+        pick_refill = pick_refill | id_refill_q[idx];
         pick_bypass = pick_bypass | id_fixed[idx] | id_cpl_hit[idx];
         pick_cpl_sel = pick_cpl_sel | id_cpl_sel[idx*RET_BURSTS+:RET_BURSTS];
       end
@@ -286,46 +295,42 @@ module pv_port_rd #(
   wire bypass_push = pick_fire & pick_bypass;
   wire lrd_load = pick_fire & ~pick_bypass;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-    end else begin
-      pick_valid_q <= pick_fire;
-    end
-  end
+  // REFILL
+  // The line behind the head of the ID picked in the previous cycle, read from the
+  // tag table with the slot of a line inserted in this cycle passed through.
+  wire [PV_TAG_W-1:0] refill_tag = tag_next_q[pick_tag_q];
+  wire [INFO_W-1:0] refill_info = tag_info_q[refill_tag];
+  wire refill_rins = rins_here & (que_rins_tag == refill_tag);
+  wire [PV_SLOT_W-1:0] refill_slot = refill_rins ? que_rins_slot : tag_nslot_q[pick_tag_q];
+  wire refill_ins = refill_rins | tag_nins_q[pick_tag_q];
+  wire refill_done = tag_nins_q[pick_tag_q] & rdp_slot_done[tag_nslot_q[pick_tag_q]];
+  wire [PV_TAG_W-1:0] pick_tag_d = pick_refill ? refill_tag : pick_second;
 
   always @(posedge clk) begin
     if (pick_fire) begin
-      pick_idx_q    <= pick_idx;
-      pick_second_q <= pick_second;
+      pick_tag_q <= pick_tag_d;
     end
   end
-
-  // HEAD ADVANCE
-  // The cycle after a pick, the second line of that ID becomes its head, with
-  // its done bit already known, so one ID can be picked every other cycle.
-  wire [PV_TAG_W-1:0] advance_next = tag_next_q[pick_second_q];
-  wire [INFO_W-1:0] advance_info = tag_info_q[pick_second_q];
-  wire advance_rins = rins_here & (que_rins_tag == pick_second_q);
-  wire third_rins = rins_here & (que_rins_tag == advance_next);
-  wire [PV_SLOT_W-1:0] third_slot = third_rins ? que_rins_slot : tag_nslot_q[pick_second_q];
-  wire third_ins = third_rins | tag_nins_q[pick_second_q];
 
   always @(*) begin : b_list_ops
     integer idx;
 
     for (idx = 0; idx < PV_PORT_IDS; idx = idx + 1) begin
-      id_pop[idx] = pick_valid_q & (pick_idx_q == idx[PORT_ID_IDX_W-1:0]);
+      id_pop[idx] = pick_fire & id_grant[idx];
       id_link[idx] = link_valid & (link_idx == idx[PORT_ID_IDX_W-1:0]);
       head_from_link[idx] = id_link[idx] &
           ((id_pop[idx] & (id_count_q[idx] == 7'd1)) | (~id_pop[idx] & (id_count_q[idx] == 7'd0)));
-      head_advance[idx] = id_pop[idx] & (id_count_q[idx] != 7'd1);
+      head_from_second[idx] = id_pop[idx] & (id_count_q[idx] > 7'd1) & ~id_refill_q[idx];
+      head_from_refill[idx] = id_pop[idx] & (id_count_q[idx] > 7'd1) & id_refill_q[idx];
       head_rins[idx] = rins_here & ~id_pop[idx] & (id_count_q[idx] != 7'd0) &
           (que_rins_tag == id_head_q[idx]);
       second_from_link[idx] = id_link[idx] &
           ((id_pop[idx] & (id_count_q[idx] == 7'd2)) | (~id_pop[idx] & (id_count_q[idx] == 7'd1)));
-      second_rins[idx] = rins_here & ~id_pop[idx] & (id_count_q[idx] > 7'd1) &
-          (que_rins_tag == id_second_q[idx]);
+      second_from_refill[idx] = ~id_pop[idx] & id_refill_q[idx];
+      second_here_rins[idx] = rins_here & (que_rins_tag == id_second_q[idx]);
+      second_rins[idx] = second_here_rins[idx] & ~id_pop[idx] & ~id_refill_q[idx] &
+          (id_count_q[idx] > 7'd1);
+      refill_next[idx] = id_pop[idx] & (id_count_q[idx] > 7'd2);
     end
   end
 
@@ -341,8 +346,9 @@ module pv_port_rd #(
       id_done_q   <= {PV_PORT_IDS{1'b0}};
       id_sins_q   <= {PV_PORT_IDS{1'b0}};
       id_sdone_q  <= {PV_PORT_IDS{1'b0}};
-      id_sstale_q <= {PV_PORT_IDS{1'b0}};
+      id_refill_q <= {PV_PORT_IDS{1'b0}};
     end else begin
+      id_refill_q <= refill_next;
       for (idx = 0; idx < PV_PORT_IDS; idx = idx + 1) begin
         id_count_q[idx] <= id_count_q[idx] + {{PV_TAG_W{1'b0}}, id_link[idx]} -
             {{PV_TAG_W{1'b0}}, id_pop[idx]};
@@ -352,22 +358,24 @@ module pv_port_rd #(
         if (head_from_link[idx]) begin
           id_ins_q[idx]  <= 1'b0;
           id_done_q[idx] <= 1'b0;
-        end else if (head_advance[idx]) begin
-          id_ins_q[idx]  <= advance_rins | id_sins_q[idx];
-          id_done_q[idx] <= id_sdone_q[idx] & ~id_sstale_q[idx];
+        end else if (head_from_second[idx]) begin
+          id_ins_q[idx]  <= second_here_rins[idx] | id_sins_q[idx];
+          id_done_q[idx] <= id_sdone_q[idx];
+        end else if (head_from_refill[idx]) begin
+          id_ins_q[idx]  <= refill_ins;
+          id_done_q[idx] <= refill_done;
         end else if (head_rins[idx]) begin
           id_ins_q[idx] <= 1'b1;
         end
 
         // second line state
-        id_sdone_q[idx]  <= id_sins_q[idx] & rdp_slot_done[id_sslot_q[idx]];
-        id_sstale_q[idx] <= 1'b0;
+        id_sdone_q[idx] <= id_sins_q[idx] & rdp_slot_done[id_sslot_q[idx]];
         if (second_from_link[idx]) begin
-          id_sins_q[idx]   <= 1'b0;
-          id_sstale_q[idx] <= 1'b1;
-        end else if (head_advance[idx]) begin
-          id_sins_q[idx]   <= third_ins;
-          id_sstale_q[idx] <= 1'b1;
+          id_sins_q[idx]  <= 1'b0;
+          id_sdone_q[idx] <= 1'b0;
+        end else if (second_from_refill[idx]) begin
+          id_sins_q[idx]  <= refill_ins;
+          id_sdone_q[idx] <= refill_done;
         end else if (second_rins[idx]) begin
           id_sins_q[idx] <= 1'b1;
         end
@@ -390,19 +398,25 @@ module pv_port_rd #(
       if (head_from_link[idx]) begin
         id_head_q[idx] <= link_tag;
         id_info_q[idx] <= link_info;
-      end else if (head_advance[idx]) begin
-        id_head_q[idx] <= pick_second_q;
-        id_info_q[idx] <= advance_info;
-        id_slot_q[idx] <= advance_rins ? que_rins_slot : id_sslot_q[idx];
+      end else if (head_from_second[idx]) begin
+        id_head_q[idx] <= id_second_q[idx];
+        id_info_q[idx] <= id_sinfo_q[idx];
+        id_slot_q[idx] <= second_here_rins[idx] ? que_rins_slot : id_sslot_q[idx];
+      end else if (head_from_refill[idx]) begin
+        id_head_q[idx] <= refill_tag;
+        id_info_q[idx] <= refill_info;
+        id_slot_q[idx] <= refill_slot;
       end else if (head_rins[idx]) begin
         id_slot_q[idx] <= que_rins_slot;
       end
 
       if (second_from_link[idx]) begin
         id_second_q[idx] <= link_tag;
-      end else if (head_advance[idx]) begin
-        id_second_q[idx] <= advance_next;
-        id_sslot_q[idx]  <= third_slot;
+        id_sinfo_q[idx]  <= link_info;
+      end else if (second_from_refill[idx]) begin
+        id_second_q[idx] <= refill_tag;
+        id_sinfo_q[idx]  <= refill_info;
+        id_sslot_q[idx]  <= refill_slot;
       end else if (second_rins[idx]) begin
         id_sslot_q[idx] <= que_rins_slot;
       end
@@ -410,6 +424,8 @@ module pv_port_rd #(
   end
 
   // TAG TABLE UPDATE
+  // A line that becomes a head has no line before it any more, so its insertion
+  // must not write the slot into the table entry of a tag that may be reused.
   wire link_behind = link_valid & (id_count_q[link_idx] != 7'd0) &
       ~(id_pop[link_idx] & (id_count_q[link_idx] == 7'd1));
   wire rins_prev = rins_here & tag_has_prev_q[que_rins_tag];
@@ -422,8 +438,8 @@ module pv_port_rd #(
       if (link_valid) begin
         tag_has_prev_q[link_tag] <= link_behind;
       end
-      if (|head_advance) begin
-        tag_has_prev_q[pick_second_q] <= 1'b0;
+      if (|(head_from_second | head_from_refill)) begin
+        tag_has_prev_q[pick_tag_d] <= 1'b0;
       end
       if (link_behind) begin
         tag_nins_q[id_tail_q[link_idx]] <= 1'b0;
@@ -448,10 +464,18 @@ module pv_port_rd #(
   end
 
   // LINE READ FROM THE BUFFER
+  // The request register takes a new line in the cycle its read is granted, and the
+  // line moves to the wait register for the data of the next cycle.
   reg [PV_SLOT_W-1:0] lrd_slot_q;
   reg [INFO_W-1:0] lrd_info_q;
   reg [PV_TAG_W-1:0] lrd_tag_q;
   reg [PV_AXI_ID_W-1:0] lrd_axi_q;
+  reg [PV_SLOT_W-1:0] lrdw_slot_q;
+  reg [INFO_W-1:0] lrdw_info_q;
+  reg [PV_TAG_W-1:0] lrdw_tag_q;
+  reg [PV_AXI_ID_W-1:0] lrdw_axi_q;
+
+  wire lrd_grant = lrd_req_q & rdp_lrd_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,7 +483,7 @@ module pv_port_rd #(
       lrd_wait_q <= 1'b0;
     end else begin
       lrd_req_q  <= lrd_load | (lrd_req_q & ~rdp_lrd_ready);
-      lrd_wait_q <= lrd_req_q & rdp_lrd_ready;
+      lrd_wait_q <= lrd_grant;
     end
   end
 
@@ -469,6 +493,12 @@ module pv_port_rd #(
       lrd_info_q <= pick_info;
       lrd_tag_q  <= pick_head;
       lrd_axi_q  <= pick_axi;
+    end
+    if (lrd_grant) begin
+      lrdw_slot_q <= lrd_slot_q;
+      lrdw_info_q <= lrd_info_q;
+      lrdw_tag_q  <= lrd_tag_q;
+      lrdw_axi_q  <= lrd_axi_q;
     end
   end
 
@@ -497,7 +527,7 @@ module pv_port_rd #(
 
   // LINE BUFFER WRITE
   wire rb_push = bypass_push | lrd_wait_q;
-  wire [INFO_W-1:0] push_info = lrd_wait_q ? lrd_info_q : pick_info;
+  wire [INFO_W-1:0] push_info = lrd_wait_q ? lrdw_info_q : pick_info;
   wire push_fixed = push_info[INFO_FIXED];
   wire [PV_MASK_W-1:0] push_demand = push_info[INFO_DEMAND+:PV_MASK_W];
   wire [PV_LINE_DATA_W-1:0] push_data = lrd_wait_q ? rdp_lrd_data : cpl_data;
@@ -514,12 +544,12 @@ module pv_port_rd #(
   // buffer, when the burst waits for the write port behind others. Releases
   // therefore wait here in order until their slot is done.
   wire rel_push = lrd_wait_q | (bypass_push & ~pick_fixed);
-  wire [PV_SLOT_W-1:0] rel_push_slot = lrd_wait_q ? lrd_slot_q : pick_slot;
+  wire [PV_SLOT_W-1:0] rel_push_slot = lrd_wait_q ? lrdw_slot_q : pick_slot;
   wire rel_head_valid;
   wire [PV_SLOT_W-1:0] rel_head;
   wire rel_pop = rel_head_valid & rdp_slot_done[rel_head];
 
-  // The pick keeps room for its own push and one line read in flight.
+  // The pick keeps room for its own push and two line reads in flight.
   /* verilator lint_off PINCONNECTEMPTY */
   pv_fifo #(
       .WIDTH(PV_SLOT_W),
@@ -560,8 +590,11 @@ module pv_port_rd #(
   reg [PV_TAG_W-1:0] rb_tag_q[0:RB_DEPTH-1];
   reg [PV_AXI_ID_W-1:0] rb_axi_q[0:RB_DEPTH-1];
   reg [RB_DEPTH-1:0] rb_full_q;
-  reg rb_wr_q;
-  reg rb_rd_q;
+  reg [RB_PTR_W-1:0] rb_wr_q;
+  reg [RB_PTR_W-1:0] rb_rd_q;
+
+  wire [RB_PTR_W-1:0] rb_wr_next = (rb_wr_q == RB_LAST) ? {RB_PTR_W{1'b0}} : rb_wr_q + 1'b1;
+  wire [RB_PTR_W-1:0] rb_rd_next = (rb_rd_q == RB_LAST) ? {RB_PTR_W{1'b0}} : rb_rd_q + 1'b1;
 
   always @(posedge clk) begin
     if (rb_push) begin
@@ -569,8 +602,8 @@ module pv_port_rd #(
       rb_info_q[rb_wr_q] <= push_info;
       rb_user_q[rb_wr_q] <= push_user;
       rb_bad_q[rb_wr_q]  <= push_bad;
-      rb_tag_q[rb_wr_q]  <= lrd_wait_q ? lrd_tag_q : pick_head;
-      rb_axi_q[rb_wr_q]  <= lrd_wait_q ? lrd_axi_q : pick_axi;
+      rb_tag_q[rb_wr_q]  <= lrd_wait_q ? lrdw_tag_q : pick_head;
+      rb_axi_q[rb_wr_q]  <= lrd_wait_q ? lrdw_axi_q : pick_axi;
     end
   end
 
@@ -629,17 +662,17 @@ module pv_port_rd #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rb_full_q   <= {RB_DEPTH{1'b0}};
-      rb_wr_q     <= 1'b0;
-      rb_rd_q     <= 1'b0;
-      rb_credit_q <= 2'd0;
+      rb_wr_q     <= {RB_PTR_W{1'b0}};
+      rb_rd_q     <= {RB_PTR_W{1'b0}};
+      rb_credit_q <= {(RB_PTR_W + 1) {1'b0}};
       rb_beat_q   <= {PV_LINE_OFF_W{1'b0}};
       rb_first_q  <= 1'b1;
     end else begin
-      rb_credit_q <= rb_credit_q + {1'b0, pick_fire} - {1'b0, rb_pop};
+      rb_credit_q <= rb_credit_q + {{RB_PTR_W{1'b0}}, pick_fire} - {{RB_PTR_W{1'b0}}, rb_pop};
       // A push may refill the entry that is popped in the same cycle.
       if (rb_pop) begin
         rb_full_q[rb_rd_q] <= 1'b0;
-        rb_rd_q <= ~rb_rd_q;
+        rb_rd_q <= rb_rd_next;
         rb_beat_q <= {PV_LINE_OFF_W{1'b0}};
         rb_first_q <= 1'b1;
       end else if (beat_take) begin
@@ -648,7 +681,7 @@ module pv_port_rd #(
       end
       if (rb_push) begin
         rb_full_q[rb_wr_q] <= 1'b1;
-        rb_wr_q <= ~rb_wr_q;
+        rb_wr_q <= rb_wr_next;
       end
     end
   end

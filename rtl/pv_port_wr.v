@@ -2,7 +2,6 @@
 module pv_port_wr (
     clk,
     rst_n,
-    port_run,
     port_prio,
     axi_awvalid,
     axi_awready,
@@ -64,7 +63,6 @@ module pv_port_wr (
 
   input wire clk;
   input wire rst_n;
-  input wire port_run;
   input wire [PV_AXI_QOS_W-1:0] port_prio;
 
   // AXI WRITE CHANNELS
@@ -97,12 +95,13 @@ module pv_port_wr (
   input wire que_aw_done;
 
   // AW DECODE
-  wire awq_in_ready;
-  wire awq_valid;
   wire [AWQ_W-1:0] awq_head;
   wire awq_pop;
+  wire [1:0] awq_count;
+  reg aw_ready_q;
+  reg w_ready_q;
 
-  assign axi_awready = port_run & awq_in_ready;
+  assign axi_awready = aw_ready_q;
 
   wire aw_wrap = (axi_awburst == PV_BURST_WRAP);
   wire aw_wrap_len_ok = (axi_awlen == 8'd1) | (axi_awlen == 8'd3) | (axi_awlen == 8'd7) |
@@ -126,6 +125,9 @@ module pv_port_wr (
     axi_awaddr
   };
 
+  wire aw_push = axi_awvalid & aw_ready_q;
+
+  // The ready flops below follow the queue's count, so its own valid and ready are not used.
   /* verilator lint_off PINCONNECTEMPTY */
   pv_fifo #(
       .WIDTH(AWQ_W),
@@ -134,13 +136,13 @@ module pv_port_wr (
   ) u_awq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (axi_awvalid & axi_awready),
-      .fifo_in_ready (awq_in_ready),
+      .fifo_in_valid (aw_push),
+      .fifo_in_ready (),
       .fifo_in_data  (aw_entry),
-      .fifo_out_valid(awq_valid),
+      .fifo_out_valid(),
       .fifo_out_ready(awq_pop),
       .fifo_out_data (awq_head),
-      .fifo_count    ()
+      .fifo_count    (awq_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -196,10 +198,9 @@ module pv_port_wr (
   reg asm_poison_q;
   reg [PV_AXI_QOS_W-1:0] asm_qos_q;
 
-  wire bq_in_ready;
-  assign axi_wready = port_run & awq_valid & ~asm_full_q & bq_in_ready;
+  assign axi_wready = w_ready_q;
 
-  wire w_take = axi_wvalid & axi_wready;
+  wire w_take = axi_wvalid & w_ready_q;
   wire w_data = w_take & ~head_err;
 
   reg [PV_LINE_DATA_W-1:0] merge_data;
@@ -288,6 +289,7 @@ module pv_port_wr (
   wire [BQ_W-1:0] bq_entry = {
     wb_lines_q + {{(LINES_W - 1) {1'b0}}, line_commit}, head_err, awq_head[AWQ_ID+:PV_AXI_ID_W]
   };
+  wire [BQ_PTR_W:0] bq_count;
   reg [DONE_W-1:0] done_count_q;
   reg b_valid_q;
   reg [PV_AXI_ID_W-1:0] b_id_q;
@@ -305,12 +307,12 @@ module pv_port_wr (
       .clk           (clk),
       .rst_n         (rst_n),
       .fifo_in_valid (awq_pop),
-      .fifo_in_ready (bq_in_ready),
+      .fifo_in_ready (),
       .fifo_in_data  (bq_entry),
       .fifo_out_valid(bq_valid),
       .fifo_out_ready(b_load),
       .fifo_out_data (bq_head),
-      .fifo_count    ()
+      .fifo_count    (bq_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -329,6 +331,24 @@ module pv_port_wr (
     if (b_load) begin
       b_id_q  <= bq_head[BQ_ID+:PV_AXI_ID_W];
       b_err_q <= bq_head[BQ_ERR];
+    end
+  end
+
+  // READY FLOPS
+  // Both readies are computed from the state of the next cycle. WREADY stays low
+  // while the B queue is full, so a burst's last beat always finds room there.
+  wire [1:0] awq_count_d = awq_count + {1'b0, aw_push} - {1'b0, awq_pop};
+  wire [BQ_PTR_W:0] bq_count_d = bq_count + {{BQ_PTR_W{1'b0}}, awq_pop} -
+      {{BQ_PTR_W{1'b0}}, b_load};
+  wire asm_full_d = ~asm_move & (asm_full_q | (line_commit & ~offer_free));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+    end else begin
+      aw_ready_q <= (awq_count_d != 2'd2);
+      w_ready_q  <= (awq_count_d != 2'd0) & ~asm_full_d & (bq_count_d != BQ_DEPTH[BQ_PTR_W:0]);
     end
   end
 

@@ -27,7 +27,13 @@ module pv_port_chk (
     rdp_lrd_ready,
     rdp_lrd_valid,
     port_rel_valid,
-    port_rel_slot
+    port_rel_slot,
+    ar_accept,
+    skid_valid,
+    rb_push,
+    rb_full,
+    rb_pop,
+    rb_same
 );
 
   `include "pv_cfg.vh"
@@ -64,6 +70,12 @@ module pv_port_chk (
   input logic rdp_lrd_valid;
   input logic port_rel_valid;
   input logic [PV_SLOT_W-1:0] port_rel_slot;
+  input logic ar_accept;  // AR handshake on the pins
+  input logic skid_valid;  // an AR waits in the skid register
+  input logic rb_push;  // a line enters the R line buffer
+  input logic rb_full;  // the entry it is written to holds a line
+  input logic rb_pop;  // the last beat of the oldest line is taken
+  input logic rb_same;  // the entry written is the oldest
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -121,6 +133,12 @@ module pv_port_chk (
   a_aw_strb :
   assert property (port_aw_valid |-> port_aw_strb != '0);
 
+  // AR SKID REGISTER AND R LINE BUFFER
+  a_ar_skid_free :
+  assert property (ar_accept |-> !skid_valid);
+  a_rb_room :
+  assert property (rb_push |-> !rb_full || (rb_pop && rb_same));
+
   // TAGS
   a_tag_unique :
   assert property (tag_take |-> !tag_open_q[tag_take_tag]);
@@ -168,5 +186,11 @@ bind pv_port pv_port_chk #(
     .rdp_lrd_ready (rdp_lrd_ready),
     .rdp_lrd_valid (rdp_lrd_valid),
     .port_rel_valid(port_rel_valid),
-    .port_rel_slot (port_rel_slot)
+    .port_rel_slot (port_rel_slot),
+    .ar_accept     (ar_accept),
+    .skid_valid    (skid_valid_q),
+    .rb_push       (u_rd.rb_push),
+    .rb_full       (u_rd.rb_full_q[u_rd.rb_wr_q]),
+    .rb_pop        (u_rd.rb_pop),
+    .rb_same       (u_rd.rb_rd_q == u_rd.rb_wr_q)
 );
