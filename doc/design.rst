@@ -88,10 +88,13 @@ cycle  stage
 =====  ============================================================================
 
 This meets the target of 6 cycles with no slack, so no unit may add a stage
-on this path. The split register of pv_port takes a new AR in the cycle its
-last line is granted, so ARREADY depends on the grant of pv_msk in that cycle
-and a port accepts a single-line burst every cycle. The queue view shows a new entry in its allocation cycle,
-straight from the pipeline register, so that readiness is computed in cycle 3.
+on this path. ARREADY is a flop. An AR that arrives while the split register
+of pv_port is busy waits in a skid register, and ARREADY is low while it does.
+The skid register is bypassed when empty, so an AR reaches the split register
+in the cycle after its handshake, and a port accepts a single-line burst every
+cycle for as long as pv_msk grants it every cycle. The queue view shows a new
+entry in its allocation cycle, straight from the pipeline register, so that
+readiness is computed in cycle 3.
 
 Write lines skip pv_msk. They go from the ports to the 4:1 write arbiter and
 the write-queue CAM in pv_que, and a burst's B waits until every one of its
@@ -316,7 +319,9 @@ and coverage check before it copies, because the entry may have been drained
 and reused meanwhile.
 
 A port stages one write line. When the write queue has no free entry and the
-line would not merge, the line waits and WREADY falls. A read with a new ID
+line would not merge, the line waits and WREADY falls. Every AXI ready is a
+flop, set from the port's own state of the next cycle, so no ready depends on
+another unit in the same cycle. A read with a new ID
 waits at the port while 16 IDs are in flight, and any read waits while its
 64 tags are in use.
 
@@ -343,9 +348,9 @@ pins are timed, and wires are not modelled.
 unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at SS
                                (ps)        (ps)        (ps)
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
-pv_port   53,493   7,032       646         0           37          ``rdp_cpl_slot`` to the release FIFO
+pv_port   58,788   7,802       620         0           36          ``rdp_cpl_slot`` to the release FIFO
 pv_msk    40,752   5,588       441         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    83,623   10,492      -52         -110,085    37          ``wdp_word_full`` to ``que_rq_pred``
+pv_que    84,066   10,515      269         0           37          ``wdp_word_part`` to ``que_rq_alloc``
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
@@ -360,13 +365,15 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
-pv_port is instantiated four times, so the units add up to about 620,000
+pv_port is instantiated four times, so the units add up to about 640,000
 cells. pv_top has not been mapped as a whole, because that is more than the
 flow maps here in one session. pv_wdp and pv_rdp include eight
 fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
-recomputed from the issued command word in front of every timer adder).
+recomputed from the issued command word in front of every timer adder). pv_que
+was at -52 ps until its view took the fields of a new entry on a select that
+waits only on flops.
 
 Clocks and resets
 -----------------
@@ -550,6 +557,20 @@ the one its next line waits on, or through port_lrd. It releases its reference
 once it holds the data and the slot is done, in the order it took the lines. A
 slot is free again when every reference is released.
 
+A port sends one R beat a cycle whatever the IDs of its lines:
+
+- Each ID of the response table keeps its head line and the line behind it in
+  flops, and the tag table links the rest. A pick moves the second line to the
+  head on the pick edge, so one ID can be picked in consecutive cycles.
+- In the cycle after a pick, the line behind the new head is read from the tag
+  table with its slot and done bit. It becomes the second line, or the head
+  when the ID is picked again in that cycle.
+- A new port_lrd read is asked for in the cycle the previous one is granted,
+  so lines read back from the buffer also leave at one a cycle.
+- The port's line buffer holds three lines, enough for the three cycles from
+  the pick of a line read back to its first beat. A line taken from rdp_cpl
+  enters it in the pick cycle, but never ahead of a port_lrd read in flight.
+
 The insertion report also carries que_rins_dram, the words of the slot that
 DRAM will bring after that insertion. When the slot's burst is written, every
 word of que_rins_dram that the burst does not carry leaves the delivered mask.
@@ -626,11 +647,14 @@ que_wq_ready (the write may be issued), que_wq_rmw (an RMW or scrub read of
 que_wq_rmw_mask is wanted, eligible in both modes), que_wq_capped,
 que_wq_alloc, bank, row, col, mask (every word with a valid byte) and qos.
 que_wq_count counts valid write entries and que_rank_pend flags ranks with any
-queued request.
+queued request. The fields of an entry are defined only while its valid bit is
+set.
 
 que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
 the view of the entry already shows its new contents, taken from the insertion
-pipeline register. pv_sch computes readiness in that same cycle, which keeps
+pipeline register. The free entry promised to the read in the entry-write
+stage shows that read's fields whether or not it is written, so the wide
+select of the view waits only on flops and not on the forwarding check. pv_sch computes readiness in that same cycle, which keeps
 the idle row-hit read within six cycles. The one exception is the entry of a
 read whose join target is picked in its entry-write cycle (see "Inside the
 insertion path"), which is shown from its flops in the cycle after, with its

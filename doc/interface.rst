@@ -263,7 +263,11 @@ For each R beat:
 
 Every port tracks at most 64 read lines in flight. At most 16 distinct read
 IDs can be in flight on a port, and an AR with a new ID waits while 16 are in
-flight.
+flight. While ``RREADY`` is high a port sends one R beat a cycle whatever the
+IDs, as long as its lines have arrived. A master that streams single-line reads
+on one ID, either one-beat reads (``ARSIZE`` 5) or two-beat full-line reads,
+with refresh off and nothing else on the controller, must see at least 0.9 R
+beats a cycle.
 
 FIXED, exclusive and QoS
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,9 +368,12 @@ RMW fill and merge reaching one word in one cycle      the merge wins, and the f
                                                        still invalid after it
 new read line to a line with an unissued read          coalesced when ``CTRL.COAL_EN`` is set, no write entry
 entry                                                  for the line exists and the new port holds fewer than
-                                                       32 buffer slots. The entry's mask widens and both
-                                                       responses report the widened mask. Otherwise the new
-                                                       read takes its own entry.
+                                                       32 buffer slots. The new read's demand words join the
+                                                       entry's demand words and its predicted words join the
+                                                       predicted words, so a word that either read demands
+                                                       is always delivered. Both responses report the mask
+                                                       delivered to the shared line. Otherwise the new read
+                                                       takes its own entry.
 predictor                                              with ``CTRL.PRED_EN`` set, the predicted words widen the
                                                        delivered mask, less those that a queued write covers
                                                        only in part (see "The predictor")
