@@ -43,12 +43,15 @@ module pv_sch_chk (
     sch_col_line,
     sch_act_valid,
     sch_act_mask,
-    sch_pre_row
+    sch_pre_row,
+    pick_col_valid,
+    pick_act_valid
 );
 
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
+  `include "pv_chk_dfi.svh"
 
   input logic clk;
   input logic rst_n;
@@ -94,6 +97,8 @@ module pv_sch_chk (
   input logic sch_act_valid;
   input logic [PV_MASK_W-1:0] sch_act_mask;
   input logic [PV_ROW_W-1:0] sch_pre_row;
+  input logic pick_col_valid;  // pick register, the commands offered to this cycle's bundle
+  input logic pick_act_valid;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -140,41 +145,29 @@ module pv_sch_chk (
     pre_mask = '0;
     rank_used = '0;
     for (int ph = 0; ph < PV_PHASES; ph++) begin
-      logic [PV_DFI_ADDR_W-1:0] word;
-      logic [PV_OP_W-1:0] op;
-      logic [PV_BANK_W-1:0] bank;
-      word = sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W];
-      op = word[PV_DA_OP_LSB+:PV_OP_W];
-      bank = {
-        sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W],
-        word[PV_DA_BG_LSB+:PV_BG_W],
-        word[PV_DA_BA_LSB+:PV_BA_W]
-      };
-      if (sch_cmd_valid[ph] && !pwr_cmd_valid) begin
-        rank_used[bank[PV_BANK_W-1-:PV_RANK_W]] = 1'b1;
-        case (op)
-          PV_OP_RD, PV_OP_WR: begin
-            col_count++;
-            col_phase = ph;
-            col_bank = bank;
-            col_write = (op == PV_OP_WR);
-            col_mask = word[PV_DA_CMASK_LSB+:PV_MASK_W];
-            col_column = word[PV_DA_COL_LSB+:PV_COL_W];
-          end
-          PV_OP_ACT: begin
-            act_count++;
-            act_phase = ph;
-            act_bank = bank;
-            act_row = word[PV_DA_ROW_LSB+:PV_ROW_W];
-          end
-          PV_OP_PRE: begin
-            pre_count++;
-            pre_phase = ph;
-            pre_bank = bank;
-            pre_mask = word[PV_DA_PMASK_LSB+:PV_MASK_W];
-          end
-          default: other_count++;
-        endcase
+      pv_chk_cmd_t cmd;
+      cmd = pv_chk_decode(sch_cmd_valid[ph] && !pwr_cmd_valid, sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W],
+                          sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W]);
+      if (cmd.valid) rank_used[cmd.rank] = 1'b1;
+      if (cmd.is_col) begin
+        col_count++;
+        col_phase = ph;
+        col_bank = cmd.bank;
+        col_write = cmd.is_wr;
+        col_mask = cmd.cmask;
+        col_column = cmd.col;
+      end else if (cmd.is_act) begin
+        act_count++;
+        act_phase = ph;
+        act_bank = cmd.bank;
+        act_row = cmd.row;
+      end else if (cmd.is_pre) begin
+        pre_count++;
+        pre_phase = ph;
+        pre_bank = cmd.bank;
+        pre_mask = cmd.pmask;
+      end else if (cmd.valid) begin
+        other_count++;
       end
     end
   end
@@ -343,6 +336,36 @@ module pv_sch_chk (
     end
   endgenerate
 
+  // DROPPED PICKS
+  // A pick the bundle stage does not issue is a lost command slot. The counts are printed at
+  // the end, and +SCH_DROP_LIMIT_PCT=<n> fails the run when more than n percent of the column
+  // picks were dropped.
+  longint col_picks = 0;
+  longint col_drops = 0;
+  longint act_picks = 0;
+  longint act_drops = 0;
+  int drop_limit_pct;
+  bit drop_limit_on;
+
+  initial drop_limit_on = $value$plusargs("SCH_DROP_LIMIT_PCT=%d", drop_limit_pct);
+
+  always @(posedge clk) begin
+    if (rst_n && reset_seen) begin
+      if (pick_col_valid) col_picks++;
+      if (pick_col_valid && !sch_col_valid) col_drops++;
+      if (pick_act_valid) act_picks++;
+      if (pick_act_valid && !sch_act_valid) act_drops++;
+    end
+  end
+
+  final begin
+    $display("pv_sch picks: %0d column, %0d dropped; %0d ACT, %0d dropped", col_picks, col_drops,
+             act_picks, act_drops);
+    if (drop_limit_on && (col_drops * 100 > longint'(drop_limit_pct) * col_picks))
+      $error("pv_sch dropped %0d of %0d column picks, above %0d%%", col_drops, col_picks,
+             drop_limit_pct);
+  end
+
 endmodule
 
 bind pv_sch pv_sch_chk u_sch_chk (
@@ -389,5 +412,7 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .sch_col_line   (sch_col_line),
     .sch_act_valid  (sch_act_valid),
     .sch_act_mask   (sch_act_mask),
-    .sch_pre_row    (sch_pre_row)
+    .sch_pre_row    (sch_pre_row),
+    .pick_col_valid (pick_col_valid),
+    .pick_act_valid (pick_act_valid)
 );
