@@ -199,57 +199,71 @@ module pv_sch (
   reg [PV_CANDS*PV_ROW_W-1:0] cand_row;
   reg [PV_CANDS*PV_COL_W-1:0] cand_col;
   reg [PV_CANDS*PV_MASK_W-1:0] cand_mask;
+  reg [PV_CANDS*PV_MASK_W-1:0] cand_pred;
   reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;
-  integer entry;
+  integer rq_entry;
+  integer wq_entry;
 
   always @(*) begin
-    for (entry = 0; entry < PV_RQ_DEPTH; entry = entry + 1) begin
-      cand_valid[entry] = que_rq_valid[entry];
-      cand_present[entry] = que_rq_valid[entry] && !que_rq_hold[entry];
-      cand_elig[entry] = cand_present[entry] &&
-          (!write_mode_q || que_rq_capped[entry] || que_rq_both[entry]);
-      cand_capped[entry] = que_rq_capped[entry];
-      cand_write[entry] = 1'b0;
-      cand_alloc[entry] = que_rq_alloc[entry];
-      read_open[entry] = !rdp_skip_rd && !phy_rd_pause;
-      cand_urgent[entry] = (que_rq_capped[entry] || que_rq_both[entry]) && read_open[entry];
-      cand_bank[entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[entry*PV_BANK_W+:PV_BANK_W];
-      cand_row[entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[entry*PV_ROW_W+:PV_ROW_W];
-      cand_col[entry*PV_COL_W+:PV_COL_W] = que_rq_col[entry*PV_COL_W+:PV_COL_W];
-      cand_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[entry*PV_MASK_W+:PV_MASK_W];
-      cand_wide_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[entry*PV_MASK_W+:PV_MASK_W];
+    for (rq_entry = 0; rq_entry < PV_RQ_DEPTH; rq_entry = rq_entry + 1) begin
+      cand_valid[rq_entry] = que_rq_valid[rq_entry];
+      cand_present[rq_entry] = que_rq_valid[rq_entry] && !que_rq_hold[rq_entry];
+      cand_elig[rq_entry] = cand_present[rq_entry] &&
+          (!write_mode_q || que_rq_capped[rq_entry] || que_rq_both[rq_entry]);
+      cand_capped[rq_entry] = que_rq_capped[rq_entry];
+      cand_write[rq_entry] = 1'b0;
+      cand_alloc[rq_entry] = que_rq_alloc[rq_entry];
+      read_open[rq_entry] = !rdp_skip_rd && !phy_rd_pause;
+      cand_urgent[rq_entry] = (que_rq_capped[rq_entry] || que_rq_both[rq_entry]) &&
+          read_open[rq_entry];
+      cand_bank[rq_entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[rq_entry*PV_BANK_W+:PV_BANK_W];
+      cand_row[rq_entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[rq_entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[rq_entry*PV_COL_W+:PV_COL_W] = que_rq_col[rq_entry*PV_COL_W+:PV_COL_W];
+      cand_mask[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
+      cand_pred[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_pred[rq_entry*PV_MASK_W+:PV_MASK_W];
+      cand_wide_mask[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
     end
-    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
-      cand_valid[PV_WQ_FIRST+entry] = que_wq_valid[entry];
-      cand_present[PV_WQ_FIRST+entry] = que_wq_valid[entry] &&
-          (que_wq_rmw[entry] || que_wq_ready[entry]);
-      cand_elig[PV_WQ_FIRST+entry] = cand_present[PV_WQ_FIRST+entry] &&
-          (que_wq_rmw[entry] || write_mode_q || que_wq_capped[entry]);
-      cand_capped[PV_WQ_FIRST+entry] = que_wq_capped[entry];
-      cand_write[PV_WQ_FIRST+entry] = !que_wq_rmw[entry];
-      cand_alloc[PV_WQ_FIRST+entry] = que_wq_alloc[entry];
-      read_open[PV_WQ_FIRST+entry] = 1'b1;
-      cand_urgent[PV_WQ_FIRST+entry] = que_wq_rmw[entry] && que_wq_capped[entry] && !phy_rd_pause;
-      cand_bank[(PV_WQ_FIRST+entry)*PV_BANK_W+:PV_BANK_W] = que_wq_bank[entry*PV_BANK_W+:PV_BANK_W];
-      cand_row[(PV_WQ_FIRST+entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[entry*PV_ROW_W+:PV_ROW_W];
-      cand_col[(PV_WQ_FIRST+entry)*PV_COL_W+:PV_COL_W] = que_wq_col[entry*PV_COL_W+:PV_COL_W];
-      cand_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[entry] ?
-          que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] : que_wq_mask[entry*PV_MASK_W+:PV_MASK_W];
-      cand_wide_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] =
-          que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] | que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W];
+    for (wq_entry = 0; wq_entry < PV_WQ_DEPTH; wq_entry = wq_entry + 1) begin
+      cand_valid[PV_WQ_FIRST+wq_entry] = que_wq_valid[wq_entry];
+      cand_present[PV_WQ_FIRST+wq_entry] = que_wq_valid[wq_entry] &&
+          (que_wq_rmw[wq_entry] || que_wq_ready[wq_entry]);
+      cand_elig[PV_WQ_FIRST+wq_entry] = cand_present[PV_WQ_FIRST+wq_entry] &&
+          (que_wq_rmw[wq_entry] || write_mode_q || que_wq_capped[wq_entry]);
+      cand_capped[PV_WQ_FIRST+wq_entry] = que_wq_capped[wq_entry];
+      cand_write[PV_WQ_FIRST+wq_entry] = !que_wq_rmw[wq_entry];
+      cand_alloc[PV_WQ_FIRST+wq_entry] = que_wq_alloc[wq_entry];
+      read_open[PV_WQ_FIRST+wq_entry] = 1'b1;
+      cand_urgent[PV_WQ_FIRST+wq_entry] = que_wq_rmw[wq_entry] && que_wq_capped[wq_entry] &&
+          !phy_rd_pause;
+      cand_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
+          que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W];
+      cand_row[(PV_WQ_FIRST+wq_entry)*PV_ROW_W+:PV_ROW_W] =
+          que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[(PV_WQ_FIRST+wq_entry)*PV_COL_W+:PV_COL_W] =
+          que_wq_col[wq_entry*PV_COL_W+:PV_COL_W];
+      cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[wq_entry] ?
+          que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] :
+          que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
+      cand_pred[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
+      cand_wide_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
+          que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W] |
+          que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
     end
   end
 
-  // READINESS STAGE
-  wire [PV_CANDS-1:0] rdy_col;
-  wire [PV_CANDS-1:0] rdy_act;
-  wire [PV_CANDS-1:0] rdy_pre;
-  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_col_phase;
-  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_act_phase;
-  wire [PV_CANDS*PV_PHASE_W-1:0] rdy_pre_phase;
-  wire [PV_CANDS-1:0] rdy_pre_closed;
-  wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
-  wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+  // Bank of each entry as the previous cycle showed it. It changes only in the entry's
+  // allocation cycle, when the entry is not live, so the copy is exact for the pick.
+  reg [PV_CANDS*PV_BANK_W-1:0] bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= {(PV_CANDS * PV_BANK_W) {1'b0}};
+    end else begin
+      bank_q <= cand_bank;
+    end
+  end
+
+  // COMMANDS OF THIS CYCLE, FROM THE BUNDLE STAGE
   wire out_col_valid;
   wire [PV_CAND_W-1:0] out_col_index;
   wire [PV_BANK_W-1:0] out_col_bank;
@@ -266,58 +280,121 @@ module pv_sch (
   wire [PV_MASK_W-1:0] out_pre_mask;
   wire [PV_ROW_W-1:0] out_pre_row;
 
+  // BANK STATUS PER REQUEST
+  wire [PV_CANDS-1:0] st_known;
+  wire [PV_CANDS-1:0] st_open;
+  wire [PV_CANDS-1:0] st_row_open;
+  wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
+  wire [PV_CANDS-1:0] st_lat_valid;
+  wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
+  wire [PV_CANDS-1:0] st_lat_own;
+
+  pv_sch_st u_st (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cand_valid   (cand_valid),
+      .cand_alloc   (cand_alloc),
+      .cand_bank    (cand_bank),
+      .cand_row     (cand_row),
+      .bnk_open     (bnk_open),
+      .bnk_row      (bnk_row),
+      .bnk_open_mask(bnk_open_mask),
+      .bnk_lat_valid(bnk_lat_valid),
+      .bnk_lat_mask (bnk_lat_mask),
+      .bnk_lat_row  (bnk_lat_row),
+      .out_act_valid(out_act_valid),
+      .out_act_bank (out_act_bank),
+      .out_act_row  (out_act_row),
+      .out_pre_valid(out_pre_valid),
+      .out_pre_bank (out_pre_bank),
+      .out_pre_mask (out_pre_mask),
+      .out_pre_row  (out_pre_row),
+      .pwr_cmd_valid(pwr_cmd_valid),
+      .pwr_cmd_rank (pwr_cmd_rank),
+      .pwr_cmd_op   (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
+      .st_known     (st_known),
+      .st_open      (st_open),
+      .st_row_open  (st_row_open),
+      .st_open_mask (st_open_mask),
+      .st_lat_valid (st_lat_valid),
+      .st_lat_mask  (st_lat_mask),
+      .st_lat_own   (st_lat_own)
+  );
+
+  // READINESS STAGE
+  wire [PV_CANDS-1:0] rdy_col;
+  wire [PV_CANDS-1:0] rdy_act;
+  wire [PV_CANDS-1:0] rdy_pre;
+  wire [PV_CANDS-1:0] rdy_pre_closed;
+  wire [PV_CANDS-1:0] rdy_pre_free;
+  wire [PV_CANDS-1:0] rdy_pre_pred;
+  wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
+  wire [PV_CANDS*2-1:0] rdy_clocks;
+  wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+  wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
+  wire [PV_BANKS-1:0] rdy_bank_pre_ok;
+  wire [PV_BANKS-1:0] rdy_bank_guard;
+  wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
+
   pv_sch_rdy u_rdy (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_cfg       (reg_cfg),
-      .cand_elig     (cand_elig),
-      .cand_capped   (cand_capped),
-      .cand_urgent   (cand_urgent),
-      .cand_write    (cand_write),
-      .cand_bank     (cand_bank),
-      .cand_row      (cand_row),
-      .cand_mask     (cand_mask),
-      .que_rq_pred   (que_rq_pred),
-      .bnk_open      (bnk_open),
-      .bnk_row       (bnk_row),
-      .bnk_open_mask (bnk_open_mask),
-      .bnk_lat_valid (bnk_lat_valid),
-      .bnk_lat_mask  (bnk_lat_mask),
-      .bnk_lat_row   (bnk_lat_row),
-      .bnk_col_ahead (bnk_col_ahead),
-      .bnk_act_ahead (bnk_act_ahead),
-      .bnk_pre_ahead (bnk_pre_ahead),
-      .bst_col_ahead (bst_col_ahead),
-      .out_col_valid (out_col_valid),
-      .out_col_index (out_col_index),
-      .out_col_bank  (out_col_bank),
-      .out_col_phase (out_col_phase),
-      .out_col_write (out_col_write),
-      .out_col_mask  (out_col_mask),
-      .out_act_valid (out_act_valid),
-      .out_act_bank  (out_act_bank),
-      .out_act_phase (out_act_phase),
-      .out_act_row   (out_act_row),
-      .out_pre_valid (out_pre_valid),
-      .out_pre_bank  (out_pre_bank),
-      .out_pre_phase (out_pre_phase),
-      .out_pre_mask  (out_pre_mask),
-      .out_pre_row   (out_pre_row),
-      .rdy_col       (rdy_col),
-      .rdy_act       (rdy_act),
-      .rdy_pre       (rdy_pre),
-      .rdy_col_phase (rdy_col_phase),
-      .rdy_act_phase (rdy_act_phase),
-      .rdy_pre_phase (rdy_pre_phase),
-      .rdy_pre_closed(rdy_pre_closed),
-      .rdy_cost      (rdy_cost),
-      .rdy_mask      (rdy_mask)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_cfg        (reg_cfg),
+      .cand_elig      (cand_elig),
+      .cand_capped    (cand_capped),
+      .cand_urgent    (cand_urgent),
+      .cand_write     (cand_write),
+      .cand_bank      (cand_bank),
+      .cand_mask      (cand_mask),
+      .cand_pred      (cand_pred),
+      .bank_q         (bank_q),
+      .st_known       (st_known),
+      .st_open        (st_open),
+      .st_row_open    (st_row_open),
+      .st_open_mask   (st_open_mask),
+      .st_lat_valid   (st_lat_valid),
+      .st_lat_mask    (st_lat_mask),
+      .st_lat_own     (st_lat_own),
+      .bnk_open       (bnk_open),
+      .bnk_col_ahead  (bnk_col_ahead),
+      .bnk_act_ahead  (bnk_act_ahead),
+      .bnk_pre_ahead  (bnk_pre_ahead),
+      .bst_col_ahead  (bst_col_ahead),
+      .out_col_valid  (out_col_valid),
+      .out_col_index  (out_col_index),
+      .out_col_bank   (out_col_bank),
+      .out_col_phase  (out_col_phase),
+      .out_col_write  (out_col_write),
+      .out_col_mask   (out_col_mask),
+      .out_act_valid  (out_act_valid),
+      .out_act_bank   (out_act_bank),
+      .out_act_phase  (out_act_phase),
+      .out_pre_valid  (out_pre_valid),
+      .out_pre_bank   (out_pre_bank),
+      .out_pre_phase  (out_pre_phase),
+      .pwr_cmd_valid  (pwr_cmd_valid),
+      .pwr_cmd_rank   (pwr_cmd_rank),
+      .pwr_cmd_op     (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
+      .rdy_col        (rdy_col),
+      .rdy_act        (rdy_act),
+      .rdy_pre        (rdy_pre),
+      .rdy_pre_closed (rdy_pre_closed),
+      .rdy_pre_free   (rdy_pre_free),
+      .rdy_pre_pred   (rdy_pre_pred),
+      .rdy_cost       (rdy_cost),
+      .rdy_clocks     (rdy_clocks),
+      .rdy_mask       (rdy_mask),
+      .rdy_bank_code  (rdy_bank_code),
+      .rdy_bank_pre_ok(rdy_bank_pre_ok),
+      .rdy_bank_guard (rdy_bank_guard),
+      .rdy_class_code (rdy_class_code)
   );
 
   // The pick drops a request whose kind or mask changed after its readiness was computed,
   // which covers coalescing, merges and an entry freed and written again.
   reg [PV_CANDS-1:0] rdy_write_q;
   reg [PV_CANDS-1:0] cand_live;
+  integer live_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,10 +405,11 @@ module pv_sch (
   end
 
   always @(*) begin
-    for (entry = 0; entry < PV_CANDS; entry = entry + 1) begin
-      cand_live[entry] = cand_present[entry] && !cand_alloc[entry] &&
-          (cand_write[entry] == rdy_write_q[entry]) &&
-          (cand_mask[entry*PV_MASK_W+:PV_MASK_W] == rdy_mask[entry*PV_MASK_W+:PV_MASK_W]);
+    for (live_entry = 0; live_entry < PV_CANDS; live_entry = live_entry + 1) begin
+      cand_live[live_entry] = cand_present[live_entry] && !cand_alloc[live_entry] &&
+          (cand_write[live_entry] == rdy_write_q[live_entry]) &&
+          (cand_mask[live_entry*PV_MASK_W+:PV_MASK_W] ==
+           rdy_mask[live_entry*PV_MASK_W+:PV_MASK_W]);
     end
   end
 
@@ -341,14 +419,16 @@ module pv_sch (
   reg [PV_CANDS-1:0] cand_class;
   reg [PV_CANDS-1:0] prio_capped_q;
   reg [PV_CANDS-1:0] prio_class_q;
+  integer class_rq;
+  integer class_wq;
 
   always @(*) begin
-    for (entry = 0; entry < PV_RQ_DEPTH; entry = entry + 1) begin
-      cand_class[entry] = (que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
+    for (class_rq = 0; class_rq < PV_RQ_DEPTH; class_rq = class_rq + 1) begin
+      cand_class[class_rq] = (que_rq_qos[class_rq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
     end
-    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
-      cand_class[PV_WQ_FIRST+entry] =
-          (que_wq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
+    for (class_wq = 0; class_wq < PV_WQ_DEPTH; class_wq = class_wq + 1) begin
+      cand_class[PV_WQ_FIRST+class_wq] =
+          (que_wq_qos[class_wq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
     end
   end
 
@@ -386,58 +466,54 @@ module pv_sch (
   wire [PV_BANK_W-1:0] pick_act_bank;
   wire pick_pre_valid;
   wire [PV_CAND_W-1:0] pick_pre_index;
-  wire [PV_PHASE_W-1:0] pick_pre_phase;
   wire [PV_BANK_W-1:0] pick_pre_bank;
   wire pick_pre_closed;
 
   pv_sch_pick u_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cand_live(cand_live),
-      .cand_capped(prio_capped_q),
-      .cand_class(prio_class_q),
-      .cand_write(cand_write),
-      .cand_bank(cand_bank),
-      .age_older(age_older),
-      .rdy_col(rdy_col),
-      .rdy_act(rdy_act),
-      .rdy_pre(rdy_pre),
-      .rdy_col_phase(rdy_col_phase),
-      .rdy_act_phase(rdy_act_phase),
-      .rdy_pre_phase(rdy_pre_phase),
-      .rdy_pre_closed(rdy_pre_closed),
-      .rdy_cost(rdy_cost),
-      .rdy_mask(rdy_mask),
-      .bst_col_ahead(bst_col_ahead),
-      .act_rrd_ahead(act_rrd_ahead),
-      .act_fit_ahead(act_fit_ahead),
-      .cfg_spacing({
-        reg_cfg[PV_CFG_TRRD_L+:PV_T_W],
-        reg_cfg[PV_CFG_TRRD_S+:PV_T_W],
-        reg_cfg[PV_CFG_TCCD_L+:PV_T_W],
-        reg_cfg[PV_CFG_TCCD_S+:PV_T_W]
-      }),
-      .act_hold(act_hold),
-      .issue_open(issue_open),
-      .rank_open(~pwr_rank_block),
-      .read_open(read_open),
-      .rmw_open(!phy_rd_pause),
-      .pick_col_valid(pick_col_valid),
-      .pick_col_index(pick_col_index),
-      .pick_col_phase(pick_col_phase),
-      .pick_col_bank(pick_col_bank),
-      .pick_col_mask(pick_col_mask),
-      .pick_col_write(pick_col_write),
-      .pick_act_valid(pick_act_valid),
-      .pick_act_index(pick_act_index),
-      .pick_act_phase(pick_act_phase),
-      .pick_act_bank(pick_act_bank),
-      .pick_pre_valid(pick_pre_valid),
-      .pick_pre_index(pick_pre_index),
-      .pick_pre_phase(pick_pre_phase),
-      .pick_pre_bank(pick_pre_bank),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_cfg        (reg_cfg),
+      .cand_live      (cand_live),
+      .cand_capped    (prio_capped_q),
+      .cand_class     (prio_class_q),
+      .cand_write     (cand_write),
+      .bank_q         (bank_q),
+      .age_older      (age_older),
+      .rdy_col        (rdy_col),
+      .rdy_act        (rdy_act),
+      .rdy_pre        (rdy_pre),
+      .rdy_pre_closed (rdy_pre_closed),
+      .rdy_pre_free   (rdy_pre_free),
+      .rdy_pre_pred   (rdy_pre_pred),
+      .rdy_cost       (rdy_cost),
+      .rdy_clocks     (rdy_clocks),
+      .rdy_mask       (rdy_mask),
+      .rdy_bank_code  (rdy_bank_code),
+      .rdy_bank_pre_ok(rdy_bank_pre_ok),
+      .rdy_bank_guard (rdy_bank_guard),
+      .rdy_class_code (rdy_class_code),
+      .act_rrd_ahead  (act_rrd_ahead),
+      .act_fit_ahead  (act_fit_ahead),
+      .act_hold       (act_hold),
+      .issue_open     (issue_open),
+      .rank_open      (~pwr_rank_block),
+      .read_open      (read_open),
+      .rmw_open       (!phy_rd_pause),
+      .pick_col_valid (pick_col_valid),
+      .pick_col_index (pick_col_index),
+      .pick_col_phase (pick_col_phase),
+      .pick_col_bank  (pick_col_bank),
+      .pick_col_mask  (pick_col_mask),
+      .pick_col_write (pick_col_write),
+      .pick_act_valid (pick_act_valid),
+      .pick_act_index (pick_act_index),
+      .pick_act_phase (pick_act_phase),
+      .pick_act_bank  (pick_act_bank),
+      .pick_pre_valid (pick_pre_valid),
+      .pick_pre_index (pick_pre_index),
+      .pick_pre_bank  (pick_pre_bank),
       .pick_pre_closed(pick_pre_closed),
-      .sch_starve(sch_starve)
+      .sch_starve     (sch_starve)
   );
 
   // BUNDLE STAGE
@@ -454,7 +530,6 @@ module pv_sch (
       .pick_act_bank  (pick_act_bank),
       .pick_pre_valid (pick_pre_valid),
       .pick_pre_index (pick_pre_index),
-      .pick_pre_phase (pick_pre_phase),
       .pick_pre_bank  (pick_pre_bank),
       .pick_pre_closed(pick_pre_closed),
       .cand_valid     (cand_valid),

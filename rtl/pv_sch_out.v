@@ -12,7 +12,6 @@ module pv_sch_out (
     pick_act_bank,
     pick_pre_valid,
     pick_pre_index,
-    pick_pre_phase,
     pick_pre_bank,
     pick_pre_closed,
     cand_valid,
@@ -91,7 +90,6 @@ module pv_sch_out (
   input wire [PV_BANK_W-1:0] pick_act_bank;
   input wire pick_pre_valid;
   input wire [PV_CAND_W-1:0] pick_pre_index;
-  input wire [PV_PHASE_W-1:0] pick_pre_phase;
   input wire [PV_BANK_W-1:0] pick_pre_bank;
   input wire pick_pre_closed;
 
@@ -235,9 +233,8 @@ module pv_sch_out (
   );
 
   // A PRE to a closed bank has no timing of its own
-  wire [PV_CODE_W-1:0] pre_code = bnk_open[pick_pre_bank] ? code_join(
-      {1'b1, pick_pre_phase}, bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W]
-  ) : {1'b1, pick_pre_phase};
+  wire [PV_CODE_W-1:0] pre_code = bnk_open[pick_pre_bank] ?
+      bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W] : {1'b1, {PV_PHASE_W{1'b0}}};
 
   // ACT AND PRE AROUND THE COLUMN COMMAND
   reg act_go;

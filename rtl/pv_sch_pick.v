@@ -1,26 +1,29 @@
-// Column, ACT and PRE picks with the rank and data bus rules of the next cycle
+// Column, ACT and PRE picks with the bank, rank and data bus rules of the next cycle
 module pv_sch_pick (
     clk,
     rst_n,
+    reg_cfg,
     cand_live,
     cand_capped,
     cand_class,
     cand_write,
-    cand_bank,
+    bank_q,
     age_older,
     rdy_col,
     rdy_act,
     rdy_pre,
-    rdy_col_phase,
-    rdy_act_phase,
-    rdy_pre_phase,
     rdy_pre_closed,
+    rdy_pre_free,
+    rdy_pre_pred,
     rdy_cost,
+    rdy_clocks,
     rdy_mask,
-    bst_col_ahead,
+    rdy_bank_code,
+    rdy_bank_pre_ok,
+    rdy_bank_guard,
+    rdy_class_code,
     act_rrd_ahead,
     act_fit_ahead,
-    cfg_spacing,
     act_hold,
     issue_open,
     rank_open,
@@ -38,7 +41,6 @@ module pv_sch_pick (
     pick_act_bank,
     pick_pre_valid,
     pick_pre_index,
-    pick_pre_phase,
     pick_pre_bank,
     pick_pre_closed,
     sch_starve
@@ -50,39 +52,52 @@ module pv_sch_pick (
   `include "pv_sch_cand.vh"
 
   localparam FIT_COSTS = 2 * PV_MASK_W;  // a cost plus the ACT of the bundle in between
+  localparam CLOCKS_W = 2;
+  localparam RELATIONS = 8;  // {same rank, same bg, next write}
 
   input wire clk;
   input wire rst_n;
 
+  // CONFIGURATION
+  // Each unit reads only its own fields of the configuration bus.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_CFG_W-1:0] reg_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // CANDIDATES
+  // Bank and kind of an entry change only in its allocation cycle, when the entry is not live,
+  // so copies from the previous cycle are exact for every live candidate and keep the queue
+  // view out of the feedback compares.
   input wire [PV_CANDS-1:0] cand_live;  // still queued as its readiness saw it
   input wire [PV_CANDS-1:0] cand_capped;  // registered with the readiness
   input wire [PV_CANDS-1:0] cand_class;  // high QoS class, registered with the readiness
   input wire [PV_CANDS-1:0] cand_write;
-  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [PV_CANDS*PV_BANK_W-1:0] bank_q;
   input wire [PV_CANDS*PV_CANDS-1:0] age_older;  // bit i*PV_CANDS+j: j is older than i
 
   // REGISTERED READINESS
   input wire [PV_CANDS-1:0] rdy_col;
   input wire [PV_CANDS-1:0] rdy_act;
   input wire [PV_CANDS-1:0] rdy_pre;
-  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_col_phase;
-  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_act_phase;
-  input wire [PV_CANDS*PV_PHASE_W-1:0] rdy_pre_phase;
   input wire [PV_CANDS-1:0] rdy_pre_closed;
+  input wire [PV_CANDS-1:0] rdy_pre_free;
+  input wire [PV_CANDS-1:0] rdy_pre_pred;
   input wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
+  input wire [PV_CANDS*CLOCKS_W-1:0] rdy_clocks;
   input wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+  input wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
+  input wire [PV_BANKS-1:0] rdy_bank_pre_ok;
+  input wire [PV_BANKS-1:0] rdy_bank_guard;
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
 
-  // RANK AND BUS RULES TWO CYCLES ON, WITHOUT THE BUNDLE IN BETWEEN
-  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] bst_col_ahead;
+  // ACT RULES TWO CYCLES ON, WITHOUT THE BUNDLE IN BETWEEN
   input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;
   input wire [PV_RANKS*FIT_COSTS*PV_CODE_W-1:0] act_fit_ahead;
-  input wire [4*PV_T_W-1:0] cfg_spacing;  // {tRRD_L, tRRD_S, tCCD_L, tCCD_S}
   input wire [PV_RANKS-1:0] act_hold;
 
   // ISSUE GATES
   input wire issue_open;  // init done and no update stop
-  input wire [PV_RANKS-1:0] rank_open;  // not blocked by pv_pwr
+  input wire [PV_RANKS-1:0] rank_open;  // not claimed by pv_pwr
   input wire [PV_CANDS-1:0] read_open;  // AXI reads may issue
   input wire rmw_open;  // RMW and scrub reads may issue
 
@@ -99,7 +114,6 @@ module pv_sch_pick (
   output reg [PV_BANK_W-1:0] pick_act_bank;
   output reg pick_pre_valid;
   output reg [PV_CAND_W-1:0] pick_pre_index;
-  output reg [PV_PHASE_W-1:0] pick_pre_phase;  // earliest legal phase
   output reg [PV_BANK_W-1:0] pick_pre_bank;
   output reg pick_pre_closed;
 
@@ -107,19 +121,12 @@ module pv_sch_pick (
   // Combinational, so that pv_act holds the rank in the cycle the guard register names the request.
   output wire [PV_RANKS-1:0] sch_starve;
 
-  // CANDIDATE STATE
-  // Bank and kind of an entry change only in its allocation cycle, when the entry is not live,
-  // so their copies from the previous cycle are exact for every live candidate and keep the
-  // queue view out of the feedback compares.
-  reg [PV_CANDS*PV_BANK_W-1:0] bank_q;
   reg [PV_CANDS-1:0] write_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q  <= {(PV_CANDS * PV_BANK_W) {1'b0}};
       write_q <= {PV_CANDS{1'b0}};
     end else begin
-      bank_q  <= cand_bank;
       write_q <= cand_write;
     end
   end
@@ -147,54 +154,44 @@ module pv_sch_pick (
   endgenerate
 
   // FEEDBACK OF THE BUNDLE IN BETWEEN
-  // Only the spacing rules are applied here, and the bundle stage checks the rest exactly.
-  // The codes per phase of the earlier command are tabled a cycle early to keep the adders
-  // out of the pick loop. The spacing registers change only while issue is stopped.
-  reg [PV_CODE_W-1:0] ccd_s_table_q[PV_PHASES];
-  reg [PV_CODE_W-1:0] ccd_l_table_q[PV_PHASES];
+  // The pick register is the bundle of this cycle, and every rule it sets for the next bundle
+  // is applied here exactly, so the bundle stage drops nothing it picked. The column winner
+  // carries the code it leaves each relation, the ACT winner its phase and cost. The tRRD codes
+  // per phase are tabled a cycle early, and spacing registers change only while issue is stopped.
+  wire [PV_TIMER_W-1:0] cfg_trrd_s = {2'b00, reg_cfg[PV_CFG_TRRD_S+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trrd_l = {2'b00, reg_cfg[PV_CFG_TRRD_L+:PV_T_W]};
   reg [PV_CODE_W-1:0] rrd_s_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_l_table_q[PV_PHASES];
-  reg [PV_CODE_W-1:0] ccd_s_table_d[PV_PHASES];
-  reg [PV_CODE_W-1:0] ccd_l_table_d[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_s_table_d[PV_PHASES];
   reg [PV_CODE_W-1:0] rrd_l_table_d[PV_PHASES];
   integer ph;
 
   always @(*) begin
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-      ccd_s_table_d[ph] =
-          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[0+:PV_T_W]}));
-      ccd_l_table_d[ph] =
-          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[PV_T_W+:PV_T_W]}));
-      rrd_s_table_d[ph] =
-          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[2*PV_T_W+:PV_T_W]}));
-      rrd_l_table_d[ph] =
-          code_now(timer_step(ph[PV_TIMER_W-1:0] + {2'b00, cfg_spacing[3*PV_T_W+:PV_T_W]}));
+      rrd_s_table_d[ph] = code_now(timer_step(ph[PV_TIMER_W-1:0] + cfg_trrd_s));
+      rrd_l_table_d[ph] = code_now(timer_step(ph[PV_TIMER_W-1:0] + cfg_trrd_l));
     end
   end
+
+  integer table_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-        ccd_s_table_q[ph] <= {PV_CODE_W{1'b0}};
-        ccd_l_table_q[ph] <= {PV_CODE_W{1'b0}};
-        rrd_s_table_q[ph] <= {PV_CODE_W{1'b0}};
-        rrd_l_table_q[ph] <= {PV_CODE_W{1'b0}};
+      for (table_row = 0; table_row < PV_PHASES; table_row = table_row + 1) begin
+        rrd_s_table_q[table_row] <= {PV_CODE_W{1'b0}};
+        rrd_l_table_q[table_row] <= {PV_CODE_W{1'b0}};
       end
     end else begin
-      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-        ccd_s_table_q[ph] <= ccd_s_table_d[ph];
-        ccd_l_table_q[ph] <= ccd_l_table_d[ph];
-        rrd_s_table_q[ph] <= rrd_s_table_d[ph];
-        rrd_l_table_q[ph] <= rrd_l_table_d[ph];
+      for (table_row = 0; table_row < PV_PHASES; table_row = table_row + 1) begin
+        rrd_s_table_q[table_row] <= rrd_s_table_d[table_row];
+        rrd_l_table_q[table_row] <= rrd_l_table_d[table_row];
       end
     end
   end
 
-  wire [PV_CODE_W-1:0] ccd_s_code = ccd_s_table_q[pick_col_phase];
-  wire [PV_CODE_W-1:0] ccd_l_code = ccd_l_table_q[pick_col_phase];
   wire [PV_CODE_W-1:0] rrd_s_code = rrd_s_table_q[pick_act_phase];
   wire [PV_CODE_W-1:0] rrd_l_code = rrd_l_table_q[pick_act_phase];
+  reg [RELATIONS*PV_CODE_W-1:0] pick_col_effect;  // by {same rank, same bg, next write}
 
   // WINDOW FIT PER RANK
   // The ACT in between adds its cost to every ACT of its rank. The table of that rank is
@@ -202,25 +199,25 @@ module pv_sch_pick (
   reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle, minus one
   reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] fit_rank;
   reg [PV_COST_W:0] fit_index;
-  integer rank_idx;
-  integer cost_idx;
+  integer fit_rank_idx;
+  integer fit_cost_idx;
 
   always @(*) begin
-    for (rank_idx = 0; rank_idx < PV_RANKS; rank_idx = rank_idx + 1) begin
-      for (cost_idx = 0; cost_idx < PV_MASK_W; cost_idx = cost_idx + 1) begin
-        fit_index = {1'b0, cost_idx[PV_COST_W-1:0]};
-        if (pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank_idx[PV_RANK_W-1:0]))
-        begin
+    for (fit_rank_idx = 0; fit_rank_idx < PV_RANKS; fit_rank_idx = fit_rank_idx + 1) begin
+      for (fit_cost_idx = 0; fit_cost_idx < PV_MASK_W; fit_cost_idx = fit_cost_idx + 1) begin
+        fit_index = {1'b0, fit_cost_idx[PV_COST_W-1:0]};
+        if (pick_act_valid &&
+            (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == fit_rank_idx[PV_RANK_W-1:0])) begin
           fit_index = fit_index + {1'b0, pick_act_cost} + 1'b1;
         end
-        fit_rank[(rank_idx*PV_MASK_W+cost_idx)*PV_CODE_W+:PV_CODE_W] =
-            act_fit_ahead[{rank_idx[PV_RANK_W-1:0], fit_index}*PV_CODE_W+:PV_CODE_W];
+        fit_rank[(fit_rank_idx*PV_MASK_W+fit_cost_idx)*PV_CODE_W+:PV_CODE_W] =
+            act_fit_ahead[{fit_rank_idx[PV_RANK_W-1:0], fit_index}*PV_CODE_W+:PV_CODE_W];
       end
     end
   end
 
   // CANDIDATE SETS
-  reg [PV_CANDS-1:0] guard_q;  // the requests the guard waits for, one a rank
+  reg [PV_CANDS-1:0] guard_q;  // the requests the starvation guard waits for, one a rank
   reg [PV_CANDS-1:0] col_set;
   reg [PV_CANDS-1:0] act_set;
   reg [PV_CANDS-1:0] pre_set;
@@ -230,65 +227,64 @@ module pv_sch_pick (
   reg [PV_CANDS*PV_PHASE_W-1:0] act_phase;
   reg [PV_BANK_W-1:0] bank;
   reg [PV_RANK_W-1:0] rank;
+  reg [PV_BG_W-1:0] bank_group;
+  reg [PV_CODE_W-1:0] bank_code;
   reg [PV_CODE_W-1:0] col_code;
   reg [PV_CODE_W-1:0] act_code;
   reg [PV_CODE_W-1:0] fit_code;
   reg [PV_CODE_W-1:0] rrd_code;
   reg shared_bank;
   reg usable;
-  reg col_rank_shared;
-  reg act_rank_shared;
-  integer cand;
+  reg same_rank;
+  reg same_bg;
+  reg pre_timed;
+  integer set_cand;
 
   always @(*) begin
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      bank = bank_q[cand*PV_BANK_W+:PV_BANK_W];
+    for (set_cand = 0; set_cand < PV_CANDS; set_cand = set_cand + 1) begin
+      bank = bank_q[set_cand*PV_BANK_W+:PV_BANK_W];
       rank = bank[PV_BANK_W-1-:PV_RANK_W];
+      bank_group = bank[PV_BA_W+:PV_BG_W];
+      bank_code = rdy_bank_code[bank*PV_CODE_W+:PV_CODE_W];
 
       // The commands now on the bundle own their banks for one more pick
       shared_bank = (pick_col_valid && (pick_col_bank == bank)) ||
           (pick_act_valid && (pick_act_bank == bank)) ||
           (pick_pre_valid && (pick_pre_bank == bank));
-      usable = cand_live[cand] && !shared_bank && issue_open && rank_open[rank];
+      usable = cand_live[set_cand] && !shared_bank && issue_open && rank_open[rank];
 
-      // Column rules by class
-      col_rank_shared = pick_col_valid && (pick_col_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
+      // Column rules: bank, class, and what the column command in between leaves
+      same_rank = (pick_col_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
+      same_bg = (pick_col_bank[PV_BA_W+:PV_BG_W] == bank_group);
       col_code = code_join(
-        {
-          1'b1, rdy_col_phase[cand*PV_PHASE_W+:PV_PHASE_W]
-        },
-        bst_col_ahead[{write_q[cand], bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
+          code_join(bank_code, rdy_class_code[{write_q[set_cand], rank, bank_group}*PV_CODE_W+:PV_CODE_W]),
+          pick_col_effect[{same_rank, same_bg, write_q[set_cand]}*PV_CODE_W+:PV_CODE_W]
       );
-      if (col_rank_shared) begin
-        col_code = code_join(
-          col_code,
-          (pick_col_bank[PV_BA_W+:PV_BG_W] == bank[PV_BA_W+:PV_BG_W]) ? ccd_l_code : ccd_s_code
-        );
-      end
-      col_set[cand] = usable && rdy_col[cand] && col_code[PV_CODE_OK] && read_open[cand] &&
-          (write_q[cand] || (cand < PV_WQ_FIRST) || rmw_open);
-      col_phase[cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
+      col_set[set_cand] = usable && rdy_col[set_cand] && col_code[PV_CODE_OK] && read_open[set_cand] &&
+          (write_q[set_cand] || (set_cand < PV_WQ_FIRST) || rmw_open);
+      col_phase[set_cand*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
 
-      // ACT rules by rank, bank group and cost, counting the ACT in between
-      act_rank_shared = pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
-      rrd_code = act_rrd_ahead[bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W];
-      if (act_rank_shared) begin
+      // ACT rules by bank, rank, bank group and cost, counting the ACT in between
+      rrd_code = act_rrd_ahead[{rank, bank_group}*PV_CODE_W+:PV_CODE_W];
+      if (pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank)) begin
         rrd_code = code_join(
-          rrd_code,
-          (pick_act_bank[PV_BA_W+:PV_BG_W] == bank[PV_BA_W+:PV_BG_W]) ? rrd_l_code : rrd_s_code
+            rrd_code, (pick_act_bank[PV_BA_W+:PV_BG_W] == bank_group) ? rrd_l_code : rrd_s_code
         );
       end
-      fit_code = fit_rank[
-          {rank, rdy_cost[cand*PV_COST_W+:PV_COST_W]}*PV_CODE_W+:PV_CODE_W];
-      act_code = code_join(code_join({1'b1, rdy_act_phase[cand*PV_PHASE_W+:PV_PHASE_W]}, rrd_code),
-                           fit_code);
-      act_fits[cand] = fit_code[PV_CODE_OK];
-      guard_set[cand] = usable && rdy_act[cand] && cand_capped[cand];
-      act_set[cand] = usable && rdy_act[cand] && act_code[PV_CODE_OK] &&
-          (!act_hold[rank] || guard_q[cand]);
-      act_phase[cand*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
+      fit_code = fit_rank[{rank, rdy_cost[set_cand*PV_COST_W+:PV_COST_W]}*PV_CODE_W+:PV_CODE_W];
+      act_code = code_join(code_join(bank_code, rrd_code), fit_code);
+      act_fits[set_cand] = fit_code[PV_CODE_OK];
+      guard_set[set_cand] = usable && rdy_act[set_cand] && cand_capped[set_cand];
+      act_set[set_cand] = usable && rdy_act[set_cand] && act_code[PV_CODE_OK] &&
+          (!act_hold[rank] || guard_q[set_cand]);
+      act_phase[set_cand*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
 
-      pre_set[cand] = usable && rdy_pre[cand];
+      // PRE rules. A PRE to a closed bank has no timing, except that one for predicted words
+      // waits while the ACT could not issue anyway.
+      pre_timed = rdy_pre_closed[set_cand] ? (!rdy_pre_pred[set_cand] || !bank_code[PV_CODE_OK]) :
+          rdy_bank_pre_ok[bank];
+      pre_set[set_cand] = usable && rdy_pre[set_cand] && pre_timed &&
+          (rdy_pre_free[set_cand] || !rdy_bank_guard[bank]);
     end
   end
 
@@ -297,6 +293,7 @@ module pv_sch_pick (
   reg [PV_CANDS-1:0] act_win;
   reg [PV_CANDS-1:0] pre_win;
   reg [PV_CANDS-1:0] guard_win;
+  integer cand;
 
   always @(*) begin
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
@@ -314,9 +311,9 @@ module pv_sch_pick (
   // WINNER FIELDS
   // Every field bit is one AND-OR over the one-hot winner, with the candidate values laid out
   // per bit so that the OR is a single reduction.
-  localparam COL_FIELD_W = PV_PHASE_W + PV_BANK_W + PV_MASK_W + 1;
+  localparam COL_FIELD_W = PV_PHASE_W + PV_BANK_W + PV_MASK_W + CLOCKS_W + 1;
   localparam ACT_FIELD_W = PV_PHASE_W + PV_BANK_W + PV_COST_W;
-  localparam PRE_FIELD_W = PV_PHASE_W + PV_BANK_W + 1;
+  localparam PRE_FIELD_W = PV_BANK_W + 1;
 
   wire [COL_FIELD_W*PV_CANDS-1:0] col_field;  // bit f*PV_CANDS+c: field bit f of candidate c
   wire [ACT_FIELD_W*PV_CANDS-1:0] act_field;
@@ -335,6 +332,7 @@ module pv_sch_pick (
     for (gi = 0; gi < PV_CANDS; gi = gi + 1) begin : g_field_cand
       wire [COL_FIELD_W-1:0] col_value = {
         write_q[gi],
+        rdy_clocks[gi*CLOCKS_W+:CLOCKS_W],
         rdy_mask[gi*PV_MASK_W+:PV_MASK_W],
         bank_q[gi*PV_BANK_W+:PV_BANK_W],
         col_phase[gi*PV_PHASE_W+:PV_PHASE_W]
@@ -344,11 +342,7 @@ module pv_sch_pick (
         bank_q[gi*PV_BANK_W+:PV_BANK_W],
         act_phase[gi*PV_PHASE_W+:PV_PHASE_W]
       };
-      wire [PRE_FIELD_W-1:0] pre_value = {
-        rdy_pre_closed[gi],
-        bank_q[gi*PV_BANK_W+:PV_BANK_W],
-        rdy_pre_phase[gi*PV_PHASE_W+:PV_PHASE_W]
-      };
+      wire [PRE_FIELD_W-1:0] pre_value = {rdy_pre_closed[gi], bank_q[gi*PV_BANK_W+:PV_BANK_W]};
       localparam [PV_CAND_W-1:0] INDEX = gi;
       for (gf = 0; gf < COL_FIELD_W; gf = gf + 1) begin : g_col
         assign col_field[gf*PV_CANDS+gi] = col_win[gi] & col_value[gf];
@@ -388,16 +382,41 @@ module pv_sch_pick (
     end
   endgenerate
 
+  wire col_valid_win = (col_set != {PV_CANDS{1'b0}});
   wire [PV_PHASE_W-1:0] col_phase_win = col_field_win[0+:PV_PHASE_W];
   wire [PV_BANK_W-1:0] col_bank_win = col_field_win[PV_PHASE_W+:PV_BANK_W];
   wire [PV_MASK_W-1:0] col_mask_win = col_field_win[PV_PHASE_W+PV_BANK_W+:PV_MASK_W];
+  wire [CLOCKS_W-1:0] col_clocks_win = col_field_win[PV_PHASE_W+PV_BANK_W+PV_MASK_W+:CLOCKS_W];
   wire col_write_win = col_field_win[COL_FIELD_W-1];
   wire [PV_PHASE_W-1:0] act_phase_win = act_field_win[0+:PV_PHASE_W];
   wire [PV_BANK_W-1:0] act_bank_win = act_field_win[PV_PHASE_W+:PV_BANK_W];
   wire [PV_COST_W-1:0] act_cost_win = act_field_win[PV_PHASE_W+PV_BANK_W+:PV_COST_W];
-  wire [PV_PHASE_W-1:0] pre_phase_win = pre_field_win[0+:PV_PHASE_W];
-  wire [PV_BANK_W-1:0] pre_bank_win = pre_field_win[PV_PHASE_W+:PV_BANK_W];
+  wire [PV_BANK_W-1:0] pre_bank_win = pre_field_win[0+:PV_BANK_W];
   wire pre_closed_win = pre_field_win[PRE_FIELD_W-1];
+
+  // Codes the column winner leaves each relation in the cycle after its bundle
+  wire [RELATIONS*PV_CODE_W-1:0] col_effect_win;
+
+  pv_sch_eff #(
+      .CYCLES_ON(1)
+  ) u_eff (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_cfg   (reg_cfg),
+      .col_valid (col_valid_win),
+      .col_write (col_write_win),
+      .col_phase (col_phase_win),
+      .col_clocks(col_clocks_win),
+      .col_effect(col_effect_win)
+  );
+
+  localparam [PV_CODE_W-1:0] CODE_FREE = {1'b1, {PV_PHASE_W{1'b0}}};
+
+  // An ACT legal only in the last phase finds it taken by a column command there, so it is
+  // not picked rather than dropped by the bundle stage.
+  localparam [PV_PHASE_W-1:0] LAST_PHASE = {PV_PHASE_W{1'b1}};
+  wire act_valid_win = (act_set != {PV_CANDS{1'b0}}) &&
+      !(col_valid_win && (col_phase_win == LAST_PHASE) && (act_phase_win == LAST_PHASE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,6 +426,7 @@ module pv_sch_pick (
       pick_col_bank   <= {PV_BANK_W{1'b0}};
       pick_col_mask   <= {PV_MASK_W{1'b0}};
       pick_col_write  <= 1'b0;
+      pick_col_effect <= {RELATIONS{CODE_FREE}};
       pick_act_valid  <= 1'b0;
       pick_act_index  <= {PV_CAND_W{1'b0}};
       pick_act_phase  <= {PV_PHASE_W{1'b0}};
@@ -414,25 +434,24 @@ module pv_sch_pick (
       pick_act_cost   <= {PV_COST_W{1'b0}};
       pick_pre_valid  <= 1'b0;
       pick_pre_index  <= {PV_CAND_W{1'b0}};
-      pick_pre_phase  <= {PV_PHASE_W{1'b0}};
       pick_pre_bank   <= {PV_BANK_W{1'b0}};
       pick_pre_closed <= 1'b0;
       guard_q         <= {PV_CANDS{1'b0}};
     end else begin
-      pick_col_valid  <= (col_set != {PV_CANDS{1'b0}});
+      pick_col_valid  <= col_valid_win;
       pick_col_index  <= col_index_win;
       pick_col_phase  <= col_phase_win;
       pick_col_bank   <= col_bank_win;
       pick_col_mask   <= col_mask_win;
       pick_col_write  <= col_write_win;
-      pick_act_valid  <= (act_set != {PV_CANDS{1'b0}});
+      pick_col_effect <= col_effect_win;
+      pick_act_valid  <= act_valid_win;
       pick_act_index  <= act_index_win;
       pick_act_phase  <= act_phase_win;
       pick_act_bank   <= act_bank_win;
       pick_act_cost   <= act_cost_win;
       pick_pre_valid  <= (pre_set != {PV_CANDS{1'b0}});
       pick_pre_index  <= pre_index_win;
-      pick_pre_phase  <= pre_phase_win;
       pick_pre_bank   <= pre_bank_win;
       pick_pre_closed <= pre_closed_win;
       guard_q         <= guard_win;

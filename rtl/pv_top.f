@@ -36,8 +36,10 @@ rtl/pv_reg_apb.v
 rtl/pv_reg_file.v
 rtl/pv_sch.v
 rtl/pv_sch_age.v
+rtl/pv_sch_eff.v
 rtl/pv_sch_out.v
 rtl/pv_sch_pick.v
 rtl/pv_sch_rdy.v
+rtl/pv_sch_st.v
 rtl/pv_wdp.v
 rtl/pv_top.v

@@ -32,9 +32,15 @@ UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mas
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \
-                  widen_with_act act_after_pre class_order two_ranks_starving pick_model_random
+                  widen_with_act act_after_pre class_order two_ranks_starving pick_model_random \
+                  bank_status_races self_refresh_queued act_applied_once latch_keeps_row
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
+
+# Plusargs of single tests, as <bench>.<test>=<plusarg>
+UNIT_ARGS := sch.timing_random=+SCH_DROP_LIMIT_PCT=1
+
+unit_args = $$(for arg in $(UNIT_ARGS); do case $$arg in $(1).$(2)=*) echo $${arg\#*=};; esac; done)
 
 # The benches unpack wide buses into fields on purpose, and include the whole configuration
 UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
@@ -82,7 +88,8 @@ unit-run.%:
 	if [ ! -x $$bin ]; then \
 	  { echo "build of tb_$$tb failed"; cat $(UNIT_BUILD)/$$tb/make.log 2>/dev/null; echo FAIL; } > $$log; \
 	  echo "FAIL unit_$${tb}_$$test"; \
-	elif timeout $(UNIT_TIMEOUT) $$bin +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet > $$log 2>&1 \
+	elif timeout $(UNIT_TIMEOUT) $$bin +TEST=$$test +SEED=$(UNIT_SEED) $(call unit_args,$$tb,$$test) \
+	       +verilator+quiet > $$log 2>&1 \
 	     && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo PASS >> $$log; echo "PASS unit_$${tb}_$$test"; \
 	else \
@@ -97,7 +104,8 @@ mutant-test-unit_%:
 	  echo MUTANT-BUILD-ERROR; exit 1; \
 	fi; \
 	log=$(UNIT_BUILD)/$$tb/$$test.log; \
-	if timeout $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) +verilator+quiet \
+	if timeout $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) \
+	     $(call unit_args,$$tb,$$test) +verilator+quiet \
 	     > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo "PASS unit_$*"; \
 	else \

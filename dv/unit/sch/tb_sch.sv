@@ -213,6 +213,7 @@ module tb_sch;
   int rd_latency_max, wr_latency_max;
   bit qos_random = 1'b1;
   int war_hold[PV_WQ_DEPTH];  // read entry that holds the write back, or -1
+  int rq_hold_until[PV_RQ_DEPTH];  // last cycle of que_rq_hold after a join
 
   function automatic bit [28:0] entry_line(entry_t entry);
     return {entry.bank[5:4], entry.row, entry.bank[1:0], entry.col, entry.bank[3:2]};
@@ -261,7 +262,7 @@ module tb_sch;
   function automatic void drive_view();
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       que_rq_valid[e] = rq[e].valid;
-      que_rq_hold[e] = 1'b0;
+      que_rq_hold[e] = rq[e].valid && (cycle <= rq_hold_until[e]);
       que_rq_capped[e] = rq[e].valid && (rq[e].capped || cycle - rq[e].alloc_at >= age_cap);
       que_rq_both[e] = rq[e].valid && rq[e].both;
       que_rq_alloc[e] = rq[e].valid && rq[e].alloc_at == cycle;
@@ -502,8 +503,39 @@ module tb_sch;
     endcase
   endfunction
 
+  // Rank command of pv_pwr's slot, alone on phase 0
+  function automatic void check_rank_command(int time_at, int rank, bit [3:0] opcode);
+    for (int b = rank * 16; b < rank * 16 + 16; b++) begin
+      string where = $sformatf("rank %0d bank %0d", rank, b % 16);
+      case (opcode)
+        PV_OP_PREA: begin
+          if (bank_open[b]) begin
+            check_spacing("tRAS", time_at, bank_act_at[b], t_ras, where);
+            check_spacing("tRTP", time_at, bank_rd_at[b], t_rtp, where);
+            check_spacing("tWR", time_at, bank_wr_free[b], 0, where);
+            bank_close_at[b] = time_at;
+          end
+          bank_open[b] = 1'b0;
+          bank_lat_valid[b] = 1'b0;
+        end
+        PV_OP_REF, PV_OP_SRE: begin
+          if (bank_open[b]) violation("REF and SRE to a closed rank", where);
+          bank_lat_valid[b] = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
   function automatic void check_bundle();
     int columns = 0;
+    if (pwr_cmd_valid) begin
+      if (sch_cmd_valid != 4'b0001 || sch_col_valid || sch_act_valid)
+        fail("a pv_pwr cycle carries more than the pv_pwr command");
+      check_rank_command(4 * cycle, pwr_cmd_rank, pwr_cmd_addr[3:0]);
+      block_before = pwr_rank_block;
+      return;
+    end
     for (int p = 0; p < PV_PHASES; p++) begin
       bit [3:0] opcode = sch_cmd_addr[24*p+:4];
       int rank = sch_cmd_rank[2*p+:2];
@@ -603,7 +635,7 @@ module tb_sch;
   endfunction
 
   function automatic int que_bank_of(int c);
-    return int'(u_sch.cand_bank[c*PV_BANK_W+:PV_BANK_W]);
+    return int'(u_sch.bank_q[c*PV_BANK_W+:PV_BANK_W]);
   endfunction
 
   // Earliest phase and legality one cycle on, after a command at phase p with spacing t
@@ -615,6 +647,31 @@ module tb_sch;
   function automatic bit [2:0] join_code(bit [2:0] left, bit [2:0] right);
     return {left[2] & right[2], (left[1:0] > right[1:0]) ? left[1:0] : right[1:0]};
   endfunction
+
+  // Earliest device time for a next column command of kind write on rank and bank group, after
+  // the column command of the bundle in between, counted from that bundle's phase 0
+  function automatic int column_after(int prev_phase, int prev_bank, bit prev_write,
+                                      int prev_clocks, int rank, int bg, bit write);
+    int prev_rank = prev_bank / 16;
+    int prev_bg = (prev_bank / 4) % 4;
+    int bus_end = prev_phase + (prev_write ? cwl : cl) + prev_clocks;
+    int gap = 0;
+    int earliest;
+    if (rank != prev_rank) gap = t_rtrs;
+    if (!prev_write && write && t_rtw > gap) gap = t_rtw;
+    earliest = bus_end + gap - (write ? cwl : cl);
+    if (rank == prev_rank && write == prev_write) begin
+      int ccd = prev_phase + (bg == prev_bg ? t_ccd_l : t_ccd_s);
+      if (ccd > earliest) earliest = ccd;
+    end
+    if (rank == prev_rank && prev_write && !write) begin
+      int wtr = bus_end + (bg == prev_bg ? t_wtr_l : t_wtr_s);
+      if (wtr > earliest) earliest = wtr;
+    end
+    return earliest;
+  endfunction
+
+  int model_prev_clocks = 0, model_next_clocks = 0;  // burst clocks of the column in the pick register
 
   function automatic void model_evaluate();
     bit [PV_CANDS-1:0] col_set = '0, act_set = '0, pre_set = '0, guard_set = '0;
@@ -632,18 +689,21 @@ module tb_sch;
       int bg = (bank / 4) % 4;
       bit write = u_sch.cand_write[c];
       bit usable;
-      bit [2:0] col_code, act_code, rrd_code, fit_code;
+      bit pre_timed;
+      bit [2:0] bank_code, col_code, act_code, rrd_code, fit_code;
       int fit_index;
       usable = u_sch.cand_live[c] && pwr_init_done && !reg_upd_stop && !pwr_rank_block[rank] &&
                !(u_sch.pick_col_valid && prev_col_bank == bank) &&
                !(u_sch.pick_act_valid && prev_act_bank == bank) &&
                !(u_sch.pick_pre_valid && prev_pre_bank == bank);
+      bank_code = u_sch.rdy_bank_code[3*bank+:3];
 
-      col_code = join_code({1'b1, u_sch.rdy_col_phase[2*c+:2]},
-                           bst_col_ahead[3*(write * 16 + rank * 4 + bg)+:3]);
-      if (u_sch.pick_col_valid && prev_col_bank / 16 == rank)
-        col_code = join_code(col_code, spacing_code(u_sch.pick_col_phase,
-                                                    (prev_col_bank / 4) % 4 == bg ? t_ccd_l : t_ccd_s));
+      col_code = join_code(bank_code, u_sch.rdy_class_code[3*(write * 16 + rank * 4 + bg)+:3]);
+      if (u_sch.pick_col_valid) begin
+        int earliest = column_after(u_sch.pick_col_phase, prev_col_bank, u_sch.pick_col_write,
+                                    model_prev_clocks, rank, bg, write);
+        col_code = join_code(col_code, spacing_code(0, earliest));
+      end
       col_set[c] = usable && u_sch.rdy_col[c] && col_code[2] &&
                    (c >= PV_WQ_FIRST || (!rdp_skip_rd && !phy_rd_pause)) &&
                    (write || c < PV_WQ_FIRST || !phy_rd_pause);
@@ -657,12 +717,16 @@ module tb_sch;
         fit_index += prev_cost;
       end
       fit_code = act_fit_ahead[3*(rank * 16 + fit_index)+:3];
-      act_code = join_code(join_code({1'b1, u_sch.rdy_act_phase[2*c+:2]}, rrd_code), fit_code);
+      act_code = join_code(join_code(bank_code, rrd_code), fit_code);
       fits[c] = fit_code[2];
       guard_set[c] = usable && u_sch.rdy_act[c] && model_capped[c];
       act_set[c] = usable && u_sch.rdy_act[c] && act_code[2] && (!act_hold[rank] || model_guard[c]);
       act_phase[c] = act_code[1:0];
-      pre_set[c] = usable && u_sch.rdy_pre[c];
+
+      pre_timed = u_sch.rdy_pre_closed[c] ? (!u_sch.rdy_pre_pred[c] || !bank_code[2]) :
+                  u_sch.rdy_bank_pre_ok[bank];
+      pre_set[c] = usable && u_sch.rdy_pre[c] && pre_timed &&
+                   (u_sch.rdy_pre_free[c] || !u_sch.rdy_bank_guard[bank]);
     end
 
     exp_col = model_best(col_set, -1);
@@ -674,14 +738,18 @@ module tb_sch;
     if (exp_col_valid) begin
       exp_col_phase = col_phase[exp_col];
       exp_col_bank = que_bank_of(exp_col);
+      model_next_clocks = int'(u_sch.rdy_clocks[2*exp_col+:2]) + 1;
     end
+    // An ACT that could only share the last phase with the column command is not picked
+    if (exp_act_valid && exp_col_valid && act_phase[exp_act] == 3 && col_phase[exp_col] == 3)
+      exp_act_valid = 1'b0;
     if (exp_act_valid) begin
       exp_act_phase = act_phase[exp_act];
       exp_act_bank = que_bank_of(exp_act);
       model_next_cost = int'(u_sch.rdy_cost[3*exp_act+:3]) + 1;
     end
     if (exp_pre_valid) begin
-      exp_pre_phase = u_sch.rdy_pre_phase[2*exp_pre+:2];
+      exp_pre_phase = 0;
       exp_pre_bank = que_bank_of(exp_pre);
     end
     for (int r = 0; r < PV_RANKS; r++) begin
@@ -714,10 +782,11 @@ module tb_sch;
                         u_sch.pick_col_bank, exp_col_valid, exp_col, exp_col_phase, exp_col_bank);
       model_compare_one("ACT", u_sch.pick_act_valid, u_sch.pick_act_index, u_sch.pick_act_phase,
                         u_sch.pick_act_bank, exp_act_valid, exp_act, exp_act_phase, exp_act_bank);
-      model_compare_one("PRE", u_sch.pick_pre_valid, u_sch.pick_pre_index, u_sch.pick_pre_phase,
+      model_compare_one("PRE", u_sch.pick_pre_valid, u_sch.pick_pre_index, 0,
                         u_sch.pick_pre_bank, exp_pre_valid, exp_pre, exp_pre_phase, exp_pre_bank);
     end
     if (exp_act_valid) model_prev_cost = model_next_cost;
+    if (exp_col_valid) model_prev_clocks = model_next_clocks;
     model_evaluate();
     model_expect = 1'b1;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
@@ -778,7 +847,10 @@ module tb_sch;
     rst_n = 1'b0;
     pwr_init_done = 1'b0;
     block_before = '0;
-    for (int e = 0; e < PV_RQ_DEPTH; e++) rq[e] = '0;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+      rq[e] = '0;
+      rq_hold_until[e] = -1;
+    end
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
       wq[e] = '0;
       war_hold[e] = -1;
@@ -1238,6 +1310,10 @@ module tb_sch;
           "class_order": test_class_order();
           "two_ranks_starving": test_two_ranks_starving();
           "pick_model_random": test_pick_model_random();
+          "bank_status_races": test_bank_status_races();
+          "self_refresh_queued": test_self_refresh_queued();
+          "act_applied_once": test_act_applied_once();
+          "latch_keeps_row": test_latch_keeps_row();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1498,6 +1574,279 @@ module tb_sch;
       if (rd_seen_at[bank] - act_seen_at[bank] != 2)
         fail($sformatf("round %0d: RD %0d cycles after the ACT, expected 2", round,
                        rd_seen_at[bank] - act_seen_at[bank]));
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // RANK COMMANDS FROM THE BENCH
+  // The bench stands in for pv_pwr: it claims the rank, waits out the pick-to-issue depth and
+  // the bank timers, and issues its commands alone on phase 0.
+  task automatic claim_rank(int rank);
+    pwr_rank_block[rank] = 1'b1;
+    repeat (24) step();
+  endtask
+
+  task automatic issue_rank_command(int rank, bit [3:0] opcode);
+    pwr_cmd_valid = 1'b1;
+    pwr_cmd_rank = 2'(rank);
+    pwr_cmd_addr = '0;
+    pwr_cmd_addr[3:0] = opcode;
+  endtask
+
+  task automatic end_rank_command();
+    pwr_cmd_valid = 1'b0;
+    pwr_cmd_addr = '0;
+  endtask
+
+  // Sectors the bench's device model has open in a bank, or none
+  function automatic bit [7:0] open_sectors(int bank);
+    return bank_open[bank] ? bank_sectors[bank] : 8'd0;
+  endfunction
+
+  // Requests written or joined in the cycle a command to their bank issues. Each one must see
+  // its bank as that command leaves it: the device model fails a column command to a closed
+  // bank, a wrong row or a closed sector, and a request that waits on a stale status starves.
+  int race_seen[string];
+
+  function automatic void race_count(string what);
+    if (!race_seen.exists(what)) race_seen[what] = 0;
+    race_seen[what]++;
+  endfunction
+
+  task automatic race_on_act(int bank, bit [15:0] row, bit widen);
+    int first, second = -1, start = cycle;
+    first = add_predicted(bank, row, 7'd1, 8'h03, 8'd0);
+    while (rq[first].valid && cycle - start < 400) begin
+      step();
+      if (u_sch.pick_act_valid && u_sch.pick_act_bank == bank && u_sch.out_act_valid) begin
+        if (widen) begin
+          // The join widens the entry past the sectors this ACT opens
+          rq[first].mask = 8'h83;
+          rq_hold_until[first] = cycle + 1;
+          race_count("join in the ACT cycle");
+        end else begin
+          second = add_predicted(bank, row, 7'd2, 8'h01, 8'd0);
+          race_count("write in the ACT cycle");
+        end
+        break;
+      end
+    end
+    wait_issued(first, "read whose bank is opened");
+    if (second >= 0) wait_issued(second, "read written with the ACT");
+  endtask
+
+  task automatic race_on_pre(int bank, bit [15:0] row) ;
+    int opener, miss, late = -1, start;
+    opener = add_predicted(bank, row, 7'd1, 8'h0F, 8'd0);
+    wait_issued(opener, "opening read");
+    repeat (4) step();
+    miss = add_predicted(bank, row + 16'd1, 7'd2, 8'h01, 8'd0);
+    start = cycle;
+    while (rq[miss].valid && cycle - start < 400) begin
+      step();
+      if (u_sch.pick_pre_valid && u_sch.pick_pre_bank == bank && u_sch.out_pre_valid &&
+          late < 0) begin
+        // A hit on the row this PRE closes
+        late = add_predicted(bank, row, 7'd3, 8'h01, 8'd0);
+        race_count("write in the PRE cycle");
+      end
+    end
+    wait_issued(miss, "row conflict");
+    if (late >= 0) wait_issued(late, "read written with the PRE");
+  endtask
+
+  // Hits on the rows a PREA closes, written in the PREA's cycle
+  task automatic race_on_prea(int rank);
+    int hits[4], late[4];
+    for (int n = 0; n < 4; n++) begin
+      hits[n] = add_predicted(rank * 16 + n, 16'h40, 7'd1, 8'h0F, 8'd0);
+      wait_issued(hits[n], "opening read");
+    end
+    claim_rank(rank);
+    issue_rank_command(rank, PV_OP_PREA);
+    for (int n = 0; n < 4; n++) late[n] = add_predicted(rank * 16 + n, 16'h40, 7'd2, 8'h01, 8'd0);
+    race_count("write in the PREA cycle");
+    step();
+    end_rank_command();
+    repeat (12) step();
+    pwr_rank_block[rank] = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      int pres = pre_seen[rank * 16 + n];
+      wait_issued(late[n], "read written with the PREA");
+      // PREA cleared the latch, so the ACT opens every sector and no PRE is needed
+      if (pre_seen[rank * 16 + n] != pres)
+        fail($sformatf("bank %0d took a PRE after PREA", rank * 16 + n));
+    end
+  endtask
+
+  // A read to the latched row of a closed bank, outside the latched mask, written in the cycle a
+  // REF clears the latch. It needs no widening PRE, because the ACT opens every sector.
+  task automatic race_on_ref(int rank, int round);
+    int bank = rank * 16 + round % 16;
+    int opener, waiting, late, pres, start;
+    bit [15:0] row = 16'h600 + 16'(2 * round);
+    claim_rank(rank);
+    issue_rank_command(rank, PV_OP_PREA);
+    step();
+    end_rank_command();
+    repeat (12) step();
+    pwr_rank_block[rank] = 1'b0;
+    opener = add_predicted(bank, row, 7'd1, 8'h0F, 8'd0);
+    wait_issued(opener, "opening read");
+    repeat (4) step();
+    pres = pre_seen[bank];
+    waiting = add_predicted(bank, row + 16'd1, 7'd2, 8'h01, 8'd0);
+    start = cycle;
+    while (pre_seen[bank] == pres && cycle - start < 400) step();
+    // The PRE latched 0x01 for the waiting read, and the rank is claimed before its ACT
+    pwr_rank_block[rank] = 1'b1;
+    repeat (12) step();
+    pres = pre_seen[bank];
+    issue_rank_command(rank, PV_OP_REF);
+    late = add_predicted(bank, row + 16'd1, 7'd3, 8'h80, 8'd0);
+    race_count("write in the REF cycle");
+    step();
+    end_rank_command();
+    repeat (12) step();
+    pwr_rank_block[rank] = 1'b0;
+    wait_issued(waiting, "read whose latch REF cleared");
+    wait_issued(late, "read written with the REF");
+    if (pre_seen[bank] != pres)
+      fail($sformatf("bank %0d took %0d PREs after REF cleared its latch", bank,
+                     pre_seen[bank] - pres));
+  endtask
+
+  task automatic test_bank_status_races();
+    qos_random = 1'b0;
+    t_rp = 30;
+    t_rcd = 24;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 8; round++) begin
+      race_on_act(round % 16, 16'h100 + 16'(round), 1'b0);
+      race_on_act((round + 8) % 16, 16'h200 + 16'(round), 1'b1);
+      race_on_pre(16 + round % 16, 16'h300 + 16'(2 * round));
+      race_on_prea(2);
+      race_on_ref(3, round);
+    end
+    drain(ISSUE_BOUND);
+    foreach (race_seen[what]) $display("%s: %0d rounds", what, race_seen[what]);
+    foreach (race_seen[what])
+      if (race_seen[what] == 0) fail($sformatf("no round of %s", what));
+    if (race_seen.size() != 6) fail($sformatf("%0d of 6 races seen", race_seen.size()));
+  endtask
+
+  // Self-refresh entry and exit with requests of the rank queued on both sides
+  task automatic test_self_refresh_queued();
+    int queued;
+    qos_random = 1'b0;
+    reset_dut();
+    for (int round = 0; round < 6; round++) begin
+      int rank = round % 4;
+      for (int n = 0; n < 200; n++) begin
+        int bank = rank * 16 + $urandom_range(15, 0);
+        if ($urandom_range(1, 0)) void'(add_read(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask()));
+        step();
+      end
+      claim_rank(rank);
+      issue_rank_command(rank, PV_OP_PREA);
+      step();
+      end_rank_command();
+      repeat (12) step();
+      issue_rank_command(rank, PV_OP_SRE);
+      step();
+      end_rank_command();
+      for (int n = 0; n < 60; n++) begin
+        int bank = rank * 16 + $urandom_range(15, 0);
+        if ($urandom_range(2, 0) == 0) begin
+          if ($urandom_range(1, 0)) void'(add_read(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask()));
+          else void'(add_write(bank, $urandom_range(3, 0), $urandom_range(127, 0), random_mask()));
+        end
+        step();
+      end
+      queued = 0;
+      for (int e = 0; e < PV_RQ_DEPTH; e++) queued += rq[e].valid && rq[e].bank / 16 == rank;
+      if (queued == 0) fail($sformatf("round %0d: no read of rank %0d queued in self-refresh", round, rank));
+      issue_rank_command(rank, PV_OP_SRX);
+      step();
+      end_rank_command();
+      repeat (20) step();
+      pwr_rank_block[rank] = 1'b0;
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d WR, %0d ACT around self-refresh", rd_issued, wr_issued, act_count);
+  endtask
+
+  // An issued ACT is in the readiness of its own cycle, so its request is never picked for a
+  // second ACT, and an ACT the bundle refuses leaves its request closed
+  task automatic test_act_applied_once();
+    int refused = 0;
+    timing_defaults();
+    t_faw = 48; t_rrd_s = 4; t_rrd_l = 8; t_rc = 74; t_ras = 52; t_rcd = 22; t_rp = 22;
+    for (int b = 0; b < PV_BANKS; b++) next_row[b] = 16'($urandom());
+    reset_dut();
+    for (int n = 0; n < 6000; n++) begin
+      while (rq_count() < PV_RQ_DEPTH) begin
+        int bank = $urandom_range(15, 0);
+        if (add_read(bank, next_row[bank], $urandom_range(127, 0), 8'd1 << $urandom_range(7, 0)) < 0)
+          break;
+        next_row[bank]++;
+      end
+      step();
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d ACT picks, %0d dropped", u_sch.u_sch_chk.act_picks, u_sch.u_sch_chk.act_drops);
+    if (u_sch.u_sch_chk.act_drops != 0)
+      fail($sformatf("%0d ACT picks dropped", u_sch.u_sch_chk.act_drops));
+
+    // Refused ACTs: the rank is blocked in the cycle the picked ACT would issue
+    for (int round = 0; round < 16; round++) begin
+      int bank = 16 + round;
+      int entry = add_predicted(bank, 16'h500 + 16'(round), 7'd4, 8'h01, 8'd0);
+      int start = cycle;
+      while (rq[entry].valid && cycle - start < 400) begin
+        step();
+        if (u_sch.pick_act_valid && u_sch.pick_act_bank == bank && refused <= round) begin
+          pwr_rank_block[1] = 1'b1;
+          refused++;
+          step();
+          pwr_rank_block[1] = 1'b0;
+        end
+      end
+      wait_issued(entry, "read whose first ACT was refused");
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d ACTs refused in the bundle", refused);
+    if (refused != 16) fail($sformatf("%0d of 16 ACTs refused", refused));
+  endtask
+
+  // Two rows wait on one closed bank. The latch belongs to the first row, so the second waits
+  // for the first row's ACT and column command instead of trading PREs with it.
+  task automatic test_latch_keeps_row();
+    qos_random = 1'b0;
+    t_rp = 40;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 12; round++) begin
+      int bank = 32 + round;
+      int opener, first, second, pres, acts, start;
+      opener = add_predicted(bank, 16'h10, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+      first = add_predicted(bank, 16'h20, 7'd2, 8'h01, 8'd0);
+      start = cycle;
+      while (pre_seen[bank] == pres && cycle - start < 400) step();
+      step();
+      second = add_predicted(bank, 16'h30, 7'd3, 8'h02, 8'd0);
+      wait_issued(first, "first row");
+      wait_issued(second, "second row");
+      $display("round %0d: %0d PREs and %0d ACTs to bank %0d", round, pre_seen[bank] - pres,
+               act_seen[bank] - acts, bank);
+      if (pre_seen[bank] - pres != 2 || act_seen[bank] - acts != 2)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected 2 and 2", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts));
     end
     drain(ISSUE_BOUND);
   endtask

@@ -1,0 +1,252 @@
+// Bank status kept per queued request and updated by the issued commands
+module pv_sch_st (
+    clk,
+    rst_n,
+    cand_valid,
+    cand_alloc,
+    cand_bank,
+    cand_row,
+    bnk_open,
+    bnk_row,
+    bnk_open_mask,
+    bnk_lat_valid,
+    bnk_lat_mask,
+    bnk_lat_row,
+    out_act_valid,
+    out_act_bank,
+    out_act_row,
+    out_pre_valid,
+    out_pre_bank,
+    out_pre_mask,
+    out_pre_row,
+    pwr_cmd_valid,
+    pwr_cmd_rank,
+    pwr_cmd_op,
+    st_known,
+    st_open,
+    st_row_open,
+    st_open_mask,
+    st_lat_valid,
+    st_lat_mask,
+    st_lat_own
+);
+
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_sch_cand.vh"
+
+  localparam STATUS_W = 4 + 2 * PV_MASK_W;  // {lat_own, lat_mask, lat_valid, open_mask, row_open, open}
+  localparam ST_OPEN = 0;
+  localparam ST_ROW_OPEN = 1;
+  localparam ST_OPEN_MASK = 2;
+  localparam ST_LAT_VALID = ST_OPEN_MASK + PV_MASK_W;
+  localparam ST_LAT_MASK = ST_LAT_VALID + 1;
+  localparam ST_LAT_OWN = ST_LAT_MASK + PV_MASK_W;
+  localparam PORTS = 2;  // one lookup for each queue
+  localparam GROUP = 8;  // find-first in groups of eight entries
+
+  input wire clk;
+  input wire rst_n;
+
+  // CANDIDATES
+  input wire [PV_CANDS-1:0] cand_valid;
+  input wire [PV_CANDS-1:0] cand_alloc;  // written this cycle, bank and row new
+  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
+
+  // BANK STATE BEFORE THIS CYCLE'S BUNDLE
+  input wire [PV_BANKS-1:0] bnk_open;
+  input wire [PV_BANKS*PV_ROW_W-1:0] bnk_row;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
+  input wire [PV_BANKS-1:0] bnk_lat_valid;
+  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+  input wire [PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
+
+  // ISSUED COMMANDS OF THIS CYCLE
+  input wire out_act_valid;
+  input wire [PV_BANK_W-1:0] out_act_bank;
+  input wire [PV_ROW_W-1:0] out_act_row;
+  input wire out_pre_valid;
+  input wire [PV_BANK_W-1:0] out_pre_bank;
+  input wire [PV_MASK_W-1:0] out_pre_mask;
+  input wire [PV_ROW_W-1:0] out_pre_row;
+  input wire pwr_cmd_valid;
+  input wire [PV_RANK_W-1:0] pwr_cmd_rank;
+  input wire [PV_OP_W-1:0] pwr_cmd_op;
+
+  // STATUS AFTER THIS CYCLE'S BUNDLE
+  output wire [PV_CANDS-1:0] st_known;  // looked up, otherwise waiting for a lookup port
+  output wire [PV_CANDS-1:0] st_open;  // bank open in any row
+  output wire [PV_CANDS-1:0] st_row_open;  // bank open in the request's row
+  output wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
+  output wire [PV_CANDS-1:0] st_lat_valid;
+  output wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
+  output wire [PV_CANDS-1:0] st_lat_own;  // the latch was set for the request's row
+
+  // RANK COMMANDS
+  wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
+  wire pwr_clear = pwr_cmd_valid &&
+      ((pwr_cmd_op == PV_OP_PREA) || (pwr_cmd_op == PV_OP_REF) || (pwr_cmd_op == PV_OP_SRE));
+
+  // Status after the bundle, PRE before ACT as pv_bnk applies a widening pair
+  function automatic [STATUS_W-1:0] status_apply;
+    input [STATUS_W-1:0] status;
+    input [PV_BANK_W-1:0] bank;
+    input [PV_ROW_W-1:0] row;
+    reg [STATUS_W-1:0] next;
+    reg rank_here;
+    begin
+      next = status;
+      rank_here = (pwr_cmd_rank == bank[PV_BANK_W-1-:PV_RANK_W]);
+      if (pwr_prea && rank_here) begin
+        next[ST_OPEN] = 1'b0;
+        next[ST_ROW_OPEN] = 1'b0;
+      end
+      if (pwr_clear && rank_here) begin
+        next[ST_LAT_VALID] = 1'b0;
+        next[ST_LAT_OWN] = 1'b0;
+      end
+      if (out_pre_valid && (out_pre_bank == bank)) begin
+        next[ST_OPEN] = 1'b0;
+        next[ST_ROW_OPEN] = 1'b0;
+        next[ST_LAT_VALID] = 1'b1;
+        next[ST_LAT_MASK+:PV_MASK_W] = out_pre_mask;
+        next[ST_LAT_OWN] = (out_pre_row == row);
+      end
+      if (out_act_valid && (out_act_bank == bank)) begin
+        next[ST_OPEN] = 1'b1;
+        next[ST_ROW_OPEN] = (out_act_row == row);
+        next[ST_OPEN_MASK+:PV_MASK_W] = next[ST_LAT_VALID] ?
+            next[ST_LAT_MASK+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+      end
+      status_apply = next;
+    end
+  endfunction
+
+  // LOOKUP PORTS
+  // The read queue and the write queue each write at most one entry a cycle, so one lookup of
+  // the wide bank state per queue serves them. An entry that finds its port taken waits for it
+  // and is not ready meanwhile.
+  reg [PV_CANDS-1:0] pend_q;
+  wire [PV_CANDS-1:0] need = cand_alloc | (pend_q & cand_valid);
+  wire [PV_CANDS-1:0] served;
+  wire [PORTS*STATUS_W-1:0] port_status;
+
+  genvar gp;
+  genvar gg;
+  genvar gb;
+  generate
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
+      localparam FIRST = (gp == 0) ? 0 : PV_WQ_FIRST;
+      localparam COUNT = (gp == 0) ? PV_RQ_DEPTH : PV_WQ_DEPTH;
+      localparam GROUPS = COUNT / GROUP;
+
+      // First entry in need
+      wire [COUNT-1:0] want = need[FIRST+:COUNT];
+      wire [GROUPS-2:0] group_any;  // the last group's is not needed
+      wire [COUNT-1:0] pick;
+
+      for (gg = 0; gg < GROUPS - 1; gg = gg + 1) begin : g_any
+        assign group_any[gg] = |want[gg*GROUP+:GROUP];
+      end
+      for (gb = 0; gb < COUNT; gb = gb + 1) begin : g_first
+        localparam GROUP_IDX = gb / GROUP;
+        localparam IN_GROUP = gb % GROUP;
+        wire earlier_group;
+        wire earlier_entry;
+        if (GROUP_IDX == 0) begin : g_lead_group
+          assign earlier_group = 1'b0;
+        end else begin : g_later_group
+          assign earlier_group = |group_any[GROUP_IDX-1:0];
+        end
+        if (IN_GROUP == 0) begin : g_lead_entry
+          assign earlier_entry = 1'b0;
+        end else begin : g_later_entry
+          assign earlier_entry = |want[GROUP_IDX*GROUP+:IN_GROUP];
+        end
+        assign pick[gb] = want[gb] && !earlier_group && !earlier_entry;
+      end
+      assign served[FIRST+:COUNT] = pick;
+
+      // Bank and row of that entry, one AND-OR per bit
+      wire [PV_BANK_W-1:0] bank;
+      wire [PV_ROW_W-1:0] row;
+      for (gb = 0; gb < PV_BANK_W; gb = gb + 1) begin : g_bank_bit
+        wire [COUNT-1:0] plane;
+        for (gg = 0; gg < COUNT; gg = gg + 1) begin : g_entry
+          assign plane[gg] = cand_bank[(FIRST+gg)*PV_BANK_W+gb];
+        end
+        assign bank[gb] = |(pick & plane);
+      end
+      for (gb = 0; gb < PV_ROW_W; gb = gb + 1) begin : g_row_bit
+        wire [COUNT-1:0] plane;
+        for (gg = 0; gg < COUNT; gg = gg + 1) begin : g_entry
+          assign plane[gg] = cand_row[(FIRST+gg)*PV_ROW_W+gb];
+        end
+        assign row[gb] = |(pick & plane);
+      end
+
+      // The lookup
+      wire open = bnk_open[bank];
+      wire lat_valid = bnk_lat_valid[bank];
+      wire [STATUS_W-1:0] found = {
+        lat_valid && (bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row),
+        bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W],
+        lat_valid,
+        bnk_open_mask[bank*PV_MASK_W+:PV_MASK_W],
+        open && (bnk_row[bank*PV_ROW_W+:PV_ROW_W] == row),
+        open
+      };
+      assign port_status[gp*STATUS_W+:STATUS_W] = status_apply(found, bank, row);
+    end
+  endgenerate
+
+  // PER ENTRY
+  reg [STATUS_W-1:0] status_q[PV_CANDS];
+  reg [STATUS_W-1:0] status_d[PV_CANDS];
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < PV_CANDS; entry = entry + 1) begin
+      if (served[entry]) begin
+        status_d[entry] = port_status[((entry<PV_WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
+      end else begin
+        status_d[entry] = status_apply(
+            status_q[entry],
+            cand_bank[entry*PV_BANK_W+:PV_BANK_W],
+            cand_row[entry*PV_ROW_W+:PV_ROW_W]
+        );
+      end
+    end
+  end
+
+  integer flop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= {PV_CANDS{1'b0}};
+      for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
+        status_q[flop] <= {STATUS_W{1'b0}};
+      end
+    end else begin
+      pend_q <= need & ~served;
+      for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
+        status_q[flop] <= status_d[flop];
+      end
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < PV_CANDS; ge = ge + 1) begin : g_out
+      assign st_known[ge] = !need[ge] || served[ge];
+      assign st_open[ge] = status_d[ge][ST_OPEN];
+      assign st_row_open[ge] = status_d[ge][ST_ROW_OPEN];
+      assign st_open_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_OPEN_MASK+:PV_MASK_W];
+      assign st_lat_valid[ge] = status_d[ge][ST_LAT_VALID];
+      assign st_lat_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_LAT_MASK+:PV_MASK_W];
+      assign st_lat_own[ge] = status_d[ge][ST_LAT_OWN];
+    end
+  endgenerate
+
+endmodule
