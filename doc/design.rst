@@ -210,37 +210,64 @@ When pv_pwr issues, its command owns the cycle alone on phase 0.
 Feedback loop
 ~~~~~~~~~~~~~
 
-Readiness is computed a cycle ahead and registered. The age cap and the QoS
-class of every candidate are registered with it, and the age order is kept as
-pairwise flops in pv_sch_age. From these flops alone, and in parallel with the
-candidate sets, pv_sch_pick forms for every pair of candidates whether one
-goes ahead of the other. Each pick is then its set, an AND with the
-candidate's priority row and a 112-input NOR, followed by the one-hot select
-of the winner's fields.
+The scheduler has three stages. In cycle N the readiness stage classifies
+every candidate from its bank status and registers the result. In cycle N+1
+the pick stage chooses one column command, one ACT and one PRE from those
+flops, and in cycle N+2 the bundle stage places them in phases and issues
+them. Readiness applies the bundle issued in its own cycle, and the pick
+applies the bundle issued in its own cycle, which is the pick register. No
+per-candidate lookup of wide bank state is left in any stage.
 
-The commands of cycle N are fed back into the pick of cycle N+1, and that pick
-applies exactly the rules the timers will apply a cycle later. For each slot
-the feedback carries rank, bank group, bank, queue entry and phase, and for an
-ACT its sector cost. Pick N+1 drops:
+Each of the 112 candidates keeps the status of its bank in flops in
+pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
+valid, the latched mask, and whether the latch was set for the candidate's
+row. The status is written by one lookup of pv_bnk's state when the entry is
+allocated, with the commands of that cycle applied, and is then kept up to date
+by comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
+bank and row. Only issued commands are applied, so a refused or dropped ACT
+leaves its request closed. The masks are kept rather than hit bits, so a join,
+a merge or the change from RMW read to write needs no new lookup. Each queue
+has one lookup port. An entry that finds its port taken by another entry of
+the same cycle waits a cycle and is not ready meanwhile (the queues allocate
+one entry a cycle in normal operation).
 
-- candidates of the same bank or the same entry,
-- column candidates in the same rank and bank group where tCCD_L does not fit,
-- ACTs in the same rank and bank group where tRRD_L does not fit,
-- ACTs whose cost no longer fits the rank's window.
+Bank timers and bus rules reach the pick as registered codes, not as timer
+values. The readiness stage forms them a cycle ahead from pv_bnk's and pv_bst's
+``_ahead`` codes with the bundle of its cycle applied:
 
-It never blocks a whole rank, because that would cap a rank at one ACT per
-8 nCK and miss the activation-rate target. This is the only single-cycle loop
-in the command path. We keep it short as follows:
+- per bank, one code that is the column code while the bank is open and the
+  ACT code while it is closed, a PRE-legal bit and a guard bit (the open row
+  has a hit, or the latched row is wanted, in the current mode),
+- per column class ``{write, rank, bg}``, the bus and spacing code.
 
-- The bank and kind of each candidate are compared from copies registered a
-  cycle earlier. Both change only in the entry's allocation cycle, when the
-  entry cannot be picked, so the copies are exact for every pickable entry.
-- The tCCD and tRRD codes for each phase of the previous command are tabled
-  from the spacing registers a cycle early.
-- The ACT in between shifts the window-fit codes of its own rank by its cost,
-  once per rank, ahead of the per-candidate select. No candidate has an adder.
-- The priority rows do not depend on the feedback, so the loop holds only the
-  compares, the AND-NOR of the pick and the field select.
+Each candidate selects its bank's five bits and its class's three. A command
+in the pick register excludes its bank from the pick, so the bank codes need
+nothing from it.
+
+The pick of cycle N+1 applies every rule that the column command, the ACT and
+the PRE in the pick register set for the next bundle:
+
+- candidates of the same bank are left out,
+- for the column command, the bus occupancy of its actual burst, the
+  read-to-write and write-to-read turnarounds, the rank switch, tCCD_S and
+  tCCD_L, by the candidate's relation to it (same rank, same bank group,
+  read or write),
+- for the ACT, tRRD_S and tRRD_L, and its sector cost in the rank's window.
+
+The loop starts from registers. The column winner carries the code it leaves
+each of the eight relations, looked up after the pick from tables of
+``{kind, phase, burst clocks}`` that are built a cycle early from the timing
+registers (pv_sch_eff). The ACT winner carries its phase and cost, and the
+cost shifts the window-fit codes of its rank once, ahead of the per-candidate
+select. The priority rows do not depend on the feedback, so the loop holds a
+2-bit compare and an 8:1 select of the relation code, a code join, the
+AND-NOR of the pick, the field select and the effect table.
+
+The bundle stage still checks every command against the ``_now`` codes and
+the issue gates. It drops a pick only when an issue gate, a pv_pwr command
+cycle, a change of the entry since its readiness, or a phase clash between the
+ACT and the column command of one bundle gets in the way. pv_sch_chk counts
+picks and drops.
 
 Pick rules
 ~~~~~~~~~~
@@ -251,8 +278,8 @@ Pick rules
 - A request is of the high class when its QoS is at or above
   ``QOS.CLASS_THR``. Class and age cap are taken from the queue view of the
   cycle before the pick, the one the readiness was computed from.
-- A row hit needs the bank open in the same row and the mask inside the open
-  sectors.
+- A row hit needs the bank open in the same row and the demand words inside
+  the open sectors.
 - A sector or row miss gets a PRE with its mask, widened by the masks of other
   queued requests to the same bank and row seen in the same cycle. A PRE for a
   row conflict waits while a queued request in the current mode hits the open
@@ -260,6 +287,10 @@ Pick rules
 - A request that arrives for the row about to be opened, between its PRE and
   its ACT, with a mask outside the latched one, gets a second PRE with the
   union.
+- A closed bank's latch belongs to the row it was set for. A request to
+  another row sends a PRE to it only when no request in the current mode is to
+  the latched row, or at the age cap, so two rows never trade PREs on one
+  bank.
 - pv_act refuses an ACT that would take the rank past 32 sector activations in
   the window. Every rank has its own starvation guard. When the first
   age-capped request of a rank in pick order has its ACT refused, no other ACT
@@ -631,7 +662,9 @@ queued request.
 que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
 the view of the entry already shows its new contents, taken from the insertion
 pipeline register. pv_sch computes readiness in that same cycle, which keeps
-the idle row-hit read within six cycles. The one exception is the entry of a
+the idle row-hit read within six cycles. pv_sch looks up the bank state of one
+new entry per queue in a cycle, so a second read entry shown in the same cycle
+(the late entry below) is ready a cycle later. The one exception is the entry of a
 read whose join target is picked in its entry-write cycle (see "Inside the
 insertion path"), which is shown from its flops in the cycle after, with its
 que_rq_alloc pulse then. The write-queue view is built from flops alone, so
@@ -753,51 +786,39 @@ sch_pre_row                16        row the issued PRE latched its mask for
 =========================  ========  =========================================================
 
 The readiness stage (cycle 3) classifies every candidate as hit, sector miss,
-row conflict, widening PRE or ACT, and the pick stage (cycle 4) chooses one
-column command, one ACT and one PRE, age-capped first, then the high QoS
-class, then oldest.
-Readiness is computed for the bundle two cycles on. It starts from the bank
-state and the ``_ahead`` codes, which leave out the bundles of this cycle and
-the next, and applies the bundle of its own cycle exactly:
+row conflict, widening PRE or ACT from its own status flops, and the pick stage
+(cycle 4) chooses one column command, one ACT and one PRE. Readiness applies
+the bundle of its own cycle exactly:
 
 - a PRE closes its bank and latches its mask, and starts tRP when the bank was
   open,
 - an ACT opens its row in the latched sectors and starts tRCD and tRAS,
 - a column command starts tRTP or the write recovery of its bank, and moves the
-  bus and spacing codes of every column class.
-
-The codes of these rules for each phase, and for each burst length where it
-matters, are tabled a cycle early from the timing registers. The pick applies
-the bundle in between, so an ACT or PRE can follow any command to its bank two
-cycles later.
+  bus and spacing codes of every column class,
+- PREA closes every bank of its rank, and PREA, REF and SRE clear the latches.
 
 Classification uses the demand words. A read is a hit when its demand words
 are open, and its column command moves the demand words and the predicted
 words that are open, which is the mask on ``sch_col_mask`` and in the RD
 address word. A PRE latches the demand and predicted words of every queued
-request to its bank and row, or 0xFF in full-row mode. A widening PRE to a
-closed bank is issued only for the row the mask was latched for, or for an
-age-capped request. A read whose demand words fit the latched mask widens for
-its predicted words only while tRP still holds the ACT back, so a prediction
-never delays an ACT that could issue.
+request to its bank and row, or 0xFF in full-row mode. A read whose demand
+words fit the latched mask widens it for its predicted words only while the
+bank's ACT code is not legal, so a prediction never delays an ACT that could
+issue.
 
-The bundle stage (cycle 5) checks every picked command against the ``_now``
-codes and drops one that no longer fits, which keeps the issued stream exact
-whatever the pick loop assumed. When the picked PRE widens the latched mask for
-the bank and row that the picked ACT opens, the PRE goes out in an earlier
-phase of the same bundle and the ACT opens the widened mask. The widened cost
-is known too late to look up, so the pair needs room for eight sectors in the
-activation window, and otherwise the PRE is dropped.
+When the picked PRE widens the latched mask for the bank and row that the
+picked ACT opens, the PRE goes out in an earlier phase of the same bundle and
+the ACT opens the widened mask. The widened cost is known too late to look up,
+so the pair needs room for eight sectors in the activation window, and
+otherwise the PRE is dropped.
 
 pv_bnk applies the commands of a bundle in phase order, so an ACT after a PRE
-in the same bundle opens the newly latched mask. pv_bst drives both of its
-codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
-when no column command issues in between, like the bank codes.
+in the same bundle opens the newly latched mask. pv_sch_st applies them in the
+same order.
 
-While an age-capped or both-mode read hits its open row and has met
-tRCD, no write column command goes to its rank until the read has issued,
-because a stream of writes would otherwise keep pushing its write-to-read
-turnaround out.
+While an age-capped or both-mode read hits its open row, no write column
+command goes to its rank until the read has issued, because a stream of
+writes would otherwise keep pushing its write-to-read turnaround out.
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
