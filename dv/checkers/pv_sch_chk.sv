@@ -338,16 +338,21 @@ module pv_sch_chk (
 
   // DROPPED PICKS
   // A pick the bundle stage does not issue is a lost command slot. The counts are printed at
-  // the end, and +SCH_DROP_LIMIT_PCT=<n> fails the run when more than n percent of the column
-  // picks were dropped.
+  // the end. +SCH_DROP_LIMIT_PCT=<n> fails the run when more than n percent of the column
+  // picks were dropped, and +SCH_ACT_DROP_LIMIT_PCT=<n> does the same for the ACT picks.
   longint col_picks = 0;
   longint col_drops = 0;
   longint act_picks = 0;
   longint act_drops = 0;
   int drop_limit_pct;
+  int act_drop_limit_pct;
   bit drop_limit_on;
+  bit act_drop_limit_on;
 
-  initial drop_limit_on = $value$plusargs("SCH_DROP_LIMIT_PCT=%d", drop_limit_pct);
+  initial begin
+    drop_limit_on = $value$plusargs("SCH_DROP_LIMIT_PCT=%d", drop_limit_pct);
+    act_drop_limit_on = $value$plusargs("SCH_ACT_DROP_LIMIT_PCT=%d", act_drop_limit_pct);
+  end
 
   always @(posedge clk) begin
     if (rst_n && reset_seen) begin
@@ -364,6 +369,9 @@ module pv_sch_chk (
     if (drop_limit_on && (col_drops * 100 > longint'(drop_limit_pct) * col_picks))
       $error("pv_sch dropped %0d of %0d column picks, above %0d%%", col_drops, col_picks,
              drop_limit_pct);
+    if (act_drop_limit_on && (act_drops * 100 > longint'(act_drop_limit_pct) * act_picks))
+      $error("pv_sch dropped %0d of %0d ACT picks, above %0d%%", act_drops, act_picks,
+             act_drop_limit_pct);
   end
 
 endmodule
