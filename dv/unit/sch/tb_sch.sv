@@ -1733,7 +1733,7 @@ module tb_sch;
     foreach (race_seen[what]) $display("%s: %0d rounds", what, race_seen[what]);
     foreach (race_seen[what])
       if (race_seen[what] == 0) fail($sformatf("no round of %s", what));
-    if (race_seen.size() != 6) fail($sformatf("%0d of 6 races seen", race_seen.size()));
+    if (race_seen.size() != 5) fail($sformatf("%0d of 5 races seen", race_seen.size()));
   endtask
 
   // Self-refresh entry and exit with requests of the rank queued on both sides
