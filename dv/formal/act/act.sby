@@ -4,6 +4,7 @@ spacing
 
 [options]
 mode prove
+timeout 900
 
 [engines]
 abc pdr

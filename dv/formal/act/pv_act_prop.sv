@@ -22,7 +22,7 @@ module pv_act_prop #(
   `include "pv_sch_cand.vh"
 
   localparam AHEAD_COSTS = 2 * PV_MASK_W;
-  localparam FAW_MAX = 32;  // largest tFAW and tRRD of the proof, in device clocks
+  localparam FAW_MAX = 16;  // largest tFAW and tRRD of the proof, in device clocks
   localparam RRD_MAX = 16;
   localparam HISTORY = FAW_MAX / PV_PHASES;  // cycles an ACT can stay in the window
   localparam USED_W = 7;
