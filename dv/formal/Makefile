@@ -3,7 +3,7 @@ ROOT   := ../..
 BUILD  ?= $(ROOT)/build/formal
 OUT    := $(abspath $(BUILD))
 PROOFS := arb fifo secded pred bnk act
-TASKS  := arb fifo_depth3 fifo_depth4 secded pred bnk_state bnk_rank act
+TASKS  := arb fifo_depth3 fifo_depth4 secded pred bnk_state bnk_rank act_window act_spacing
 
 .PHONY: all $(PROOFS) clean
 
