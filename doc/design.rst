@@ -401,18 +401,31 @@ of CI.
   the response order. A run at three reads and three writes passed 69 million
   states before the limit cut it, so the model stays at two.
 - ``pv_insert.m`` follows the pv_msk and pv_que insertion pipeline cycle by
-  cycle with all its tables, and only the stalls and bypasses stated here. It
-  leaves out poison, scrubs, PHY errors, port arbitration and bank state
-  (readiness is modelled as the mask it was computed from).
+  cycle with all its tables, and only the stalls and bypasses stated here. A
+  read keeps its demand and predicted words apart. A join adds the new read's
+  demand words to the entry's demand mask, a word the entry only predicted
+  included, and its predicted words to the predicted mask. A read whose join
+  target is picked in the CAM or entry-write cycle is never joined and takes
+  its own entry. The column pick chooses freely whether the predicted words
+  are open, and those that are not leave the slot. The model checks that every
+  demand word is delivered and that every delivered word is correct. It leaves
+  out poison, scrubs, PHY errors, port arbitration, bank state (readiness is
+  modelled as the mask it was computed from) and the predictor's training. To
+  keep the run inside the limit, only a new read of word 0 at port 0 can carry
+  a predicted word (word 1), so a replayed read and a read of port 1 carry
+  none.
 
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    100 s       pass
-pv_insert         233,721      39 s        pass
+pv_order          3,091,672    274 s       pass
+pv_insert         not finished 300 s       fail
 ================  ===========  ==========  ======
 
-Times are for two threads, measured with ``make model``. Every rule was also
+Times are for two threads, measured with ``make model`` on a machine shared with
+other jobs. Before the predicted words were added, ``pv_insert`` passed 233,721
+states in 39 s. With them, it does not finish within the limit even with the cut
+above, so it needs a further cut before its result counts. Every rule was also
 run in a weakened form (a copy without the repeated lookup, a merge into a
 picked entry, a fill over valid bytes, poison that follows the newest write, a
 scrub dropped on a PHY error, a join into a picked entry, and more), and each

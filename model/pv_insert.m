@@ -19,6 +19,7 @@ const
   WEAK_FILL_EARLY : false;       -- fill byte enables taken before the merge
   WEAK_WAR_SAME_CYCLE : false;   -- write ignores a read written in its cycle
   WEAK_NO_CAM_BYPASS : false;    -- CAM stage does not see the entry-write stage
+  WEAK_JOIN_ONE_MASK : false;    -- a join adds only words the slot lacks, as demand
 
 type
   word_t : 0..NWORD-1;
@@ -37,7 +38,8 @@ type
 
   rq_entry_t : record
     busy : boolean;
-    mask : wmask_t;
+    mask : wmask_t;                 -- demand words from DRAM
+    pred : wmask_t;                 -- predicted words, moved only where open
     checked : wmask_t;              -- mask that readiness was computed from
     hold : boolean;
     slot : slot_t;
@@ -69,6 +71,7 @@ type
     port : port_t;
     seq : seq_t;                    -- acceptance order within the port
     demand : wmask_t;
+    pred : wmask_t;                 -- predicted words outside the demand
     hit_rq : rq_ref_t;
     hit_wq : wq_ref_t;
     no_write : boolean;             -- CAM saw no write entry of the line
@@ -283,12 +286,16 @@ end;
 
 -- CLOCK
 -- Each firing is one controller cycle. The choices are this cycle's inputs:
--- a read offered to the CAM stage, a write offered to the CAM stage, the
--- scheduler's column pick, and whether the oldest DRAM read or the RMW read
--- returns.
-ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolean do
+-- a read offered to the CAM stage and whether the predictor adds the other
+-- word to it (new reads of word 0 at port 0 only, to keep the run short), a write offered to the CAM stage, the scheduler's column pick
+-- and whether its predicted words are open, and whether the oldest DRAM read
+-- or the RMW read returns.
+ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
+        ret : boolean; fill_in : boolean do
   rule "cycle"
     !finished
+    & (!pr | rd_in = 1)
+    & (!po | (pick >= 1 & pick <= 2))
     & (rd_in = 0 | rd_in > 6 | reads < MAX_READS)
     & (rd_in <= 6 | parked[rd_in - 7].valid)
     & (rd_in = 0 | rd_in > 6 | !parked[(rd_in - 1) / 3].valid)
@@ -317,6 +324,7 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
     copy_mask : wmask_t;
     dram_mask : wmask_t;
     deliver_mask : wmask_t;
+    pred_dram : wmask_t;
     partial : boolean;
     port_busy : boolean;
     stall : boolean;
@@ -413,6 +421,25 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
         end;
       end;
 
+      -- Predicted words: forwarded when fully written, dropped when written in
+      -- part, and dropped when no demand word goes to DRAM.
+      for w : word_t do
+        pred_dram[w] := false;
+        if rd3.pred[w] then
+          if e != -1 & !wq[e].busy then
+            stall := true;
+          elsif e != -1 & word_full(e, w) then
+            deliver_mask[w] := true;
+            copy_mask[w] := true;
+          elsif e != -1 & word_any(e, w) then
+            deliver_mask[w] := false;
+          elsif !mask_empty(dram_mask) then
+            deliver_mask[w] := true;
+            pred_dram[w] := true;
+          end;
+        end;
+      end;
+
       -- the drain owns the write buffer read port in the cycle after a WR
       port_busy := drain != -1 | (copy_fifo.valid & ret) | late_copy.valid;
       if !mask_empty(copy_mask) & port_busy then
@@ -435,7 +462,9 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
       elsif !stall & r != -1 & rd3.no_write & mask_empty(copy_mask)
             & rq[r].busy
             & (WEAK_JOIN_PICKED | (!rd3.join_picked & pick_rd != r)) then
-        -- coalesce
+        -- coalesce: demand words join the demand mask and predicted words the
+        -- predicted mask, and a demand word that the entry only predicted
+        -- becomes a demand word
         s := rq[r].slot;
         for w : word_t do
           if slot[s].mask[w] & slot[s].expect[w] != ref[w] then
@@ -443,8 +472,23 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
           end;
         end;
         for w : word_t do
-          if deliver_mask[w] & !slot[s].mask[w] then
-            rq[r].mask[w] := true;
+          if rd3.demand[w] then
+            if !slot[s].mask[w] then
+              rq[r].mask[w] := true;
+              slot[s].mask[w] := true;
+              slot[s].expect[w] := ref[w];
+              rq[r].hold := !WEAK_NO_HOLD;
+            elsif rq[r].pred[w] & !WEAK_JOIN_ONE_MASK then
+              rq[r].pred[w] := false;
+              rq[r].mask[w] := true;
+              rq[r].hold := !WEAK_NO_HOLD;
+            end;
+          elsif rd3.pred[w] & !slot[s].mask[w] then
+            if WEAK_JOIN_ONE_MASK then
+              rq[r].mask[w] := true;
+            else
+              rq[r].pred[w] := true;
+            end;
             slot[s].mask[w] := true;
             slot[s].expect[w] := ref[w];
             rq[r].hold := !WEAK_NO_HOLD;
@@ -484,6 +528,7 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
           if !mask_empty(dram_mask) then
             rq[rd_alloc].busy := true;
             rq[rd_alloc].mask := dram_mask;
+            rq[rd_alloc].pred := pred_dram;
             rq[rd_alloc].checked := dram_mask;
             rq[rd_alloc].hold := false;
             rq[rd_alloc].slot := s;
@@ -539,6 +584,7 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
           if !mask_empty(dram_mask) then
             rq[rd_alloc].busy := true;
             rq[rd_alloc].mask := dram_mask;
+            rq[rd_alloc].pred := pred_dram;
             rq[rd_alloc].checked := dram_mask;
             rq[rd_alloc].hold := false;
             rq[rd_alloc].slot := s;
@@ -645,9 +691,26 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
       end;
       rec.slot := rq[r].slot;
       rec.mask := rq[r].mask;
+
+      -- Predicted words that are not open are dropped and leave the slot
+      s := rq[r].slot;
+      for w : word_t do
+        if rq[r].pred[w] then
+          if po then
+            rec.mask[w] := true;
+          else
+            for q : port_t do
+              if slot[s].reader[q] & slot[s].demand[q][w] then
+                error "demand word dropped with the predicted words";
+              end;
+            end;
+            slot[s].mask[w] := false;
+          end;
+        end;
+      end;
       for w : word_t do
         for b : byte_t do
-          if rq[r].mask[w] then rec.data[w][b] := mem[w][b]; else rec.data[w][b] := 0; end;
+          if rec.mask[w] then rec.data[w][b] := mem[w][b]; else rec.data[w][b] := 0; end;
         end;
       end;
       flight[flight_count] := rec;
@@ -733,17 +796,23 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
     end;
 
     -- DELIVERY
+    -- Every delivered word must be correct, predicted ones included.
     for i : slot_t do
       if slot[i].busy & forall w : word_t do slot[i].have[w] = slot[i].mask[w] end then
+        for w : word_t do
+          if slot[i].mask[w] then
+            for b : byte_t do
+              if slot[i].data[w][b] != slot[i].expect[w][b] then
+                error "read returned stale or foreign data";
+              end;
+            end;
+          end;
+        end;
         for q : port_t do
           if slot[i].reader[q] then
             for w : word_t do
-              if slot[i].demand[q][w] then
-                for b : byte_t do
-                  if slot[i].data[w][b] != slot[i].expect[w][b] then
-                    error "read returned stale or foreign data";
-                  end;
-                end;
+              if slot[i].demand[q][w] & !slot[i].mask[w] then
+                error "demand word not delivered";
               end;
             end;
             delivered := delivered + 1;
@@ -838,6 +907,9 @@ ruleset rd_in : 0..8; wr_in : 0..4; pick : 0..6; ret : boolean; fill_in : boolea
           parked[p].valid := false;
         end;
       end;
+
+      -- a replayed read looks the predictor up again
+      for w : word_t do rd2.pred[w] := pr & !rd2.demand[w]; end;
     end;
     if wr_in != 0 & !wr2.valid then
       wr2.valid := true;
