@@ -430,7 +430,8 @@ run in a weakened form (a copy without the repeated lookup, a merge into a
 picked entry, a fill over valid bytes, poison that follows the newest write, a
 scrub dropped on a PHY error, a join into a picked entry, and more), and each
 weakened form fails within a minute. The constants that select them are false
-in the committed models.
+in the committed models. The newest one, a join that leaves a demanded word
+predicted (``WEAK_JOIN_ONE_MASK``), has not been run.
 
 The pipeline model found two rules that the plan lacked, and both are now part
 of the design:
