@@ -16,7 +16,7 @@ depth {depth}
 [script]
 read_rtlil miter.il
 prep -top miter
-
+{aig_prep}
 [files]
 miter.il
 """
@@ -73,9 +73,11 @@ write_rtlil miter.il
         handle.write(script)
     with open(os.path.join(args.work, "bmc.sby"), "w") as handle:
         if args.prove:
-            handle.write(SBY.format(mode="prove", depth=args.depth, engine="abc pdr"))
+            # The AIG for pdr takes no x bits, so those left by the techmap become free values
+            handle.write(SBY.format(mode="prove", depth=args.depth, engine="abc pdr",
+                                    aig_prep="flatten\nmemory_map\nopt -full\ntechmap\nopt -fast\nsetundef -anyseq\n"))
         else:
-            handle.write(SBY.format(mode="bmc", depth=args.depth, engine="smtbmc yices"))
+            handle.write(SBY.format(mode="bmc", depth=args.depth, engine="smtbmc yices", aig_prep=""))
     subprocess.run(["yosys", "-q", "miter.ys"], cwd=args.work, check=True)
     proc = subprocess.run(["sby", "-f", "bmc.sby"], cwd=args.work, capture_output=True, text=True)
     summary = [line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line]
