@@ -126,10 +126,12 @@ Plan review
      - The pick loop resolved age cap, QoS class, hit and age after the
        feedback in about 16 gate levels, 2.8 ns.
      - medium
-     - Age order and readiness are registered, and picks are computed per
-       previous bank group in parallel and selected by the registered previous
-       winner, about 9 levels.
-     - open. The pick is not yet per previous bank group, and ``make synth`` of pv_sch has not finished (``known_issues.rst``).
+     - Age order and readiness are registered. The pick per previous bank
+       group was withdrawn in the rework below. The loop starts from
+       registers, and the column winner carries the code it leaves each
+       column relation of the next pick.
+     - open. ``make synth`` of pv_sch has not finished, so the loop has no
+       measured figure (``known_issues.rst``).
    * - 14
      - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
        bits, 50,000 to 80,000 cells in one unit.
@@ -213,7 +215,7 @@ cases. Each held for the plan and was settled as shown.
      - On a PHY error a scrub entry is freed only when it has no valid bytes.
        Otherwise it is kept as a normal write and its still-partial words are
        stored poisoned.
-     - ``top_rev2_scrub_phyerr_s1`` (fails, scrub not built)
+     - ``top_rev2_scrub_phyerr_s1``
 
 Review of the scheduler, bank-state and read-return rework
 ----------------------------------------------------------
@@ -223,6 +225,7 @@ per-entry bank status, bus rules carried in the pick feedback, the predictor,
 the QoS class and the area budgets) and found five cases. The pick per
 previous bank group of item 13 of the plan review was withdrawn in this
 rework, because at 112 candidates it multiplies the pick's area by sixteen.
+Items are numbered on from the plan review.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +236,7 @@ rework, because at 112 candidates it multiplies the pick's area by sixteen.
      - severity
      - fix
      - covered by
-   * - 1
+   * - 16
      - Pick N takes an entry's ACT, which issues in N+1. Readiness for pick
        N+2 is computed in N+1 from a status that lacks that ACT, so the entry
        is picked again and dropped, and a rank gets one ACT per 8 nCK instead
@@ -242,8 +245,9 @@ rework, because at 112 candidates it multiplies the pick's area by sixteen.
      - high
      - Readiness computed in N+1 applies the bundle issued in N+1, and only
        issued commands update the entry status.
-     - ``top_perf_act_s1``, ``top_act_once_s1``
-   * - 2
+     - ``unit_sch_act_applied_once`` (fails, see ``known_issues.rst``),
+       ``unit_sch_bank_status_races``, ``top_perf_act_s1``, ``top_act_once_s1``
+   * - 17
      - A row-hit RD is picked for a rank, and in the next cycle pv_pwr reaches
        the postponement limit and puts PREA in phase 0 of the same bundle. The
        RD finds its bank closed and returns poison with SLVERR. SRE races the
@@ -251,18 +255,21 @@ rework, because at 112 candidates it multiplies the pick's area by sixteen.
      - high
      - pv_pwr claims a rank at least the pick-to-issue depth before its first
        command, and pv_sch picks nothing for a claimed rank.
-     - ``top_ref_force_hit_s1`` (fails, no postponement under traffic),
+     - the claim assertions ``a_claim_held`` and ``a_claimed_rank_idle``
+       in every top-level test, ``top_ref_force_hit_s1`` (fails, no
+       postponement under traffic),
        ``top_sr_under_hits_s1``, ``top_race_ref_dense_s1`` and ``_s2``,
        ``top_race_sr_queued_s1`` and ``_s2``
-   * - 3
+   * - 18
      - A read demands word 0 and the predicted word 3 is uncorrectable. The
        beat returns OKAY with word 3 in RUSER, and the master keeps corrupt
        data.
      - high
      - A bad word outside a response's demand is cleared from its delivered
        mask and raises no SLVERR.
-     - ``top_pred_ue_s1``, ``top_coal_ue_partner_s1``
-   * - 4
+     - ``unit_rdp_undemanded_bad_words``, ``top_pred_ue_s1``,
+       ``top_coal_ue_partner_s1``
+   * - 19
      - A read demands word 0 with word 1 predicted and hits a row open in
        sector 0 only. A second read demands word 1 and joins it. Word 1 is
        already in the combined mask, so nothing widens, and the RD moves only
@@ -271,8 +278,9 @@ rework, because at 112 candidates it multiplies the pick's area by sixteen.
      - A join adds the new read's demand words to the entry's demand mask and
        its predicted words to the predicted mask, and predictions are no
        longer ORed into the demand mask.
-     - ``top_coal_pred_join_s1``
-   * - 5
+     - ``unit_que_join_on_predicted`` (fails with the old join applied to a
+       copy), ``top_coal_pred_join_s1``
+   * - 20
      - A closed bank holds a latch for one row. A request to another row is
        not covered and sends a PRE that replaces the latch, the first request
        sends one back, and the two alternate, wasting PRE slots and delaying
@@ -281,4 +289,4 @@ rework, because at 112 candidates it multiplies the pick's area by sixteen.
      - A latch belongs to its row. A request to another row replaces it only
        when no queued request of the current mode is to the latched row, or
        at the age cap.
-     - ``top_pre_trade_s1``
+     - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``
