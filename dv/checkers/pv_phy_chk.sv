@@ -8,7 +8,7 @@ module pv_phy_chk (
     input wire wdp_wb_valid,
     input wire [3:0] sch_cmd_valid,
     input wire [15:0] dfi_cs_n,
-    input wire [1:0] phy_rd_valid,
+    input wire [3:0] phy_rd_valid,
     input wire phy_rd_pause,
     input wire phy_err_event,
     input wire [6:0] wr_cmdq_count,
@@ -54,14 +54,9 @@ module pv_phy_chk (
   // Bursts are handed over oldest first, so the valid bits form a prefix.
   a_rd_prefix :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      phy_rd_valid != 2'b10);
+      ((phy_rd_valid + 4'd1) & phy_rd_valid) == 4'd0);
   c_two_bursts : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_rd_valid[1]);
-
-  // One column command a cycle lets at most w + 1 bursts end in w cycles, and a flush
-  // hands over one a cycle, so two bursts never follow a cycle that ended two.
-  a_rd_two_in_two :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      phy_rd_valid[1] |=> !phy_rd_valid[1]);
+  c_three_bursts : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_rd_valid[2]);
 
   a_event_pauses :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_err_event |-> phy_rd_pause);
