@@ -410,6 +410,31 @@ update before the ACT mask lookup and the column compare were shared across
 the banks. Sharing changed no function, which Yosys equivalence checking
 proved.
 
+Layout
+------
+
+pv_top does not route within the 24 GB of these machines (about 60,000 ASAP7
+cells already take 18 GB in routing), so ``make pnr`` lays out each unit on
+its own in the stock OpenROAD flow, from ``syn/config.mk`` and
+``syn/unit.sdc``, one unit after another. ``syn/pnr_report.sh`` reads the
+flow's metrics and times the routed netlist with its extracted parasitics and
+propagated clocks at SS and FF. ``PNR_STAGE`` stops a large unit early.
+
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========
+unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time
+          (um2)     (um2)                    (ps)      (ps)    (ps)            (min)
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========
+pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========
+
+The run time was taken on a machine shared with simulation builds. The other
+units have no layout figure yet. pv_reg reached detailed routing and was
+stopped there when the machine ran out of memory, and pv_bst was stopped in
+global placement to free the machine. pv_phy, pv_act, pv_msk, pv_wdp,
+pv_port, pv_bnk, pv_que, pv_rdp and pv_sch were not started. The synthesized
+netlist has not been run through a top-level test or the Icarus check from
+unknown values.
+
 Clocks and resets
 -----------------
 

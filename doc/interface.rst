@@ -250,16 +250,25 @@ channel, the port keeps ``RVALID`` high until the last beat of that line has
 been taken, and no beat of another line comes between them. ``RLAST`` is set
 on the last beat of the burst. ``RID`` is the burst's ``ARID``.
 
-A word is bad when it is uncorrectable, poisoned, or lost to a PHY read error.
-For each R beat:
+A word is bad when it is uncorrectable, poisoned in DRAM or in a forwarded
+write, or lost to a PHY read error. Every read line has its own demand mask.
+The other words it delivers are predicted words, or words that only a read
+coalesced with it demanded. For each R beat:
 
-- ``RUSER[7:0]`` is the delivered mask of the beat's line with every bad word
-  that is not in the demand mask cleared.
+- ``RUSER[7:0]`` is the delivered mask of the beat's line, less every bad word
+  outside the line's own demand mask. A bad predicted word, or a bad word that
+  only a coalesced read demanded, is therefore never reported as delivered.
 - The bytes of a word whose ``RUSER`` bit is clear read as zero. A word with
   its ``RUSER`` bit set carries its data, corrected if it had a single-bit
   error, and raw if it is bad.
-- ``RRESP`` is SLVERR when a word holding one of the beat's own bytes is in
-  the demand mask and bad. It is OKAY otherwise, corrected errors included.
+- ``RRESP`` is SLVERR when a word holding one of the beat's own bytes is bad
+  and in the line's own demand mask. It is OKAY otherwise, corrected errors
+  included, so a bad word outside the demand never raises SLVERR.
+
+For example, a read line that demands word 0 and has word 3 predicted, with an
+uncorrectable error in word 3, returns ``RUSER`` 0x01 and OKAY. A coalesced
+read that demanded word 3 of the same line gets ``RUSER`` 0x09 and SLVERR on
+the beat that holds word 3.
 
 Every port tracks at most 64 read lines in flight. At most 16 distinct read
 IDs can be in flight on a port, and an AR with a new ID waits while 16 are in
@@ -429,8 +438,8 @@ keeps its demand words and its predicted words apart:
   demand word is forwarded, predicted words that would need DRAM are dropped,
   so a read never goes to DRAM for predicted words alone.
 - Predicted words that reach the read, from DRAM or forwarded, are delivered
-  words. They are set in ``RUSER`` and a bad one is cleared from ``RUSER``
-  without SLVERR, like any undemanded word.
+  words outside the demand mask, and ``RUSER`` and ``RRESP`` treat them as
+  given under Responses.
 
 Training uses a history of the last 16 lines read with PRED_EN set. Every
 inserted read line counts, a fully forwarded one included, and FIXED reads are
@@ -723,9 +732,8 @@ event                                      response
 =========================================  ===============================================================
 corrected error                            corrected data, OKAY, logged in CE_ADDR and CE_INFO, CE_CNT
                                            incremented, ``IRQ_STAT.CE`` set, scrub when enabled
-uncorrectable error or poison              raw data, SLVERR on each R beat holding a demanded bad word,
-                                           logged in UE_ADDR and UE_INFO, UE_CNT incremented,
-                                           ``IRQ_STAT.UE`` set
+uncorrectable error or poison              ``RUSER`` and ``RRESP`` as under Responses, logged in UE_ADDR
+                                           and UE_INFO, UE_CNT incremented, ``IRQ_STAT.UE`` set
 scrub finding the write queue full, or     dropped, DROP_CNT incremented, ``IRQ_STAT.DROP`` set
 arriving while an earlier scrub waits
 PHY read beat missing or unexpected        PHY_CNT incremented, ``IRQ_STAT.PHY`` set, reads in flight fail
@@ -737,14 +745,14 @@ sector not open, timing violation          never issued, the device model fails 
 
 ECC events are logged for every decoded DRAM burst, whether it serves an AXI
 read, an RMW read or a scrub, once per burst, whether or not its words are
-demanded. A poisoned word forwarded from the write queue returns SLVERR where
-demanded but is not logged. Only a corrected error on a burst that serves an
+demanded. A poisoned word forwarded from the write queue is bad but is not
+logged. Only a corrected error on a burst that serves an
 AXI read asks for a scrub. A burst lost to a PHY read error logs no ECC
 event.
 
 On a PHY read error, every read burst that has not received its last beat
-completes with all its words bad. An AXI read returns SLVERR where a bad word
-is demanded. An RMW read stores its still-partial words poisoned. A scrub with
+completes with all its words bad, and an AXI read answers them as under
+Responses. An RMW read stores its still-partial words poisoned. A scrub with
 no valid bytes is dropped, and a scrub entry that a newer write merged into is
 kept as a normal write with its still-partial words poisoned. No RD is issued
 until every read in flight has been flushed. PHY_CNT counts once for each cycle
