@@ -267,8 +267,7 @@ Items are numbered on from the plan review.
      - high
      - A bad word outside a response's demand is cleared from its delivered
        mask and raises no SLVERR.
-     - ``unit_rdp_undemanded_bad_words``, ``top_pred_ue_s1``,
-       ``top_coal_ue_partner_s1``
+     - ``top_pred_ue_s1``, ``top_coal_ue_partner_s1``
    * - 19
      - A read demands word 0 with word 1 predicted and hits a row open in
        sector 0 only. A second read demands word 1 and joins it. Word 1 is

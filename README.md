@@ -58,8 +58,11 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | `make test` | unit and top-level tests under Verilator |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
+| `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
+| `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis of each unit in the OpenROAD flow and timing at both corners, outside CI |
+| `make pnr` | layout of each unit on its own in the OpenROAD flow, timed from its parasitics at both corners, outside CI |
 
 ## Measured results
 
@@ -68,11 +71,15 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | sequential full-mask reads, four ports, one rank | at least 90% of 25.6 GB/s | 99.9% | `make test` (top_perf_seq_s1) |
 | single-sector activation rate against full-row mode | at least 2x | 2.30x | `make test` (top_perf_act_s1) |
 | one port alone, one-beat reads of a full line | at least 90% of 25.6 GB/s on the channel | 99.9% | `make test` (top_perf_one_port_s1) |
+| one port alone, single-ID one-beat reads (ARLEN 0) to sequential lines | at least 0.9 R beats per cycle | see below | `make test` (top_port_rate_beat_s1) |
+| one port alone, single-ID full-line reads (ARLEN 1) to sequential lines | at least 0.9 R beats per cycle | see below | `make test` (top_port_rate_line_s1) |
+| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | see below | `make test` (top_mix_util_s1, unit_sch_timing_random) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 105.7 against 154.3 cycles, maximum 185 against 223 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 9 of 12 units meet it. pv_bnk misses by 2,266 ps and pv_que by 52 ps, pv_sch did not finish and pv_top was not mapped whole | `make synth` |
+| clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 11 of 12 units meet it. pv_sch has no figure, and pv_top was not mapped whole | `make synth` |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr only: +1,037 ps setup, +30 ps hold, no DRC violation. No other unit finished | `make pnr` |
 
 ## Continuous integration
 
