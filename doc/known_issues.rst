@@ -21,6 +21,13 @@ Failing tests
   rank, which the controller does not reach (see the test above), and its
   timing set is far below any real tREFI. Whether the gap is a controller
   fault at this extreme setting has not been worked out.
+- ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
+  four ranks reach 53.3% and 54.3% channel utilization, with every response
+  correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
+  picks (2.9% and 2.7%) against the 1% limit of their list lines. The same
+  limit holds in ``unit_sch_timing_random``, where no column pick is dropped,
+  so the rule that the pick misses at the top level is one the unit bench does
+  not exercise. It has not been found.
 - ``unit_sch_act_applied_once``: on random single-sector reads to new rows
   across 16 banks at the activation-rate timing set, 4 of 4,630 ACT picks are
   dropped by the bundle stage, against none required by the plan. The refused
