@@ -77,7 +77,7 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
-| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 105.7 against 154.3 cycles, maximum 185 against 223 | `make test` (top_qos_class_s1) |
+| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 91.1 against 151.9 cycles, maximum 181 against 223 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 11 of 12 units meet it. pv_sch has no figure, and pv_top was not mapped whole | `make synth` |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr only: +1,037 ps setup, +30 ps hold, no DRC violation. No other unit finished | `make pnr` |
 
