@@ -55,6 +55,11 @@ survive do not run in CI.
   Both survive ``unit_sch_timing_random``. Row 47 can only delay or drop an
   ACT, because pv_act and the bundle stage check the real cost. Tests that
   measure these lost cycles are still to write.
+- ``mutant_55``: drawn for the read return. The reset value of the UE log's
+  line register in pv_rdp, which is loaded with the first logged
+  uncorrectable error before software can read it as valid. It survives
+  ``unit_rdp_random_traffic``. It reads as equivalent at the register port,
+  but no proof was run.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
@@ -70,11 +75,10 @@ survive do not run in CI.
   table because a row leaves only when it does not build or its line is gone.
 
 Rows 40 and 41 are killed by ``top_pred_off_s1`` (assertions ``a_one_line``
-and ``a_empty_when_off`` of the predictor checker). Rows 48 to 53 and 55 to 57
-were drawn for the reworked scheduler, bank state, read return and port and
-had not all been run when this list was written (``make mutants``). Rows 7,
-19, 24, 25, 31, 35, 38, 43 and 54 left the table because their lines are
-gone.
+and ``a_empty_when_off`` of the predictor checker). Of the rows drawn for the
+reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
+and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
+because their lines are gone, and row 49 because it does not build.
 
 Missed targets
 --------------
