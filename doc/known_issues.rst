@@ -56,10 +56,9 @@ survive do not run in CI.
   ACT, because pv_act and the bundle stage check the real cost. Tests that
   measure these lost cycles are still to write.
 - ``mutant_55``: drawn for the read return. The reset value of the UE log's
-  line register in pv_rdp, which is loaded with the first logged
-  uncorrectable error before software can read it as valid. It survives
-  ``unit_rdp_random_traffic``. It reads as equivalent at the register port,
-  but no proof was run.
+  line register in pv_rdp, which is loaded in the same cycle as the
+  ``rdp_ue_valid`` pulse that its reader waits for, so by reading the row is
+  equivalent. It survives ``unit_rdp_random_traffic``. No proof was run.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
