@@ -106,9 +106,22 @@ These run outside CI:
   verilates and compiles the whole testbench, so the full table does not fit
   in the CI time.
 - `make coverage` and `make formal`. Either joins CI as a step with its own
-  log through `make ci CI_MORE="coverage formal"`. Their time in CI has not
-  been measured yet.
+  log through `make ci CI_MORE="coverage formal"`. The proofs take about 46
+  minutes one after another and the coverage run more than the whole CI, so
+  neither fits the CI time.
 - `make model`, `make synth` and `make pnr`
+
+Their last results, all from 2026-12-21:
+
+| target | last result |
+|---|---|
+| `make formal` | 6 of 8 proofs pass: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the rank-closed property of pv_bnk and the tRRD spacing of pv_act. The activation window of pv_act is undecided at pdr frame 6 within 900 s, and the open-sector property of pv_bnk fails its k-induction step at depth 1 on the current pv_bnk (it passed on the earlier one). Both count as failures |
+| `make coverage` | run on part of the suite before the last merges: 99.0% of lines and 98.5% of branches, pv_reg at 92.5% of lines, 355 of 364 bins hit, 2 waived, 7 missed |
+| `make model` | `pv_order.m` passes (3,091,672 states). `pv_insert.m` does not finish within five minutes |
+| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_sch has no figure and pv_top was not mapped whole |
+| `make pnr` | pv_pwr routed with no DRC violation, +1,037 ps setup at SS and +30 ps hold at FF. The other units did not finish |
+
+The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
 A mutant row is applied to a copy of the repository. The copy builds only the
 bench of the row's test (the unit bench for a `unit_` test, the top-level
@@ -123,38 +136,45 @@ is a kill.
 
 The requirements aim CI at half an hour. We hold `.ci/run` to 90 minutes on
 two cores and 45 minutes on eight, inside the CI limit of 120 minutes. Neither
-has been shown yet.
+holds yet.
 
-The last measurement was `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a
-clean clone, on a shared eight-core machine that other jobs kept at a load
-average near 40 with almost no free memory, and it had not finished when the
-figures below were taken. They come from `build/ci_times.txt`, except the
-verilation of the top-level bench, which was read from the process. The
-processor time is the better guide to a machine of our own, because the load
-stretched the wall time several times over.
+The last measurement was `HOME=$(mktemp -d) CI=true bash .ci/run` on a clean
+clone with eight cores, with up to three other mutant jobs on the machine for
+part of the run. The figures come from `build/ci_times.txt`. Processor time
+is user plus system time, and divided by two it bounds the wall time on two
+cores from below.
 
 | stage | wall time | processor time |
 |---|---|---|
-| lint | 42 min | 6.5 min |
-| elab | 14 min | 2.3 min |
-| unit benches, build | not finished after 60 min | |
-| top-level bench, verilation | 45 min | 7.2 min |
-| top-level bench, compile | not finished after 60 min | |
-| unit tests, top-level tests, mutants | not reached | |
+| lint | 4.3 min | 4.1 min |
+| elab | 1.6 min | 1.6 min |
+| unit benches, build | 13.0 min | 19.4 min |
+| top-level bench, build | 11.6 min | 18.0 min |
+| unit tests | 2.9 min | 6.4 min |
+| top-level tests | 4.1 min | 15.0 min |
+| mutants (CI rows) | MUTWALL | MUTCPU |
+| whole run | TOTALWALL | |
 
-The run on eight cores has not been measured.
+Every top-level mutant row verilates the whole bench again (about 4 minutes
+of one core) and, because Verilator inlines the units into one class, then
+compiles nearly all of the generated C++ again (about 13 minutes of processor
+time), so the object cache saves little for them. On two cores the checks
+before the mutants take about 32 minutes and each top-level row about 9, so
+CI does not fit 90 minutes on two cores while more than five top-level rows
+run in it. Building the mutant copies without module inlining, so that a
+fault recompiles only its own unit, is the next step and has not been tried.
 
 ### Mutant table
 
-CI runs 17 rows of the table: at least one killed row for each of the 14
-units, and rows 2, 11 and 25, which survive and are listed in
-`doc/known_issues.rst`. The other 22 rows run only in `make mutants`.
+CI runs 14 rows of the table, one killed row for each of the 14 units. Eight
+of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39 and 52) and six a
+top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that survive are listed
+in `doc/known_issues.rst` and do not run in CI. The other rows run only in
+`make mutants`.
 
-The whole table has not been run on the current tree. `make mutants JOBS=3`
-was started on 2026-12-21 and stopped while it built the unmutated top-level
-bench, because under the load above it could not finish that day. The nine
-rows whose test is a unit test were then run by the same script with three
-jobs (`scripts/mutants.py run --jobs 3` on a table of those rows). Rows 1, 5,
-8 and 29 were killed and row 16 survived, as listed in the known issues. Rows
-12, 30, 43 and 44 had not finished.
-
+The whole table has not been run on the current tree in one `make mutants`
+run. On 2026-12-21 every row drawn for the reworked units (46 to 57) and rows
+32, 33, 37 and 39 with their unit tests were run one by one through
+`scripts/mutants.py run` on tables of those rows, and the CI rows through
+`.ci/run`. The results are in the table's note column and in the known
+issues.
