@@ -140,7 +140,8 @@ holds yet.
 
 The last measurement was `HOME=$(mktemp -d) CI=true bash .ci/run` on a clean
 clone with eight cores, with up to three other mutant jobs on the machine for
-part of the run. The figures come from `build/ci_times.txt`. Processor time
+part of the run. It ended with 286 passed and 1 failed: mutant row 37 survived
+its top-level test then, and now runs a unit test of pv_bst that kills it. The figures come from `build/ci_times.txt`. Processor time
 is user plus system time, and divided by two it bounds the wall time on two
 cores from below.
 
@@ -152,16 +153,15 @@ cores from below.
 | top-level bench, build | 11.6 min | 18.0 min |
 | unit tests | 2.9 min | 6.4 min |
 | top-level tests | 4.1 min | 15.0 min |
-| mutants (CI rows) | MUTWALL | MUTCPU |
-| whole run | TOTALWALL | |
+| mutants (13 CI rows) | 28.7 min | 170.5 min |
+| whole run | 44.7 min | |
 
 Every top-level mutant row verilates the whole bench again (about 4 minutes
 of one core) and, because Verilator inlines the units into one class, then
 compiles nearly all of the generated C++ again (about 13 minutes of processor
 time), so the object cache saves little for them. On two cores the checks
-before the mutants take about 32 minutes and each top-level row about 9, so
-CI does not fit 90 minutes on two cores while more than five top-level rows
-run in it. Building the mutant copies without module inlining, so that a
+before the mutants take about 32 minutes and each top-level row about 8, so
+CI does not fit 90 minutes on two cores with the six top-level rows it has. Building the mutant copies without module inlining, so that a
 fault recompiles only its own unit, is the next step and has not been tried.
 
 ### Mutant table
