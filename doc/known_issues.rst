@@ -90,8 +90,8 @@ logic outside the unit on every input and output.
   and applies the previous column command's bus rules at the pick, but
   neither a generic Yosys count nor ``make synth`` finished on it, so its area
   budget of 200,000 cells and the pick loop's timing are not shown. The last
-  ``make -C syn unit-pv_sch`` was still in ABC's technology mapping after 89
-  minutes (of about 90 in all) and was stopped to free the machine. The old
+  ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free the
+  machine, while ABC was still mapping it. The old
   pick alone was 232,929 generic cells, so we expect pv_sch above its budget.
 - pv_rdp is 206,614 cells against its budget of 80,000, because the read
   return still takes four bursts a cycle and keeps whole lines in flops. A
