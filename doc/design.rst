@@ -396,8 +396,8 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 pv_port is instantiated four times, so the units add up to about 640,000
-cells. pv_top has not been mapped as a whole, because that is more than the
-flow maps here in one session. pv_wdp and pv_rdp include eight
+cells. pv_top has not been mapped as a whole, so the paths between units are
+not timed. pv_wdp and pv_rdp include eight
 fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
