@@ -154,6 +154,7 @@ cores from below.
 | unit tests | 2.9 min | 6.4 min |
 | top-level tests | 4.1 min | 15.0 min |
 | mutants (13 CI rows) | 28.7 min | 170.5 min |
+| mutants (the 14 CI rows of now, `make mutants-ci` alone on a clean clone) | 24.4 min | 132.6 min |
 | whole run | 44.7 min | |
 
 Every top-level mutant row verilates the whole bench again (about 4 minutes
