@@ -687,8 +687,10 @@ Refresh
 Refresh is per rank, all banks, one REF every tREFI on average. With
 ``CTRL.REF_EN`` set, a rank with queued requests postpones its refreshes, up
 to 8, and a rank without queued requests takes the refreshes it owes and pulls
-in up to 8 more. Continuous traffic to a rank therefore reaches the forced
-refresh below. Independently of that credit, once 8 x tREFI have
+in up to 8 more. A rank never owes more than 8 refreshes, so when a ninth
+falls due the rank is refreshed ahead of its requests, as for the forced
+refresh below. Continuous traffic to a rank therefore reaches the forced
+refresh and then takes about one REF every tREFI. Independently of that credit, once 8 x tREFI have
 passed since a rank's last REF or SRX, the controller blocks the rank,
 precharges it and refreshes it ahead of every request. It has a whole tREFI
 left for that.
