@@ -21,13 +21,15 @@ TB_BIN     := $(TB_BUILD)/obj/Vtb_top
 TB_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNOPTFLAT
 
 # The generated C++ is split small and compiled at low optimization, which builds about six times
-# faster than the default for a small loss of simulation speed
-# ccache, when present, lets the copies of a mutant run reuse the objects of every unchanged file.
+# faster than the default for a small loss of simulation speed. The mutant copies compile the
+# fast path at -O0 as well (TB_OPT_FAST), because they run one short test each.
+# ccache, when present, keeps the objects of the Verilator runtime for the mutant copies.
 # The cache lives in the build folder of the clone that starts the run.
 TB_OBJCACHE := $(shell command -v ccache 2>/dev/null)
+TB_OPT_FAST ?= -O1
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) --x-assign unique --x-initial unique \
-            --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OBJCACHE=$(TB_OBJCACHE)" \
+            --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=$(TB_OPT_FAST) OBJCACHE=$(TB_OBJCACHE)" \
             $(TB_WAIVERS) +incdir+dv/tb --top-module tb_top -Mdir $(TB_BUILD)/obj -o Vtb_top
 
 .PHONY: tb-build tb-run test-top

@@ -188,9 +188,12 @@ def run_one(row, args, waived):
         # Every copy shares one object cache. Paths under the copy are hashed as relative ones,
         # so an unchanged generated file hits whatever folder its copy was built in.
         env = dict(os.environ, CCACHE_DIR=args.cache, CCACHE_BASEDIR=work, CCACHE_NOHASHDIR="true")
+
+        # A top-level copy compiles its whole C++ at -O0, about a third of the processor time of -O1.
+        # Its one test runs about ten times slower, which is seconds to a minute or two.
         proc = subprocess.run(
             ["make", "-C", work, "BUILD=build", "RESULTS=build/results", f"JOBS={args.build_jobs}",
-             f"mutant-test-{row['test']}"],
+             "TB_OPT_FAST=-O0", f"mutant-test-{row['test']}"],
             capture_output=True, text=True, env=env,
         )
         output = proc.stdout + proc.stderr
