@@ -190,7 +190,7 @@ def run_one(row, args, waived):
         env = dict(os.environ, CCACHE_DIR=args.cache, CCACHE_BASEDIR=work, CCACHE_NOHASHDIR="true")
 
         # A top-level copy compiles its whole C++ at -O0, about a third of the processor time of -O1.
-        # Its one test runs about ten times slower, which is seconds to a minute or two.
+        # Its one test runs about ten times slower, which costs minutes only when the hang watchdog kills.
         proc = subprocess.run(
             ["make", "-C", work, "BUILD=build", "RESULTS=build/results", f"JOBS={args.build_jobs}",
              "TB_OPT_FAST=-O0", f"mutant-test-{row['test']}"],
