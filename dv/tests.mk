@@ -23,7 +23,7 @@ TB_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNA
 # The generated C++ is split small and compiled at low optimization, which builds about six times
 # faster than the default for a small loss of simulation speed. The mutant copies compile the
 # fast path at -O0 as well (TB_OPT_FAST), because they run one short test each.
-# ccache, when present, keeps the objects of the Verilator runtime for the mutant copies.
+# ccache, when present, serves the mutant copies every compile unit that their fault leaves unchanged.
 # The cache lives in the build folder of the clone that starts the run.
 TB_OBJCACHE := $(shell command -v ccache 2>/dev/null)
 TB_OPT_FAST ?= -O1

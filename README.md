@@ -126,12 +126,11 @@ The details are in `doc/known_issues.rst` and `doc/design.rst`.
 A mutant row is applied to a copy of the repository. The copy builds only the
 bench of the row's test (the unit bench for a `unit_` test, the top-level
 bench for a `top_` test) and runs that one test. All copies share the compiler
-cache of the unmutated build, but it serves little more than the Verilator
-runtime. Verilator joins the generated files into one compile unit per build
-job, and every unit includes the precompiled header of the whole bench, so a
-one-line fault changes every unit. A top-level copy is therefore compiled at
--O0, which takes far less processor time than -O1, while its one test runs
-more slowly. A build error or a wall-clock time-out fails the row and is never
+cache of the unmutated build. Verilator joins the generated files into one
+compile unit per build job, so a one-line fault misses the cache in every unit
+that holds a changed file, and in all of them when it changes the header of
+the bench. A top-level copy is therefore compiled at -O0, which takes far less
+processor time than -O1, while its one test runs more slowly. A build error or a wall-clock time-out fails the row and is never
 a kill. A failure of the testbench's own cycle watchdog
 is a kill.
 
