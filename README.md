@@ -130,9 +130,9 @@ cache of the unmutated build. Verilator joins the generated files into one
 compile unit per build job, so a one-line fault misses the cache in every unit
 that holds a changed file, and in all of them when it changes the header of
 the bench. A top-level copy is therefore compiled at -O0, which takes far less
-processor time than -O1, while its one test runs more slowly. A build error or a wall-clock time-out fails the row and is never
-a kill. A failure of the testbench's own cycle watchdog
-is a kill.
+processor time than -O1, while its one test runs more slowly. A build error
+or a wall-clock time-out fails the row and is never a kill. A failure of the
+testbench's own cycle watchdog is a kill.
 
 ### CI time
 
