@@ -80,6 +80,8 @@ module pv_bnk_prop #(
   reg [PV_PHASES-1:0] is_pre;
   reg [PV_PHASES-1:0] is_prea;
   reg [PV_PHASES-1:0] is_clear;
+  reg [PV_PHASES-1:0] is_col;
+  reg [PV_PHASES-1:0] is_rank_cmd;  // a pv_pwr command
   reg [PV_BANK_W-1:0] cmd_bank[PV_PHASES];
   reg [PV_RANK_W-1:0] cmd_rank[PV_PHASES];
   reg [PV_ROW_W-1:0] cmd_row[PV_PHASES];
@@ -103,12 +105,45 @@ module pv_bnk_prop #(
       is_prea[ph] = sch_cmd_valid[ph] && (op == PV_OP_PREA);
       is_clear[ph] = sch_cmd_valid[ph] &&
           ((op == PV_OP_PREA) || (op == PV_OP_REF) || (op == PV_OP_SRE));
+      is_col[ph] = sch_cmd_valid[ph] && ((op == PV_OP_RD) || (op == PV_OP_WR));
+      is_rank_cmd[ph] = sch_cmd_valid[ph] && (op != PV_OP_NOP) && !is_act[ph] && !is_pre[ph] &&
+          !is_col[ph];
     end
   end
 
   // SCHEDULER CONTRACT
-  // tRAS keeps a PRE or PREA out of the bundle that activated its bank.
+  // The bundle shape that pv_bnk relies on and pv_bnk_chk asserts: at most one ACT, one PRE and
+  // one column command, to different banks except a PRE to the closed bank of the ACT in an
+  // earlier phase, and a pv_pwr command alone. tRAS keeps a PRE or PREA out of the bundle that
+  // activated its bank.
   integer later;
+  integer other;
+
+  function automatic [2:0] ones;
+    input [PV_PHASES-1:0] bits;
+    integer i;
+    begin
+      ones = 3'd0;
+      for (i = 0; i < PV_PHASES; i = i + 1) ones = ones + {2'd0, bits[i]};
+    end
+  endfunction
+
+  always @(*) begin
+    assume (ones(is_act) <= 3'd1);
+    assume (ones(is_pre) <= 3'd1);
+    assume (ones(is_col) <= 3'd1);
+    if (is_rank_cmd != {PV_PHASES{1'b0}}) assume (ones(sch_cmd_valid) == 3'd1);
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      for (other = 0; other < PV_PHASES; other = other + 1) begin
+        if (is_col[ph] && (is_act[other] || is_pre[other])) begin
+          assume (cmd_bank[ph] != cmd_bank[other]);
+        end
+        if (is_pre[ph] && is_act[other] && (cmd_bank[ph] == cmd_bank[other])) begin
+          assume ((ph < other) && !bnk_open[cmd_bank[ph]]);
+        end
+      end
+    end
+  end
 
   always @(*) begin
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin

@@ -1,15 +1,20 @@
 # Bounded search for a difference between a mutant row and its product module (row-N),
-# or an unbounded proof that there is none (prove-N). A failing assertion means the row is
+# or an unbounded proof that there is none (prove-N, induct-N). A failing assertion means the row is
 # not equivalent, and the trace shows where.
 ROOT  := ../../..
 BUILD := $(ROOT)/build/formal/miter
 TABLE ?= $(ROOT)/dv/mutants/mutants.tsv
 DEPTH ?= 14
 
-.PHONY: row-% prove-%
+.PHONY: row-% prove-% induct-%
 
 row-%:
 	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/row$*
 
 prove-%:
 	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/prove$* --prove
+
+# k-induction with the registers of both copies paired, for a row that changes the reset value
+# of a register read only under GUARD
+induct-%:
+	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(or $(INDUCT_DEPTH),2) --work $(BUILD)/induct$* --guard $(GUARD)

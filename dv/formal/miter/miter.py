@@ -2,6 +2,7 @@
 """Writes a whole-module miter of one mutant row against its product module, for a bounded search or a proof."""
 import argparse
 import csv
+import json
 import os
 import subprocess
 import sys
@@ -22,6 +23,66 @@ miter.il
 """
 
 
+INDUCT_SBY = """[options]
+mode prove
+depth {depth}
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I {include} gold.v gate.v induct.sv --top induct
+prep -top induct
+
+[files]
+gold.v
+gate.v
+induct.sv
+"""
+
+
+def induct_harness(work, include, module, target, guard):
+    """Both copies side by side with every output and every register equal, except that the
+    row's register is equal only while its guard is set in the gold copy."""
+    subprocess.run(["yosys", "-q", "-p", f"read_verilog -I {include} gold.v; prep -top {module}_gold; "
+                    "write_json gold.json"], cwd=work, check=True)
+    with open(os.path.join(work, "gold.json")) as handle:
+        design = json.load(handle)["modules"][f"{module}_gold"]
+    ports = design["ports"]
+    names = {}
+    for name, net in design["netnames"].items():
+        if not net["hide_name"]:
+            names[tuple(net["bits"])] = name
+    registers = sorted({names[tuple(cell["connections"]["Q"])] for cell in design["cells"].values()
+                        if cell["type"] in ("$adff", "$dff", "$adffe", "$dffe", "$sdff", "$aldff")
+                        and tuple(cell["connections"]["Q"]) in names})
+    if target not in registers:
+        sys.exit(f"{target} is not a register of {module}")
+
+    lines = ["module induct ("]
+    inputs = [n for n, p in ports.items() if p["direction"] == "input"]
+    outputs = [n for n, p in ports.items() if p["direction"] == "output"]
+    lines.append(",\n".join(f"    input wire [{len(ports[n]['bits'])-1}:0] {n}" for n in inputs))
+    lines.append(");")
+    for copy in ("gold", "gate"):
+        for n in outputs:
+            lines.append(f"  wire [{len(ports[n]['bits'])-1}:0] {copy}_{n};")
+        conns = [f".{n}({n})" for n in inputs] + [f".{n}({copy}_{n})" for n in outputs]
+        lines.append(f"  {module}_{copy} u_{copy} ({', '.join(conns)});")
+    lines += ["  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
+              "  always @(*) if (!started) assume (!rst_n);", "  always @(*) begin"]
+    lines += [f"    assert (gold_{n} == gate_{n});" for n in outputs]
+    for reg in registers:
+        check = f"u_gold.{reg} == u_gate.{reg}"
+        if reg == target:
+            check = f"!u_gold.{guard} || ({check})"
+        lines.append(f"    if (started) assert ({check});")
+    lines += ["  end", "endmodule", ""]
+    with open(os.path.join(work, "induct.sv"), "w") as handle:
+        handle.write("\n".join(lines))
+    return len(registers)
+
+
 def mutant_row(table, ident):
     with open(table) as handle:
         for row in csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"):
@@ -38,6 +99,7 @@ def main():
     parser.add_argument("--depth", type=int, default=14)
     parser.add_argument("--work", required=True)
     parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
+    parser.add_argument("--guard", help="k-induction with every register equal, the row's only under this register")
     args = parser.parse_args()
 
     row = mutant_row(args.table, args.row)
@@ -58,8 +120,19 @@ def main():
         with open(os.path.join(args.work, name), "w") as handle:
             handle.write(text + "\n")
 
-    # Flip-flops start at zero in both copies, then reset and every input are free
     include = os.path.join(os.path.abspath(args.root), "rtl", "include")
+    if args.guard:
+        target = row["old"].split("<=")[0].strip()
+        count = induct_harness(args.work, include, module, target, args.guard)
+        with open(os.path.join(args.work, "induct.sby"), "w") as handle:
+            handle.write(INDUCT_SBY.format(depth=args.depth, include=include))
+        proc = subprocess.run(["sby", "-f", "induct.sby"], cwd=args.work, capture_output=True, text=True)
+        summary = [line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line]
+        print(f"{count} registers paired, {target} only while {args.guard}")
+        print("\n".join(summary))
+        return 0 if "DONE (PASS" in proc.stdout else 1
+
+    # Flip-flops start at zero in both copies, then reset and every input are free
     script = f"""read_verilog -I {include} gold.v gate.v
 prep
 async2sync

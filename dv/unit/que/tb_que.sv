@@ -312,6 +312,7 @@ module tb_que;
   bit target_picked;  // this cycle's RD is on a join target held for the first cycle
   int target_slot;
   int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
+  int reads_turned_back;
   int joins, joins_on_predicted;  // joins, and those whose demand the entry only predicted
   bit [7:0] pred_s3;  // predicted words of the read in the entry-write stage
   int pred_offered, pred_kept, pred_forwarded, pred_partial_dropped;
@@ -548,6 +549,7 @@ module tb_que;
     end
 
     else if (target_picked && que_ins_fail) targets_turned_back++;
+    if (que_ins_fail) reads_turned_back++;
     for (int e = 0; e < PV_RQ_DEPTH; e++) rq_joined[e] = 1'b0;
     if (que_rins_valid && !que_rins_new) begin
       int id = tag_read[que_rins_port][que_rins_tag];
@@ -1075,6 +1077,34 @@ module tb_que;
     finish_traffic(20000);
   endtask
 
+  // READ QUEUE TO ITS LAST ENTRY
+  // Reads of distinct lines fill the read queue while no column command issues. The last one
+  // comes after the insertion stages have gone idle, and must take the one free entry at its
+  // first try.
+  task automatic fill_read_queue();
+    int start;
+    int turned_back;
+    pick_read_percent = 0;
+    pick_write_percent = 0;
+    for (int n = 0; n < PV_RQ_DEPTH - 1; n++) offer_read(n / PV_PORT_SLOT_CAP, lines[n]);
+    start = cycle;
+    while ($countones(que_rq_valid) < PV_RQ_DEPTH - 1 && cycle - start < 1000) step();
+    if ($countones(que_rq_valid) != PV_RQ_DEPTH - 1)
+      fail($sformatf("%0d read entries valid after %0d reads", $countones(que_rq_valid),
+                     PV_RQ_DEPTH - 1));
+    repeat (4) step();
+
+    turned_back = reads_turned_back;
+    offer_read(PV_PORTS - 1, lines[PV_RQ_DEPTH - 1]);
+    start = cycle;
+    while ($countones(que_rq_valid) < PV_RQ_DEPTH && cycle - start < 100) step();
+    if ($countones(que_rq_valid) != PV_RQ_DEPTH) fail("the last free read entry was not taken");
+    if (reads_turned_back != turned_back)
+      fail($sformatf("the last read was turned back %0d times with a read entry free",
+                     reads_turned_back - turned_back));
+    finish_traffic(20000);
+  endtask
+
   task automatic finish_traffic(int bound);
     int start = cycle;
     pick_read_percent = 50;
@@ -1234,6 +1264,10 @@ module tb_que;
         pick_read_percent = 15;
         pred_drop_percent = 100;
       end
+      "rq_last_entry": begin
+        line_count = PV_RQ_DEPTH;
+        read_percent = 100;
+      end
       "random_traffic": begin
         line_count = 24;
         phyerr_percent = 5;
@@ -1244,7 +1278,8 @@ module tb_que;
     endcase
     reset_dut();
     fork
-      run_traffic(6000, 40);
+      if (test_name == "rq_last_entry") fill_read_queue();
+      else run_traffic(6000, 40);
       begin
         while (cycle < max_cycles) @(negedge clk);
         fail("watchdog expired");
