@@ -68,7 +68,7 @@ def main():
     mutated[hits[0]] = indent + row["new"]
 
     # Nothing outside the block may read a signal that the row changes
-    target = re.match(r"\s*(\w+)\s*=", row["old"]).group(1)
+    target = re.match(r"\s*(\w+)\s*<?=", row["old"]).group(1)
     outside = [n + 1 for n, text in enumerate(lines) if (n < start or n >= stop) and re.search(rf"\b{target}\b", text)]
     if outside:
         sys.exit(f"{target} is also read at lines {outside} of {args.rtl}")

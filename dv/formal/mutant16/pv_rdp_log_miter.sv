@@ -1,4 +1,6 @@
-module pv_rdp_log_miter (
+module pv_rdp_log_miter #(
+    parameter WITH_VALID = 0  // line and info compared only with their valid, as pv_reg_file reads them
+) (
     input logic clk,
     input logic rst_n,
     input logic ret_valid_s2,
@@ -61,13 +63,18 @@ module pv_rdp_log_miter (
 
   always_comb begin
     assert (gold_ce_valid == gate_ce_valid);
-    assert (gold_ce_line == gate_ce_line);
-    assert (gold_ce_info == gate_ce_info);
     assert (gold_ue_valid == gate_ue_valid);
-    assert (gold_ue_line == gate_ue_line);
-    assert (gold_ue_info == gate_ue_info);
+    if (!WITH_VALID || gold_ce_valid) begin
+      assert (gold_ce_line == gate_ce_line);
+      assert (gold_ce_info == gate_ce_info);
+    end
+    if (!WITH_VALID || gold_ue_valid) begin
+      assert (gold_ue_line == gate_ue_line);
+      assert (gold_ue_info == gate_ue_info);
+    end
   end
 
   // The proof is not vacuous: a logged corrected error is reachable
   always_comb cover (started && rst_n && gold_ce_valid && gold_ce_info[10:8] == 3'd7);
+  always_comb cover (started && rst_n && gold_ue_valid && gold_ue_line == {PV_LINE_W{1'b1}});
 endmodule
