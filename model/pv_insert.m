@@ -284,28 +284,48 @@ begin
   end;
 end;
 
+-- READ OFFER
+-- 1 to 6 are new reads (port, then demand word 0, 1 or both), 7 and 8 replay the
+-- parked read of port 0 or 1, and 9 is the new word-0 read of port 0 with word 1
+-- predicted.
+function read_offer(sel : 0..9) : 0..8;
+begin
+  if sel = 9 then return 1; end;
+  return sel;
+end;
+
+function read_allowed(sel : 0..9) : boolean;
+var c : 0..8;
+begin
+  c := read_offer(sel);
+  if c = 0 then return true; end;
+  if c <= 6 then
+    return reads < MAX_READS & !parked[(c - 1) / 3].valid;
+  end;
+  return parked[c - 7].valid
+         & !((rd2.valid & rd2.port = c - 7) | (rd3.valid & rd3.port = c - 7));
+end;
+
 -- CLOCK
--- Each firing is one controller cycle. The choices are this cycle's inputs:
--- a read offered to the CAM stage and whether the predictor adds the other
--- word to it (new reads of word 0 at port 0 only, to keep the run short), a write offered to the CAM stage, the scheduler's column pick
--- and whether its predicted words are open, and whether the oldest DRAM read
--- or the RMW read returns.
-ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
-        ret : boolean; fill_in : boolean do
+-- Each firing is one controller cycle. The choices are this cycle's inputs: a
+-- read offered to the CAM stage, a write offered to the CAM stage, the
+-- scheduler's column pick (1 and 2 read entries, 7 and 8 the same with their
+-- predicted words open, 3 and 4 writes, 5 and 6 RMW reads), and whether the
+-- oldest DRAM read or the RMW read returns. The predictor adds a word only to a
+-- new word-0 read of port 0, to keep the run short.
+ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : boolean do
   rule "cycle"
     !finished
-    & (!pr | rd_in = 1)
-    & (!po | (pick >= 1 & pick <= 2))
-    & (rd_in = 0 | rd_in > 6 | reads < MAX_READS)
-    & (rd_in <= 6 | parked[rd_in - 7].valid)
-    & (rd_in = 0 | rd_in > 6 | !parked[(rd_in - 1) / 3].valid)
-    & (rd_in <= 6 | !((rd2.valid & rd2.port = rd_in - 7)
-                      | (rd3.valid & rd3.port = rd_in - 7)))
-    & (wr_in = 0 | writes_taken < MAX_WRITES)
     & (!ret | flight_count > 0)
     & (!fill_in | rmw.valid)
+    & (wr_in = 0 | writes_taken < MAX_WRITES)
+    & read_allowed(rd_sel)
   ==>
   var
+    rd_in : 0..8;
+    pr : boolean;
+    pick : 0..6;
+    po : boolean;
     p : port_t;
     e : wq_ref_t;
     r : rq_ref_t;
@@ -340,6 +360,15 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
     rd3_was_valid : boolean;
     wr3_was_valid : boolean;
   begin
+    rd_in := read_offer(rd_sel);
+    pr := rd_sel = 9;
+    if pick_sel >= 7 then
+      pick := pick_sel - 6;
+      po := true;
+    else
+      pick := pick_sel;
+      po := false;
+    end;
     old_rq := rq;
     fill_waited := fill_wait.valid;
     rd3_was_valid := rd3.valid;
@@ -385,10 +414,14 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
         error "fill for an entry that is not waiting for one";
       end;
       fill_wait := rmw;
-      for w : word_t do
-        for b : byte_t do
-          fill_wait.enables[w][b] := rmw.mask[w] & !wq[rmw.entry].valid[w][b];
+      if WEAK_FILL_EARLY then
+        for w : word_t do
+          for b : byte_t do
+            fill_wait.enables[w][b] := rmw.mask[w] & !wq[rmw.entry].valid[w][b];
+          end;
         end;
+      else
+        undefine fill_wait.enables;
       end;
       undefine rmw;
       rmw.valid := false;
@@ -467,8 +500,10 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
         -- becomes a demand word
         s := rq[r].slot;
         for w : word_t do
-          if slot[s].mask[w] & slot[s].expect[w] != ref[w] then
-            error "coalesced read sees a different line";
+          if slot[s].mask[w] then
+            if slot[s].expect[w] != ref[w] then
+              error "coalesced read sees a different line";
+            end;
           end;
         end;
         for w : word_t do
@@ -516,7 +551,13 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
             slot[s].have[w] := false;
             for b : byte_t do slot[s].data[w][b] := 0; end;
           end;
-          slot[s].expect := ref;
+          for w : word_t do
+            if deliver_mask[w] then
+              slot[s].expect[w] := ref[w];
+            else
+              undefine slot[s].expect[w];
+            end;
+          end;
           for q : port_t do
             slot[s].reader[q] := q = p;
             if q = p then
@@ -572,7 +613,13 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
             slot[s].have[w] := false;
             for b : byte_t do slot[s].data[w][b] := 0; end;
           end;
-          slot[s].expect := ref;
+          for w : word_t do
+            if deliver_mask[w] then
+              slot[s].expect[w] := ref[w];
+            else
+              undefine slot[s].expect[w];
+            end;
+          end;
           for q : port_t do
             slot[s].reader[q] := q = p;
             if q = p then
@@ -705,6 +752,7 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
               end;
             end;
             slot[s].mask[w] := false;
+            undefine slot[s].expect[w];
           end;
         end;
       end;
@@ -738,9 +786,9 @@ ruleset rd_in : 0..8; pr : boolean; wr_in : 0..4; pick : 0..6; po : boolean;
         rmw.mask[w] := word_any(e, w) & !word_full(e, w);
         for b : byte_t do
           if rmw.mask[w] then rmw.data[w][b] := mem[w][b]; else rmw.data[w][b] := 0; end;
-          rmw.enables[w][b] := false;
         end;
       end;
+      undefine rmw.enables;
       wq[e].inflight := true;
     end;
 
