@@ -486,19 +486,33 @@ of CI.
 model             states       time        result
 ================  ===========  ==========  ======
 pv_order          3,091,672    274 s       pass
-pv_insert         not finished 300 s       fail
+pv_insert         264,552      213 s       pass
 ================  ===========  ==========  ======
 
-Times are for two threads, measured with ``make model`` on a machine shared with
-other jobs. Before the predicted words were added, ``pv_insert`` passed 233,721
-states in 39 s. With them, it does not finish within the limit even with the cut
-above, so it needs a further cut before its result counts. Every rule was also
-run in a weakened form (a copy without the repeated lookup, a merge into a
-picked entry, a fill over valid bytes, poison that follows the newest write, a
-scrub dropped on a PHY error, a join into a picked entry, and more), and each
-weakened form fails within a minute. The constants that select them are false
-in the committed models. The newest one, a join that leaves a demanded word
-predicted (``WEAK_JOIN_ONE_MASK``), has not been run.
+Times are for two threads, measured with ``make model`` (``make -C model
+pv_insert`` for the second row) on a machine shared with other jobs. In the
+last ``make model`` on that machine, ``pv_order`` did not finish within the
+limit (2.8 million states after 245 s), so its row is from the run before.
+
+``pv_insert`` fits the limit for two reasons, and neither leaves out a
+behaviour. The predictor's choice is folded into the read offer and the
+predicted-words-open choice into the column pick, which cuts the rule
+instances that are evaluated in every state from 5,040 to 1,800. The fields
+that no rule reads are undefined, so states that differ only there are merged:
+a slot's expected data outside its delivered mask (including a predicted word
+that its column command drops) and the byte enables of an RMW fill, which only
+the weakened fill rule reads. Before the predicted words were added,
+``pv_insert`` passed 233,721 states in 39 s.
+
+Every rule was also run in a weakened form (a copy without the repeated
+lookup, a merge into a picked entry, a fill over valid bytes, poison that
+follows the newest write, a scrub dropped on a PHY error, a join into a picked
+entry, and more), and each weakened form fails. The constants that select them
+are false in the committed models. On the current ``pv_insert``, a join that
+leaves a demanded word predicted (``WEAK_JOIN_ONE_MASK``) fails in 91 s, fill
+enables taken before the merge in 82 s and a join into a picked entry in 47 s.
+The other weakened forms of ``pv_insert`` were last run before the predicted
+words were added.
 
 The pipeline model found two rules that the plan lacked, and both are now part
 of the design:

@@ -40,25 +40,26 @@ Surviving mutants
 Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Rows that
 survive do not run in CI.
 
-- ``mutant_2``: the read-entry reservation of pv_que also fires without a
-  read in its entry-write stage. It survives ``unit_que_random_traffic`` and
-  ``top_rq_fill_before_init_s1``. By reading the RTL, the extra reservation
-  hides one read-queue entry for a cycle after a pipeline bubble, which costs
-  cycles only. No test measures that cycle and no proof was run.
-- ``mutant_42``: drawn for the predictor. The reset value of the delivered
-  mask in the history's update stage, which is read only with its valid.
-  ``make -C dv/formal/miter prove-42`` was undecided at pdr frame 11 when its
-  13-minute limit ran out, so the row is neither proved nor killed.
+- ``mutant_42``: proved equivalent. The reset value of the delivered mask in
+  the predictor history's update stage is read only with its valid, which
+  resets to zero. ``make -C dv/formal/miter induct-42 GUARD=hist_valid_s5``
+  pairs every register of the two copies of pv_msk_hist, with the row's
+  register paired only while ``hist_valid_s5`` is set, and proves the outputs
+  and the pairs equal by k-induction (yices, depth 2). The earlier whole-module
+  pdr run (``prove-42``) was undecided at frame 11.
 - ``mutant_46`` and ``mutant_47``: drawn for the new readiness stage. Row 46
   inverts the test that a candidate is the column winner of the cycle, and
   row 47 costs an ACT with no latched mask as zero sectors instead of eight.
   Both survive ``unit_sch_timing_random``. Row 47 can only delay or drop an
   ACT, because pv_act and the bundle stage check the real cost. Tests that
   measure these lost cycles are still to write.
-- ``mutant_55``: drawn for the read return. The reset value of the UE log's
-  line register in pv_rdp, which is loaded in the same cycle as the
-  ``rdp_ue_valid`` pulse that its reader waits for, so by reading the row is
-  equivalent. It survives ``unit_rdp_random_traffic``. No proof was run.
+- ``mutant_55``: proved equivalent where the log is read. The reset value of
+  the UE log's line register in pv_rdp shows on ``rdp_ue_line`` until the
+  first uncorrectable error, but pv_reg_file loads the line and info only with
+  ``rdp_ue_valid``. ``make -C dv/formal/mutant16 valid ROW=55`` compares the
+  valids always and each line and info only with its valid, and proves them
+  equal by abc pdr and by k-induction (yices, depth 4). The same miter
+  comparing every output fails at once, as expected for this row.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
@@ -73,8 +74,13 @@ survive do not run in CI.
   check that a logged corrected error is reachable. The row stays in the
   table because a row leaves only when it does not build or its line is gone.
 
-Rows 40 and 41 are killed by ``top_pred_off_s1`` (assertions ``a_one_line``
-and ``a_empty_when_off`` of the predictor checker). Of the rows drawn for the
+Row 2 (the read-entry reservation of pv_que also made without a read in the
+entry-write stage) is killed by ``unit_que_rq_last_entry``, which fills the
+read queue with no column command and offers the last read after the
+insertion stages have gone idle. The mutant turns that read back once while
+an entry is free. Rows 40 and 41 are killed by ``top_pred_off_s1``
+(assertions ``a_one_line`` and ``a_empty_when_off`` of the predictor
+checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
 and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
 because their lines are gone, and row 49 because it does not build.
@@ -135,9 +141,11 @@ Verification not closed
   owed-drop count (tests to write), the cycles-since-refresh saturation and
   the 32-bit counter saturation in pv_reg_file (unreachable in simulation
   time), and ``split_err_q`` in pv_port (not checked).
-- ``make model``: ``pv_insert.m`` with predicted words and the join rule does
-  not finish within five minutes, even with prediction cut to new word-0
-  reads of one port, and needs a further cut. ``pv_order.m`` passes.
+- ``make model``: ``pv_insert.m`` passes (264,552 states in 213 s with
+  ``make -C model pv_insert``), with prediction only on new word-0 reads of
+  port 0 (see "Ordering models" in ``design.rst``). ``pv_order.m`` passed in
+  274 s earlier, but in the last run on a loaded machine it did not finish
+  within the five-minute limit, so ``make model`` failed there.
 - The CI time on two cores has not been measured end to end (see the README).
 
 Weaknesses
