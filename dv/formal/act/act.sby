@@ -1,24 +1,32 @@
 [tasks]
 window
+reach
 spacing
 
 [options]
-mode prove
+reach: mode cover
+reach: depth 8
+window: mode prove
+window: depth 1
+spacing: mode prove
 timeout 900
 
 [engines]
-abc pdr
+window: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+spacing: abc pdr
 
 [script]
 window: read_slang -I include pv_act.v pv_act_prop.sv --top pv_act_prop -G CHECK_SPACING=0
+reach: read_slang -I include pv_act.v pv_act_prop.sv --top pv_act_prop -G CHECK_SPACING=0
 spacing: read_slang -I include pv_act.v pv_act_prop.sv --top pv_act_prop -G CHECK_WINDOW=0
 prep -top pv_act_prop
-flatten
-memory_map
-opt -full
-techmap
-opt -fast
-setundef -anyseq
+spacing: flatten
+spacing: memory_map
+spacing: opt -full
+spacing: techmap
+spacing: opt -fast
+spacing: setundef -anyseq
 
 [files]
 include/pv_cfg.vh ../../../rtl/include/pv_cfg.vh

@@ -194,10 +194,72 @@ module pv_act_prop #(
     end
   end
 
+  // WINDOW INVARIANTS
+  // The window of rank 0 holds exactly the ACTs of the history that have not left, oldest at
+  // the head, with their release times and costs. An ACT released before the end of its own
+  // cycle still sits in the window for one cycle. The costs are bounded too, because a sum
+  // past the budget would wrap in the six-bit counts of pv_act. The window check closes by
+  // k-induction only with these.
+  localparam TIME_W = 12;
+  localparam [TIME_W-1:0] PHASES_T = PV_PHASES;
+
+  reg [2:0] live_count;
+  reg [TIME_W-1:0] live_left[HISTORY];  // device clocks from phase 0 to the release
+  reg [3:0] live_cost[HISTORY];
+  reg [USED_W-1:0] live_used;
+  reg [TIME_W-1:0] left;
+  integer slot;
+
+  always @(*) begin
+    live_count = 3'd0;
+    live_used  = {USED_W{1'b0}};
+    for (slot = 0; slot < HISTORY; slot = slot + 1) begin
+      live_left[slot] = {TIME_W{1'b0}};
+      live_cost[slot] = 4'd0;
+    end
+    for (age = HISTORY; age >= 1; age = age - 1) begin
+      left = {4'd0, t_faw} + {{(TIME_W - PV_PHASE_W) {1'b0}}, hist_phase_q[age]} -
+          PHASES_T * age[TIME_W-1:0];
+      if (hist_valid_q[age] && ((age == 1) || !left[TIME_W-1])) begin
+        for (slot = 0; slot < HISTORY; slot = slot + 1) begin
+          if (live_count == slot[2:0]) begin
+            live_left[slot] = left;
+            live_cost[slot] = hist_cost_q[age];
+          end
+        end
+        live_count = live_count + 3'd1;
+        live_used  = live_used + {3'd0, hist_cost_q[age]};
+      end
+    end
+  end
+
+  reg window_held;
+
+  always @(*) begin
+    window_held = (u_act.g_win[0].count_q == {3'd0, live_count}) &&
+        (u_act.g_win[0].tail_q == u_act.g_win[0].head_q + u_act.g_win[0].count_q[4:0]) &&
+        (u_act.g_win[0].used_q == live_used[5:0]) && (live_used <= PV_ACT_BUDGET);
+    for (age = 1; age <= HISTORY; age = age + 1) begin
+      if (hist_valid_q[age]) begin
+        window_held = window_held && (hist_cost_q[age] != 4'd0) && (hist_cost_q[age] <= PV_MASK_W);
+      end
+    end
+    for (slot = 0; slot < HISTORY; slot = slot + 1) begin
+      if (slot < live_count) begin
+        window_held = window_held && (u_act.g_win[0].head_left[slot] == live_left[slot]) &&
+            (u_act.g_win[0].head_cost[slot] == live_cost[slot]);
+      end
+    end
+  end
+
   always @(*) begin
     if (started && rst_n) begin
-      // Never more than the budget of sector activations in a tFAW window
-      if (CHECK_WINDOW) assert (!sch_act_valid || (used <= PV_ACT_BUDGET));
+      // Never more than the budget of sector activations in a tFAW window. The invariants go
+      // in the same assertion so that pdr takes them as one property.
+      if (CHECK_WINDOW) assert (window_held && (!sch_act_valid || (used <= PV_ACT_BUDGET)));
+
+      // A full window is reachable, so the contract leaves the check something to do
+      if (CHECK_WINDOW) cover (sch_act_valid && (used == PV_ACT_BUDGET));
 
       // Never closer than tRRD_L in one bank group and tRRD_S across them
       if (CHECK_SPACING) assert (!sch_act_valid || !spacing_short);
