@@ -120,14 +120,21 @@ logic outside the unit on every input and output.
 Verification not closed
 -----------------------
 
-- ``make formal``: ``act_window`` (at most 32 sector activations per rank in
-  any tFAW) is undecided at pdr frame 6 when its 900 s limit runs out, so it
-  fails. ``bnk_state`` passed on the pv_bnk before its parallel timer update,
-  and on the current pv_bnk its k-induction step fails at depth 1 on
-  ``lat_valid`` while the base case passes. No deeper or pdr run was made, so
-  it is undecided and fails. The run time of ``make formal`` was not measured
-  as a whole (about 46 minutes of tasks run one after another on a loaded
-  machine), so it stays outside CI.
+- ``make formal`` passes all ten tasks, but stays outside CI. With two jobs
+  (``make -C dv/formal JOBS=2``) it took 282 s on the shared machine, and the
+  tasks took 499 s added up. The longest are ``bnk_state`` (126 s),
+  ``secded`` (106 s) and ``act_window`` (93 s).
+- ``act_window`` is proved for rank 0 only with the other ranks idle, and for
+  tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
+  window. It closes by k-induction (bitwuzla, depth 1) only with invariants
+  that tie the window FIFO of pv_act to the harness history, and these are
+  proved in the same assertion. ``pv_act_chk`` carries them as concurrent
+  assertions (``a_win_*``) for every rank, checked only while every ACT of the
+  rank since reset used one tFAW. The checker was built and run on the sch
+  unit bench only, not on the top-level bench.
+- ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
+  asserts (``a_bundle_shape``). Without that contract its step failed at depth
+  1, because the harness offered bundles that pv_bnk does not accept.
 - ``make coverage`` was run on part of the suite only (63 top-level tests and
   the que and rdp benches, before the last merges): 99.0% of lines and 98.5%
   of branches over that set, pv_reg at 92.5% of lines, below the plan's 95%,
