@@ -128,13 +128,12 @@ Verification not closed
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
   that tie the window FIFO of pv_act to the harness history, and these are
-  proved in the same assertion. They read pv_act's internal FIFO state, and
-  no bound checker carries them as concurrent assertions yet, so this proof
-  does not meet the rule that every proved property also runs in the
-  Verilator checkers. A version for ``pv_act_chk`` was written and built on
-  a scratch bench of pv_act alone, whose first run stopped at its first
-  driven cycle on the existing ``a_act_side`` assertion. That stop was not
-  traced in time, so the version is not part of the checker.
+  proved in the same assertion. ``pv_act_chk`` carries them as concurrent
+  assertions (``a_win_*``) for every rank, checked only while every ACT of the
+  rank since reset used one tFAW. They were run only on a scratch bench of
+  pv_act alone outside the repository (random legal ACTs to every rank, tFAW
+  from 1 to 255 and two changes without reset, 14,670 ACTs, none fired). The
+  sch unit bench and the top-level bench were not rebuilt with them.
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.

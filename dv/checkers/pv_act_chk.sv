@@ -12,7 +12,13 @@ module pv_act_chk (
     act_rrd_now,
     act_fit_ahead,
     act_fit_now,
-    act_hold
+    act_hold,
+    win_count,
+    win_used,
+    win_head,
+    win_tail,
+    win_left,
+    win_cost
 );
 
   `include "pv_cfg.vh"
@@ -36,6 +42,15 @@ module pv_act_chk (
   input logic [PV_RANKS*AHEAD_COSTS*PV_CODE_W-1:0] act_fit_ahead;
   input logic [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;
   input logic [PV_RANKS-1:0] act_hold;
+
+  // Window FIFO of each rank inside pv_act, rank r in slice r
+  localparam WIN_HEADS = 4;
+  input logic [PV_RANKS*6-1:0] win_count;
+  input logic [PV_RANKS*6-1:0] win_used;
+  input logic [PV_RANKS*5-1:0] win_head;
+  input logic [PV_RANKS*5-1:0] win_tail;
+  input logic [PV_RANKS*WIN_HEADS*12-1:0] win_left;  // release less phase 0 of this cycle
+  input logic [PV_RANKS*WIN_HEADS*4-1:0] win_cost;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -148,6 +163,75 @@ module pv_act_chk (
     end
   end
 
+  // WINDOW CONTENTS
+  // While every ACT of a rank since reset was issued under one tFAW, the window FIFO of that
+  // rank holds exactly the ACTs of the last cycle and those not yet released, oldest at the
+  // head. A tFAW change can leave released entries behind a later one, so the check stops for
+  // that rank until the next reset. The formal harness of pv_act proves the same for one rank.
+  logic [PV_RANKS-1:0] faw_mixed_q;
+  int live_count[PV_RANKS];
+  int live_used[PV_RANKS];
+  logic [11:0] live_left[PV_RANKS][WIN_HEADS];
+  int live_cost[PV_RANKS][WIN_HEADS];
+  logic [PV_RANKS-1:0] faw_same;
+  logic [PV_RANKS-1:0] heads_wrong;
+
+  always_comb begin
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      live_count[rank] = 0;
+      live_used[rank] = 0;
+      faw_same[rank] = !faw_mixed_q[rank];
+      heads_wrong[rank] = 1'b0;
+      for (int head = 0; head < WIN_HEADS; head++) begin
+        live_left[rank][head] = '0;
+        live_cost[rank][head] = 0;
+      end
+      for (int slot = PV_ACT_BUDGET - 1; slot >= 0; slot--) begin
+        if (win_cost_q[rank][slot] != 0) begin
+          if ((win_time_q[rank][slot] >= PV_PHASES * (cycle_q - 1)) ||
+              (win_time_q[rank][slot] + win_faw_q[rank][slot] >= PV_PHASES * cycle_q)) begin
+            if (live_count[rank] < WIN_HEADS) begin
+              live_left[rank][live_count[rank]] =
+                  12'(win_time_q[rank][slot] + win_faw_q[rank][slot] - PV_PHASES * cycle_q);
+              live_cost[rank][live_count[rank]] = win_cost_q[rank][slot];
+            end
+            live_count[rank]++;
+            live_used[rank] += win_cost_q[rank][slot];
+          end
+        end
+      end
+      for (int head = 0; head < WIN_HEADS; head++) begin
+        if ((head < live_count[rank]) &&
+            ((win_left[(rank*WIN_HEADS+head)*12+:12] != live_left[rank][head]) ||
+             (int'(win_cost[(rank*WIN_HEADS+head)*4+:4]) != live_cost[rank][head])))
+          heads_wrong[rank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faw_mixed_q <= '0;
+    end else if (sch_act_valid && (act_count == 1) && (win_cost_q[act_rank][0] != 0) &&
+                 (win_faw_q[act_rank][0] != t_faw)) begin
+      faw_mixed_q[act_rank] <= 1'b1;
+    end
+  end
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < PV_RANKS; gw = gw + 1) begin : g_win_chk
+      a_win_tail :
+      assert property (win_tail[gw*5+:5] == win_head[gw*5+:5] + win_count[gw*6+:5]);
+      a_win_count :
+      assert property (faw_same[gw] |-> int'(win_count[gw*6+:6]) == live_count[gw]);
+      a_win_used :
+      assert property (faw_same[gw] |-> int'(win_used[gw*6+:6]) == live_used[gw]);
+      a_win_heads :
+      assert property (faw_same[gw] |-> !heads_wrong[gw]);
+    end
+  endgenerate
+
   // BUDGET AND SPACING
   function automatic logic code_allows(logic [PV_CODE_W-1:0] code, int phase);
     return code[PV_CODE_OK] && (phase >= int'(code[PV_PHASE_W-1:0]));
@@ -220,5 +304,21 @@ bind pv_act pv_act_chk u_act_chk (
     .act_rrd_now     (act_rrd_now),
     .act_fit_ahead   (act_fit_ahead),
     .act_fit_now     (act_fit_now),
-    .act_hold        (act_hold)
+    .act_hold        (act_hold),
+    .win_count       ({g_win[3].count_q, g_win[2].count_q, g_win[1].count_q, g_win[0].count_q}),
+    .win_used        ({g_win[3].used_q, g_win[2].used_q, g_win[1].used_q, g_win[0].used_q}),
+    .win_head        ({g_win[3].head_q, g_win[2].head_q, g_win[1].head_q, g_win[0].head_q}),
+    .win_tail        ({g_win[3].tail_q, g_win[2].tail_q, g_win[1].tail_q, g_win[0].tail_q}),
+    .win_left        ({g_win[3].head_left[3], g_win[3].head_left[2], g_win[3].head_left[1],
+                       g_win[3].head_left[0], g_win[2].head_left[3], g_win[2].head_left[2],
+                       g_win[2].head_left[1], g_win[2].head_left[0], g_win[1].head_left[3],
+                       g_win[1].head_left[2], g_win[1].head_left[1], g_win[1].head_left[0],
+                       g_win[0].head_left[3], g_win[0].head_left[2], g_win[0].head_left[1],
+                       g_win[0].head_left[0]}),
+    .win_cost        ({g_win[3].head_cost[3], g_win[3].head_cost[2], g_win[3].head_cost[1],
+                       g_win[3].head_cost[0], g_win[2].head_cost[3], g_win[2].head_cost[2],
+                       g_win[2].head_cost[1], g_win[2].head_cost[0], g_win[1].head_cost[3],
+                       g_win[1].head_cost[2], g_win[1].head_cost[1], g_win[1].head_cost[0],
+                       g_win[0].head_cost[3], g_win[0].head_cost[2], g_win[0].head_cost[1],
+                       g_win[0].head_cost[0]})
 );
