@@ -103,7 +103,7 @@ formal:
 
 # ORDERING MODELS, OUTSIDE CI
 model:
-	$(MAKE) -C model
+	$(MAKE) -k -C model
 
 # MUTANTS
 # The unmutated benches are built first, so every copy finds the objects of its unchanged files in the cache

@@ -456,8 +456,9 @@ Ordering models
 
 Two Murphi models in ``model/`` check the ordering rules before and alongside
 the queue RTL. ``make model`` installs rumur, compiles each model with
-``-O2 -mcx16`` and runs it with a limit of five minutes. Neither model is part
-of CI.
+``-O2 -mcx16`` and runs it on two threads with a limit of five minutes of
+processor time per thread, so that a loaded machine does not fail a model.
+Both models run even when the first fails. Neither model is part of CI.
 
 - ``pv_order.m`` treats the units as message handlers at one line of two words,
   two ports, two read and two write entries, two buffer slots and at most two
@@ -489,10 +490,11 @@ pv_order          3,091,672    274 s       pass
 pv_insert         264,552      213 s       pass
 ================  ===========  ==========  ======
 
-Times are for two threads, measured with ``make model`` (``make -C model
-pv_insert`` for the second row) on a machine shared with other jobs. In the
-last ``make model`` on that machine, ``pv_order`` did not finish within the
-limit (2.8 million states after 245 s), so its row is from the run before.
+Times are wall-clock times for two threads, measured with ``make model``
+(``make -C model pv_insert`` for the second row) on a machine shared with
+other jobs, when the limit was still five minutes of wall-clock time. In the
+last such run ``pv_order`` did not finish within it (2.8 million states after
+245 s), so its row is from the run before.
 
 ``pv_insert`` fits the limit for two reasons, and neither leaves out a
 behaviour. The predictor's choice is folded into the read offer and the

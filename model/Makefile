@@ -29,11 +29,13 @@ $(OUT)/%.c: %.m | tools
 $(OUT)/%.bin: $(OUT)/%.c
 	$(CC) -std=gnu11 -O2 -mcx16 -o $@ $< -lpthread
 
-# A run passes only when the verifier finishes inside the limit with no error.
+# A run passes only when the verifier finishes inside the limit with no error. The limit is
+# processor time, LIMIT seconds per thread, so that the result does not follow the machine's load.
 $(MODELS): %: $(OUT)/%.bin
-	@log=$(OUT)/$*.log; timeout $(LIMIT) $< > $$log 2>&1; status=$$?; \
+	@log=$(OUT)/$*.log; ( ulimit -t $$(( $(LIMIT) * $(THREADS) )); exec $< ) > $$log 2>&1; status=$$?; \
 	grep -E '^[[:space:]]+[0-9]+ states' $$log | sed 's/^[[:space:]]*/$*: /'; \
-	if [ $$status -eq 124 ]; then echo "$*: FAIL, no result within $(LIMIT) s"; exit 1; fi; \
+	if [ $$status -eq 152 ] || [ $$status -eq 137 ]; then \
+	  echo "$*: FAIL, no result within $(LIMIT) s of processor time per thread"; exit 1; fi; \
 	if [ $$status -ne 0 ] || ! grep -q 'No error found' $$log; then \
 	  grep -A2 'error trace for' $$log | tail -1; echo "$*: FAIL, see $$log"; exit 1; fi; \
 	echo "$*: PASS"
