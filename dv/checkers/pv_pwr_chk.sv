@@ -53,29 +53,8 @@ module pv_pwr_chk (
 
   wire [PV_OP_W-1:0] op = pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
 
-  // CLAIM AGE
-  // Cycles before this one in which the rank was claimed without a break, saturating.
-  localparam HELD_W = 4;
-  logic [HELD_W-1:0] held_q[PV_RANKS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int rank = 0; rank < PV_RANKS; rank++) held_q[rank] <= '0;
-    end else begin
-      for (int rank = 0; rank < PV_RANKS; rank++) begin
-        if (!pwr_rank_block[rank]) held_q[rank] <= '0;
-        else if (held_q[rank] != '1) held_q[rank] <= held_q[rank] + 1'b1;
-      end
-    end
-  end
-
   a_one_source :
   assert property (!(init_cmd_valid && ref_cmd_valid));
-
-  // Every command goes to a rank claimed for the pick-to-issue depth of pv_sch, init included
-  a_claim_held :
-  assert property (pwr_cmd_valid |->
-      pwr_rank_block[pwr_cmd_rank] && (int'(held_q[pwr_cmd_rank]) >= PV_CLAIM_CYCLES));
 
   // Only PDX or SRX reach a rank whose CKE is low
   a_cke_low :
@@ -96,12 +75,13 @@ module pv_pwr_chk (
 
 endmodule
 
-// pv_sch issues nothing to a rank that pv_pwr has claimed for the full depth
+// Both sides of the rank claim between pv_pwr and pv_sch
 module pv_pwr_claim_chk (
     clk,
     rst_n,
     pwr_rank_block,
     pwr_cmd_valid,
+    pwr_cmd_rank,
     sch_cmd_valid,
     sch_cmd_rank,
     sch_cmd_addr
@@ -115,6 +95,7 @@ module pv_pwr_claim_chk (
   input logic rst_n;
   input logic [PV_RANKS-1:0] pwr_rank_block;
   input logic pwr_cmd_valid;
+  input logic [PV_RANK_W-1:0] pwr_cmd_rank;
   input logic [PV_PHASES-1:0] sch_cmd_valid;
   input logic [PV_PHASES*PV_RANK_W-1:0] sch_cmd_rank;
   input logic [PV_PHASES*PV_DFI_ADDR_W-1:0] sch_cmd_addr;
@@ -133,6 +114,7 @@ module pv_pwr_claim_chk (
   endclocking
   default disable iff (!rst_n || !reset_seen);
 
+  // CLAIM AGE
   // Cycles before this one in which the rank was claimed without a break, saturating
   localparam HELD_W = 4;
   logic [HELD_W-1:0] held_q[PV_RANKS];
@@ -147,6 +129,11 @@ module pv_pwr_claim_chk (
       end
     end
   end
+
+  // Every command of pv_pwr goes to a rank claimed for the pick-to-issue depth, init included
+  a_claim_held :
+  assert property (pwr_cmd_valid |->
+      pwr_rank_block[pwr_cmd_rank] && (int'(held_q[pwr_cmd_rank]) >= PV_CLAIM_CYCLES));
 
   // A bundle with a pv_pwr command carries it alone, on phase 0
   a_pwr_alone :
@@ -191,6 +178,7 @@ bind pv_top pv_pwr_claim_chk u_pwr_claim_chk (
     .rst_n         (core_rst_n),
     .pwr_rank_block(pwr_rank_block),
     .pwr_cmd_valid (pwr_cmd_valid),
+    .pwr_cmd_rank  (pwr_cmd_rank),
     .sch_cmd_valid (sch_cmd_valid),
     .sch_cmd_rank  (sch_cmd_rank),
     .sch_cmd_addr  (sch_cmd_addr)
