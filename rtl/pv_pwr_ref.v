@@ -51,6 +51,7 @@ module pv_pwr_ref (
   localparam DEBT_W = 5;  // signed, owed refreshes, -8 to +9
   localparam signed [DEBT_W-1:0] DEBT_POSTPONE = PV_REF_POSTPONE;
   localparam signed [DEBT_W-1:0] DEBT_PULLIN = -PV_REF_PULLIN;
+  localparam [PV_T16_W-1:0] REF_IDLE_CYCLES = PV_REF_IDLE_CYCLES;
   localparam [1:0] SETTLE_CYCLES = PV_CLAIM_CYCLES;
 
   localparam STATE_W = 4;
@@ -120,20 +121,28 @@ module pv_pwr_ref (
   reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX
   reg        [ PV_RANKS-1:0] gap_block_q;
   reg        [ PV_RANKS-1:0] rank_forced;
-  reg        [ PV_RANKS-1:0] rank_overdue;
+  reg        [ PV_RANKS-1:0] rank_idle;
   reg        [ PV_RANKS-1:0] rank_wanted;
   reg        [ PV_RANKS-1:0] rank_owed;
   reg        [ PV_RANKS-1:0] rank_timer_busy;
+  reg        [ PV_T16_W-1:0] ref_idle_min;
 
+  // A rank counts as idle for refresh only after a run of idle cycles, because under row hits
+  // its queue empties for a cycle between a column command and the next insertion. The run is
+  // never longer than the power-down wait, so pull-ins still go ahead of PDE.
   always @(*) begin
+    ref_idle_min = REF_IDLE_CYCLES;
+    if (pd_on && (pd_idle < REF_IDLE_CYCLES)) begin
+      ref_idle_min = pd_idle;
+    end
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       rank_timer_busy[rank] = (timer_q[rank] != {TIMER_W{1'b0}});
       rank_gap_due[rank] = ref_on && (since_q[rank] >= t_force);
-      rank_forced[rank] = ref_on && !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
-          ((debt_q[rank] >= DEBT_POSTPONE) || rank_gap_due[rank]);
-      rank_overdue[rank] = rank_forced[rank] && rank_gap_due[rank];
+      rank_idle[rank] = !que_rank_pend[rank] && (idle_q[rank] >= ref_idle_min);
+      rank_forced[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
+          rank_gap_due[rank];
       rank_wanted[rank] = ref_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
-          !que_rank_pend[rank] && (debt_q[rank] > DEBT_PULLIN);
+          rank_idle[rank] && (debt_q[rank] > DEBT_PULLIN);
       rank_owed[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
           (debt_q[rank] > 0);
       rank_pd_wanted[rank] = pd_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
@@ -160,13 +169,13 @@ module pv_pwr_ref (
   end
 
   // RANK PICK
-  // Waking a rank from power-down goes first, then ranks past the gap limit, then
-  // refreshes forced by the credit. Otherwise idle ranks pull in and then power
-  // down, or during self-refresh entry owed refreshes are paid and then each
-  // remaining rank enters, lowest rank first.
+  // Waking a rank from power-down goes first, then ranks past the gap limit.
+  // Otherwise idle ranks take owed refreshes, pull in and then power down, or
+  // during self-refresh entry owed refreshes are paid and then each remaining
+  // rank enters, lowest rank first.
   // Forced refreshes rotate from the rank after the last one refreshed. With a
-  // short tREFI under traffic every rank can reach the postponement limit at
-  // once, and a fixed order then starves the highest rank.
+  // short tREFI under traffic every rank can reach the gap limit at once, and a
+  // fixed order then starves the highest rank.
   reg     [PV_RANK_W-1:0] ref_next_q;  // first in line for a forced refresh
   reg     [PV_RANK_W-1:0] turn_rank;
   reg                     pick_valid;
@@ -203,14 +212,6 @@ module pv_pwr_ref (
     for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
       turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
       if (rank_forced[turn_rank]) begin
-        pick_valid = 1'b1;
-        pick_kind  = SEQ_REF;
-        pick_rank  = turn_rank;
-      end
-    end
-    for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
-      turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
-      if (rank_overdue[turn_rank]) begin
         pick_valid = 1'b1;
         pick_kind  = SEQ_REF;
         pick_rank  = turn_rank;
@@ -443,6 +444,8 @@ module pv_pwr_ref (
   // PER-RANK TIMERS AND CREDIT
   // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
   // the credit is cleared on SRX.
+  // The credit stops at 8 postponed refreshes and never forces a REF by itself.
+  // A rank that stays busy is refreshed by the gap limit alone, once per 8 x tREFI.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin

@@ -563,7 +563,7 @@ bind pv_top pv_top_cov u_top_cov (
     .ref_debt        ({u_pwr.u_ref.debt_q[3], u_pwr.u_ref.debt_q[2], u_pwr.u_ref.debt_q[1],
                        u_pwr.u_ref.debt_q[0]}),
     .ref_forced      (u_pwr.u_ref.rank_forced),
-    .ref_overdue     (u_pwr.u_ref.rank_overdue),
+    .ref_overdue     (u_pwr.u_ref.rank_forced),
     .scrub_drop_busy (u_que.u_wins.que_wi_scrub_busy),
     .scrub_drop_full (u_que.u_wins.que_wi_scrub_full_s3),
     .wq_scrub_new    (u_que.que_wq_scrub_new),

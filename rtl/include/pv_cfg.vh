@@ -95,6 +95,7 @@ localparam PV_AGE_W       = 10;
 // REFRESH
 localparam PV_REF_POSTPONE = 8;
 localparam PV_REF_PULLIN   = 8;
+localparam PV_REF_IDLE_CYCLES = 16;  // idle run before a rank takes an owed or pulled-in REF
 
 // SECTOR ACTIVATION BUDGET
 localparam PV_ACT_BUDGET  = 32;   // sector activations in any tFAW window
