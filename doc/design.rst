@@ -940,3 +940,20 @@ init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
 or SRX needs no wait. bnk_rank_closed also waits for tRC,
 so a rank whose banks were all closed by pv_sch a moment earlier still gets
 its PREA, which closes nothing and costs one command cycle.
+
+Each rank keeps a refresh credit and a gap timer. The credit rises at every
+tREFI tick and falls at every REF, from 8 refreshes pulled in to 8 postponed
+beyond the one due. A rank takes an owed or pulled-in REF only after
+``PV_REF_IDLE_CYCLES`` (16) cycles in a row with no queued request, no burst
+pending and no claim, or after ``PWR.PD_IDLE`` cycles when power-down is on
+and that is shorter, so pull-ins still come before PDE. One idle cycle is not
+enough, because under row hits the queue of a busy rank empties for a cycle
+between a column command and the next insertion.
+
+The credit never forces a REF. The gap timer restarts at every REF and SRX,
+and at 8 x tREFI it claims the rank for a forced refresh, which goes ahead of
+every other sequence but a PDX. A rank under continuous traffic is therefore
+refreshed once per 8 x tREFI, and the refreshes it could not postpone are
+dropped. When several ranks are due at once, the forced refreshes rotate from
+the rank after the last one refreshed. Owed and pulled-in refreshes go to the
+lowest idle rank first.

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 UNIT_BUILD   ?= $(BUILD)/unit
 UNIT_TIMEOUT ?= 300
 UNIT_SEED    ?= 1
-UNIT_TBS     := que rdp sch bst pred
+UNIT_TBS     := que rdp sch bst pred pwr
 
 # Sources of each testbench
 UNIT_COMMON := $(shell sed -n '/^[^+]/p' rtl/pv_common.f 2>/dev/null)
@@ -16,6 +16,7 @@ UNIT_RTL_rdp := $(wildcard rtl/pv_rdp*.v)
 UNIT_RTL_sch := $(wildcard rtl/pv_sch*.v) rtl/pv_bnk.v rtl/pv_act.v rtl/pv_bst.v
 UNIT_RTL_bst := rtl/pv_bst.v
 UNIT_RTL_pred := rtl/pv_msk_pred.v rtl/pv_msk_hist.v dv/checkers/pv_pred_chk.sv
+UNIT_RTL_pwr := rtl/pv_pwr_ref.v
 
 # Bound checkers of the units each bench holds
 UNIT_CHK_sch := dv/checkers/pv_sch_chk.sv dv/checkers/pv_bnk_chk.sv dv/checkers/pv_act_chk.sv \
@@ -37,6 +38,7 @@ UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates 
                   bank_status_races self_refresh_queued act_applied_once latch_keeps_row
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
+UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy pd_short_wait pd_long_wait
 
 # Plusargs of single tests, as <bench>.<test>=<plusarg>
 UNIT_ARGS := sch.timing_random=+SCH_DROP_LIMIT_PCT=1

@@ -1,0 +1,312 @@
+// Unit testbench of the refresh and power-down sequencer
+module tb_pwr;
+  `include "pv_cfg.vh"
+  `include "pv_cmd.vh"
+  `include "pv_regs.vh"
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // CONFIGURATION
+  logic [PV_CFG_W-1:0] reg_cfg;
+  int t_refi;  // nCK
+  int t_rfc;
+  int pd_idle;
+  bit pd_en;
+
+  function automatic void pack_cfg();
+    reg_cfg = '0;
+    reg_cfg[PV_CFG_TXP+:8] = 10;
+    reg_cfg[PV_CFG_TCKE+:8] = 8;
+    reg_cfg[PV_CFG_TRFC+:12] = 12'(t_rfc);
+    reg_cfg[PV_CFG_TXS+:12] = 12'(t_rfc + 8);
+    reg_cfg[PV_CFG_TREFI+:16] = 16'(t_refi);
+    reg_cfg[PV_CFG_PD_IDLE+:16] = 16'(pd_idle);
+    reg_cfg[PV_CFG_PD_EN] = pd_en;
+    reg_cfg[PV_CFG_REF_EN] = 1'b1;
+  endfunction
+
+  // DUT
+  logic                     sr_want = 1'b0;
+  logic [     PV_RANKS-1:0] rank_closed;
+  logic [     PV_RANKS-1:0] rank_quiet;
+  logic [     PV_RANKS-1:0] rank_pend;
+  logic                     cmd_valid;
+  logic [    PV_RANK_W-1:0] cmd_rank;
+  logic [PV_DFI_ADDR_W-1:0] cmd_addr;
+  logic [     PV_RANKS-1:0] rank_block;
+  logic [     PV_RANKS-1:0] cke_off;
+  logic [     PV_RANKS-1:0] pd_rank;
+  logic                     sr_active;
+  logic                     sr_ack;
+
+  pv_pwr_ref u_ref (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_cfg          (reg_cfg),
+      .reg_upd_stop     (1'b0),
+      .pwr_init_done    (1'b1),
+      .pwr_sr_want      (sr_want),
+      .bnk_rank_closed  (rank_closed),
+      .bnk_rank_prea_ok ({PV_RANKS{1'b1}}),
+      .bst_rank_quiet   (rank_quiet),
+      .que_rank_pend    (rank_pend),
+      .pwr_ref_cmd_valid(cmd_valid),
+      .pwr_ref_cmd_rank (cmd_rank),
+      .pwr_ref_cmd_addr (cmd_addr),
+      .pwr_rank_block   (rank_block),
+      .pwr_cke_off      (cke_off),
+      .pwr_pd_rank      (pd_rank),
+      .pwr_sr_active    (sr_active),
+      .pwr_sr_ack       (sr_ack)
+  );
+
+  wire [PV_OP_W-1:0] cmd_op = cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
+
+  // RANK TRAFFIC
+  // A busy rank has requests queued, issues a column command every cycle it is not claimed
+  // and keeps its burst pending for BURST_CYCLES. Now and then its queue runs empty for
+  // 1 to gap_max cycles, as between a column command and the next insertion.
+  localparam BURST_CYCLES = 2;
+  localparam PRE_CYCLES = 2;
+  bit busy[PV_RANKS];
+  int gap_max;
+  int gap_left[PV_RANKS];
+  int burst_left[PV_RANKS];
+  int pre_left[PV_RANKS];
+  bit row_open[PV_RANKS];
+
+  always_comb begin
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      rank_pend[rank] = busy[rank] && (gap_left[rank] == 0);
+      rank_quiet[rank] = (burst_left[rank] == 0);
+      rank_closed[rank] = !row_open[rank] && (pre_left[rank] == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      if (burst_left[rank] > 0) burst_left[rank] <= burst_left[rank] - 1;
+      if (pre_left[rank] > 0) pre_left[rank] <= pre_left[rank] - 1;
+      if (gap_left[rank] > 0) begin
+        gap_left[rank] <= gap_left[rank] - 1;
+      end else if (rank_pend[rank] && !rank_block[rank] && rst_n) begin
+        row_open[rank] <= 1'b1;
+        burst_left[rank] <= BURST_CYCLES;
+        if ($urandom_range(4, 0) == 0) gap_left[rank] <= $urandom_range(gap_max, 1);
+      end
+    end
+    if (cmd_valid && cmd_op == PV_OP_PREA) begin
+      row_open[cmd_rank] <= 1'b0;
+      pre_left[cmd_rank] <= PRE_CYCLES;
+    end
+  end
+
+  // MONITOR
+  int errors = 0;
+  longint cycle = 0;
+  longint ref_times[PV_RANKS][$];
+  longint pde_times[PV_RANKS][$];
+  longint last_ref[PV_RANKS];
+
+  task automatic error(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Gap limit in controller cycles, 9 x tREFI
+  function automatic longint gap_limit();
+    return (9 * t_refi) / PV_PHASES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (cmd_valid && cmd_op == PV_OP_REF) begin
+        if (!rank_closed[cmd_rank]) error($sformatf("REF to rank %0d with a row open", cmd_rank));
+        if (busy[cmd_rank] && !rank_block[cmd_rank])
+          error($sformatf("REF to rank %0d without its claim", cmd_rank));
+        ref_times[cmd_rank].push_back(cycle);
+        last_ref[cmd_rank] <= cycle;
+      end
+      if (cmd_valid && cmd_op == PV_OP_PDE) begin
+        if (busy[cmd_rank] && gap_left[cmd_rank] == 0) error($sformatf("PDE to busy rank %0d", cmd_rank));
+        pde_times[cmd_rank].push_back(cycle);
+      end
+      for (int rank = 0; rank < PV_RANKS; rank++)
+        if (cycle - last_ref[rank] == gap_limit() + 1)
+          error($sformatf("rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
+    end
+  end
+
+  // REF count of a rank in [from, to)
+  function automatic int ref_count(int rank, longint from, longint to);
+    int count = 0;
+    foreach (ref_times[rank][i]) if (ref_times[rank][i] >= from && ref_times[rank][i] < to) count++;
+    return count;
+  endfunction
+
+  // Refresh intervals of a rank with both ends in [from, to), shortest and longest
+  function automatic int intervals(int rank, longint from, longint to, output longint shortest,
+                                   output longint longest);
+    int count = 0;
+    shortest = 64'h7fff_ffff;
+    longest = 0;
+    for (int i = 1; i < ref_times[rank].size(); i++)
+      if (ref_times[rank][i-1] >= from && ref_times[rank][i] < to) begin
+        longint gap = ref_times[rank][i] - ref_times[rank][i-1];
+        count++;
+        if (gap < shortest) shortest = gap;
+        if (gap > longest) longest = gap;
+      end
+    return count;
+  endfunction
+
+  // tREFI ticks from reset to the given cycle
+  function automatic int ticks(longint at);
+    return int'((at * PV_PHASES) / t_refi);
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // TESTS
+
+  // Rank 0 carries row hits whose queue runs empty for up to 12 cycles at a time, so none of its
+  // idle runs reaches PV_REF_IDLE_CYCLES. Every REF of rank 0 must then come from the gap limit,
+  // and the idle ranks still take one REF per tREFI.
+  task automatic test_busy_postpones();
+    longint from;
+    longint shortest;
+    longint longest;
+    int count;
+    t_refi = 160;
+    t_rfc = 24;
+    gap_max = PV_REF_IDLE_CYCLES - BURST_CYCLES - 2;
+    start();
+    busy[0] = 1'b1;
+    run(2000);
+    from = cycle;
+    run(12000);
+    count = intervals(0, from, cycle, shortest, longest);
+    $display("MEASURE busy rank: %0d REF intervals, shortest %0.2f and longest %0.2f x tREFI", count,
+             real'(shortest * PV_PHASES) / t_refi, real'(longest * PV_PHASES) / t_refi);
+    if (count < 10) error($sformatf("%0d REF intervals of the busy rank, expected at least 10", count));
+    if (shortest * PV_PHASES < 8 * t_refi)
+      error("a REF of the busy rank came before 8 x tREFI, so it was not postponed");
+    for (int rank = 1; rank < PV_RANKS; rank++) begin
+      int want = ticks(cycle) - ticks(from);
+      count = ref_count(rank, from, cycle);
+      if (count < want - 1 || count > want + 1)
+        error($sformatf("idle rank %0d took %0d REFs in %0d tREFI", rank, count, want));
+    end
+  endtask
+
+  // Idle ranks take every REF that falls due and pull in 8 more
+  task automatic test_idle_pulls_in();
+    t_refi = 400;
+    t_rfc = 40;
+    start();
+    run(4000);
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      int count = ref_count(rank, 0, cycle);
+      int want = ticks(cycle) + PV_REF_PULLIN;
+      if (count < want - 1 || count > want + 1)
+        error($sformatf("rank %0d took %0d REFs, expected %0d to %0d", rank, count, want - 1, want + 1));
+    end
+  endtask
+
+  // A busy rank that goes idle pays what it owes after an idle run, then pulls in
+  task automatic test_owed_after_busy();
+    longint idle_from;
+    t_refi = 160;
+    t_rfc = 24;
+    gap_max = 4;
+    start();
+    busy[0] = 1'b1;
+    run(4000);
+    busy[0] = 1'b0;
+    idle_from = cycle;
+    run(3000);
+    // A forced REF may fall in the first cycles, so the check takes the first one that is not
+    for (int i = 1; i < ref_times[0].size(); i++)
+      if (ref_times[0][i] >= idle_from &&
+          (ref_times[0][i] - ref_times[0][i-1]) * PV_PHASES < 8 * t_refi) begin
+        if (ref_times[0][i] - idle_from < PV_REF_IDLE_CYCLES)
+          error($sformatf("first REF %0d cycles after the rank went idle, before its idle run",
+                          ref_times[0][i] - idle_from));
+        break;
+      end
+    begin
+      int count = ref_count(0, idle_from, cycle);
+      int want = ticks(cycle) - ticks(idle_from) + PV_REF_POSTPONE + 1 + PV_REF_PULLIN;
+      if (count < want - 2 || count > want)
+        error($sformatf("rank 0 took %0d REFs once idle, expected %0d to %0d", count, want - 2, want));
+    end
+  endtask
+
+  // With power-down on, idle ranks pull in every refresh before PDE, whichever of the two
+  // idle waits is shorter
+  task automatic test_pd_after_pull_in(int wait_cycles);
+    t_refi = 400;
+    t_rfc = 40;
+    pd_en = 1'b1;
+    pd_idle = wait_cycles;
+    start();
+    run(6000);
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      if (pde_times[rank].size() == 0) begin
+        error($sformatf("rank %0d never entered power-down", rank));
+      end else begin
+        longint first = pde_times[rank][0];
+        int count = ref_count(rank, 0, first);
+        if (count < ticks(first) + PV_REF_PULLIN - 1)
+          error($sformatf("rank %0d entered power-down after %0d REFs, expected %0d", rank, count,
+                          ticks(first) + PV_REF_PULLIN));
+      end
+    end
+  endtask
+
+  task automatic start();
+    pack_cfg();
+    rst_n = 1'b0;
+    run(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  string test_name;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "busy_postpones";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    pd_en = 1'b0;
+    pd_idle = 64;
+    gap_max = 4;
+    foreach (busy[rank]) begin
+      busy[rank] = 1'b0;
+      gap_left[rank] = 0;
+      burst_left[rank] = 0;
+      pre_left[rank] = 0;
+      row_open[rank] = 1'b0;
+      last_ref[rank] = 0;
+    end
+    case (test_name)
+      "busy_postpones": test_busy_postpones();
+      "idle_pulls_in": test_idle_pulls_in();
+      "owed_after_busy": test_owed_after_busy();
+      "pd_short_wait": test_pd_after_pull_in(8);
+      "pd_long_wait": test_pd_after_pull_in(40);
+      default: error($sformatf("no test named %s", test_name));
+    endcase
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule
