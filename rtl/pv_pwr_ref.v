@@ -120,6 +120,9 @@ module pv_pwr_ref (
   reg        [ PV_RANKS-1:0] seq_block_q;
   reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX
   reg        [ PV_RANKS-1:0] gap_block_q;
+  reg        [          1:0] gap_age_q                                              [0:PV_RANKS-1];
+  reg        [ PV_RANKS-1:0] gap_ready;
+  reg        [ PV_RANKS-1:0] early_prea_q;
   reg        [ PV_RANKS-1:0] rank_forced;
   reg        [ PV_RANKS-1:0] rank_idle;
   reg        [ PV_RANKS-1:0] rank_wanted;
@@ -141,6 +144,7 @@ module pv_pwr_ref (
       rank_idle[rank] = !que_rank_pend[rank] && (idle_q[rank] >= ref_idle_min);
       rank_forced[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
           rank_gap_due[rank];
+      gap_ready[rank] = gap_block_q[rank] && (gap_age_q[rank] == SETTLE_CYCLES);
       rank_wanted[rank] = ref_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
           rank_idle[rank] && (debt_q[rank] > DEBT_PULLIN);
       rank_owed[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
@@ -163,8 +167,18 @@ module pv_pwr_ref (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_block_q <= {PV_RANKS{1'b0}};
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        gap_age_q[rank] <= 2'd0;
+      end
     end else begin
       gap_block_q <= rank_gap_due & ~in_sr_q;
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (!gap_block_q[rank]) begin
+          gap_age_q[rank] <= 2'd0;
+        end else if (gap_age_q[rank] != SETTLE_CYCLES) begin
+          gap_age_q[rank] <= gap_age_q[rank] + 2'd1;
+        end
+      end
     end
   end
 
@@ -179,12 +193,14 @@ module pv_pwr_ref (
   reg     [PV_RANK_W-1:0] ref_next_q;  // first in line for a forced refresh
   reg     [PV_RANK_W-1:0] turn_rank;
   reg                     pick_valid;
+  reg                     pick_ready;  // forced pick whose gap claim is already old enough
   reg     [    SEQ_W-1:0] pick_kind;
   reg     [PV_RANK_W-1:0] pick_rank;
   integer                 turn;
 
   always @(*) begin
     pick_valid = 1'b0;
+    pick_ready = 1'b0;
     pick_kind  = SEQ_REF;
     pick_rank  = {PV_RANK_W{1'b0}};
     turn_rank  = ref_next_q;
@@ -213,6 +229,7 @@ module pv_pwr_ref (
       turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
       if (rank_forced[turn_rank]) begin
         pick_valid = 1'b1;
+        pick_ready = gap_ready[turn_rank];
         pick_kind  = SEQ_REF;
         pick_rank  = turn_rank;
       end
@@ -220,6 +237,7 @@ module pv_pwr_ref (
     for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
       if (rank_wake[rank]) begin
         pick_valid = 1'b1;
+        pick_ready = 1'b0;
         pick_kind  = SEQ_PDX;
         pick_rank  = rank[PV_RANK_W-1:0];
       end
@@ -251,7 +269,7 @@ module pv_pwr_ref (
         end else if (sr_entry_q && (in_sr_q == {PV_RANKS{1'b1}})) begin
           state_next = ST_SR_HOLD;
         end else if (pick_valid) begin
-          state_next = (pick_kind == SEQ_PDX) ? ST_PDX : ST_SETTLE;
+          state_next = (pick_kind == SEQ_PDX) ? ST_PDX : pick_ready ? ST_CLOSE : ST_SETTLE;
           rank_next  = pick_rank;
         end
       end
@@ -265,9 +283,13 @@ module pv_pwr_ref (
       end
 
       ST_CLOSE: begin
-        if (cur_closed) begin
+        if (cur_closed && (seq_kind_q == SEQ_REF) && issue_ok) begin
+          issue      = 1'b1;
+          issue_op   = PV_OP_REF;
+          state_next = ST_IDLE;
+        end else if (cur_closed) begin
           state_next = (seq_kind_q == SEQ_SRE) ? ST_SRE : (seq_kind_q == SEQ_PDE) ? ST_PDE : ST_REF;
-        end else if (cur_prea_ok && issue_ok) begin
+        end else if (cur_prea_ok && issue_ok && !early_prea_q[rank_q]) begin
           issue      = 1'b1;
           issue_op   = PV_OP_PREA;
           state_next = ST_PRE_WAIT;
@@ -341,9 +363,46 @@ module pv_pwr_ref (
     endcase
   end
 
+  // EARLY PREA
+  // Ranks past the gap limit are claimed together, so a cycle in which the sequencer issues
+  // nothing sends PREA to another of them. Several ranks can fall due within one tREFI, and
+  // their tRP then runs while the sequencer refreshes the first.
+  reg                 early_valid;
+  reg [PV_RANK_W-1:0] early_rank;
+
+  always @(*) begin
+    early_valid = 1'b0;
+    early_rank  = {PV_RANK_W{1'b0}};
+    for (rank = PV_RANKS - 1; rank >= 0; rank = rank - 1) begin
+      if (gap_ready[rank] && !early_prea_q[rank] && !bnk_rank_closed[rank] &&
+          bnk_rank_prea_ok[rank] && !rank_timer_busy[rank] && !in_pd_q[rank] && !in_sr_q[rank] &&
+          !((state_q != ST_IDLE) && (rank_q == rank[PV_RANK_W-1:0]))) begin
+        early_valid = 1'b1;
+        early_rank  = rank[PV_RANK_W-1:0];
+      end
+    end
+  end
+
+  wire early_issue = early_valid && !issue && issue_ok && !sr_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_prea_q <= {PV_RANKS{1'b0}};
+    end else begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (!gap_block_q[rank]) begin
+          early_prea_q[rank] <= 1'b0;
+        end else if (early_issue && (early_rank == rank[PV_RANK_W-1:0])) begin
+          early_prea_q[rank] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // SEQUENCER STATE
   wire entering_settle = ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) ||
       (state_next == ST_PRE_WAIT);
+  wire seq_start = (state_q == ST_IDLE) && ((state_next == ST_SETTLE) || (state_next == ST_CLOSE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,10 +424,13 @@ module pv_pwr_ref (
     end else begin
       state_q           <= state_next;
       rank_q            <= rank_next;
-      pwr_ref_cmd_valid <= issue;
+      pwr_ref_cmd_valid <= issue || early_issue;
       if (issue) begin
         pwr_ref_cmd_rank <= rank_q;
         pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, issue_op};
+      end else if (early_issue) begin
+        pwr_ref_cmd_rank <= early_rank;
+        pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, PV_OP_PREA};
       end
       if (issue && (issue_op == PV_OP_REF)) begin
         ref_next_q <= rank_q + 1'b1;
@@ -381,7 +443,7 @@ module pv_pwr_ref (
       end
 
       // A refreshed rank stays blocked by its own tRFC timer after the REF.
-      if ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) begin
+      if (seq_start) begin
         seq_block_q[pick_rank] <= 1'b1;
         seq_kind_q             <= pick_kind;
       end else if (issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||

@@ -50,7 +50,7 @@ module tb_pwr;
       .pwr_init_done    (1'b1),
       .pwr_sr_want      (sr_want),
       .bnk_rank_closed  (rank_closed),
-      .bnk_rank_prea_ok ({PV_RANKS{1'b1}}),
+      .bnk_rank_prea_ok (rank_prea_ok),
       .bst_rank_quiet   (rank_quiet),
       .que_rank_pend    (rank_pend),
       .pwr_ref_cmd_valid(cmd_valid),
@@ -68,21 +68,28 @@ module tb_pwr;
   // RANK TRAFFIC
   // A busy rank has requests queued, issues a column command every cycle it is not claimed
   // and keeps its burst pending for BURST_CYCLES. Now and then its queue runs empty for
-  // 1 to gap_max cycles, as between a column command and the next insertion.
+  // 1 to gap_max cycles, as between a column command and the next insertion. A row miss
+  // opens a row, and the rank then reads closed only after tRC and takes PREA after tRAS.
   localparam BURST_CYCLES = 2;
-  localparam PRE_CYCLES = 2;
+  localparam PRE_CYCLES = 6;  // tRP of 22 nCK
+  localparam RC_CYCLES = 19;  // tRC of 74 nCK
+  localparam RAS_CYCLES = 13;  // tRAS of 52 nCK
   bit busy[PV_RANKS];
   int gap_max;
+  int miss_pct;
   int gap_left[PV_RANKS];
   int burst_left[PV_RANKS];
   int pre_left[PV_RANKS];
+  int act_left[PV_RANKS];
   bit row_open[PV_RANKS];
+  logic [PV_RANKS-1:0] rank_prea_ok;
 
   always_comb begin
     for (int rank = 0; rank < PV_RANKS; rank++) begin
       rank_pend[rank] = busy[rank] && (gap_left[rank] == 0);
       rank_quiet[rank] = (burst_left[rank] == 0);
-      rank_closed[rank] = !row_open[rank] && (pre_left[rank] == 0);
+      rank_closed[rank] = !row_open[rank] && (pre_left[rank] == 0) && (act_left[rank] == 0);
+      rank_prea_ok[rank] = (act_left[rank] <= RC_CYCLES - RAS_CYCLES);
     end
   end
 
@@ -90,10 +97,12 @@ module tb_pwr;
     for (int rank = 0; rank < PV_RANKS; rank++) begin
       if (burst_left[rank] > 0) burst_left[rank] <= burst_left[rank] - 1;
       if (pre_left[rank] > 0) pre_left[rank] <= pre_left[rank] - 1;
+      if (act_left[rank] > 0) act_left[rank] <= act_left[rank] - 1;
       if (gap_left[rank] > 0) begin
         gap_left[rank] <= gap_left[rank] - 1;
       end else if (rank_pend[rank] && !rank_block[rank] && rst_n) begin
         row_open[rank] <= 1'b1;
+        if (!row_open[rank] || $urandom_range(99, 0) < miss_pct) act_left[rank] <= RC_CYCLES;
         burst_left[rank] <= BURST_CYCLES;
         if ($urandom_range(4, 0) == 0) gap_left[rank] <= $urandom_range(gap_max, 1);
       end
@@ -124,6 +133,8 @@ module tb_pwr;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      if (cmd_valid && cmd_op == PV_OP_PREA && !rank_prea_ok[cmd_rank])
+        error($sformatf("PREA to rank %0d before tRAS", cmd_rank));
       if (cmd_valid && cmd_op == PV_OP_REF) begin
         if (!rank_closed[cmd_rank]) error($sformatf("REF to rank %0d with a row open", cmd_rank));
         if (busy[cmd_rank] && !rank_block[cmd_rank])
@@ -248,6 +259,24 @@ module tb_pwr;
     end
   endtask
 
+  // Every rank is busy with row misses from reset, so all four reach the gap limit together and
+  // their forced refreshes must all land within one tREFI
+  task automatic test_all_busy_gap();
+    longint shortest;
+    longint longest;
+    t_refi = 128;
+    t_rfc = 40;
+    miss_pct = 20;
+    start();
+    foreach (busy[rank]) busy[rank] = 1'b1;
+    run(20000);
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      int count = intervals(rank, 0, cycle, shortest, longest);
+      $display("MEASURE rank %0d: %0d REF intervals from %0.2f to %0.2f x tREFI", rank, count,
+               real'(shortest * PV_PHASES) / t_refi, real'(longest * PV_PHASES) / t_refi);
+    end
+  endtask
+
   // With power-down on, idle ranks pull in every refresh before PDE, whichever of the two
   // idle waits is shorter
   task automatic test_pd_after_pull_in(int wait_cycles);
@@ -288,11 +317,13 @@ module tb_pwr;
     pd_en = 1'b0;
     pd_idle = 64;
     gap_max = 4;
+    miss_pct = 0;
     foreach (busy[rank]) begin
       busy[rank] = 1'b0;
       gap_left[rank] = 0;
       burst_left[rank] = 0;
       pre_left[rank] = 0;
+      act_left[rank] = 0;
       row_open[rank] = 1'b0;
       last_ref[rank] = 0;
     end
@@ -300,6 +331,7 @@ module tb_pwr;
       "busy_postpones": test_busy_postpones();
       "idle_pulls_in": test_idle_pulls_in();
       "owed_after_busy": test_owed_after_busy();
+      "all_busy_gap": test_all_busy_gap();
       "pd_short_wait": test_pd_after_pull_in(8);
       "pd_long_wait": test_pd_after_pull_in(40);
       default: error($sformatf("no test named %s", test_name));
