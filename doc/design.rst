@@ -934,7 +934,8 @@ pv_sch that was picked before it. Both halves of the rule are asserted.
 For a refresh, a power-down or a self-refresh entry, pv_pwr claims the rank
 and waits three cycles. It then issues one PREA unless bnk_rank_closed is
 already high, and issues the REF, PDE or SRE once the rank reads closed. The
-first command therefore follows the claim by five cycles. Every rank is
+first command therefore follows the claim by five cycles, except on the
+forced path below. Every rank is
 claimed from reset until init is done, which covers the MRW and ZQC of the
 init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
 or SRX needs no wait. bnk_rank_closed also waits for tRC,
@@ -957,3 +958,18 @@ refreshed once per 8 x tREFI, and the refreshes it could not postpone are
 dropped. When several ranks are due at once, the forced refreshes rotate from
 the rank after the last one refreshed. Owed and pulled-in refreshes go to the
 lowest idle rank first.
+
+Ranks that fall due together must all be refreshed within one tREFI, so the
+forced path is shortened in three ways:
+
+- A forced rank whose gap claim is already ``PV_CLAIM_CYCLES`` old skips the
+  settle wait.
+- In a cycle in which the sequencer issues nothing, PREA goes to another
+  forced rank with an old enough claim, so the tRP of several ranks runs
+  together.
+- The REF issues from the close state as soon as the rank reads closed.
+
+With these, four busy ranks that fall due in the same cycle stay within
+9 x tREFI at tREFI 128 nCK and tRC 74 (``unit_pwr_all_busy_gap``). The path
+still needs tRAS from the rank's last ACT, then tRP, and the claim, so a tREFI
+shorter than about 100 nCK at the reset timing cannot be met for a busy rank.

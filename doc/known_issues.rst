@@ -61,11 +61,12 @@ survive do not run in CI.
   equivalent. It survives ``unit_rdp_random_traffic``. No proof was run.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
-  pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
-  a REF without PREA the starvation guard (``pwr_rank_block``) goes to rank 0
-  instead of rank 3. The row is therefore not equivalent, but the difference
-  is only which due rank is refreshed first, and the specification leaves
-  that order free. We have no test from the specification that can fail it.
+  pv_pwr_ref against the mutant (``make -C dv/formal/miter row-11``, smtbmc
+  with yices) fails at 8 cycles: with every rank past the gap limit, after a
+  REF to rank 1 the product refreshes rank 2 next and the mutant sends PREA to
+  rank 0. The row is therefore not equivalent, but the difference is only
+  which due rank is refreshed first, and the specification leaves that order
+  free. We have no test from the specification that can fail it.
 - ``mutant_16``: proved equivalent. The default word index of the CE log in
   pv_rdp is used only when no word has a corrected error, and then the log is
   not loaded. ``make -C dv/formal/mutant16`` proves the two error-event
@@ -163,5 +164,10 @@ Weaknesses
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.
+- A rank under continuous traffic is refreshed once per 8 x tREFI by the gap
+  limit, as "Refresh" in the specification describes. Its credit stops at 8
+  postponed refreshes, so the refreshes beyond those are dropped, and over a
+  long busy period the rank gets one REF per 8 x tREFI instead of one per
+  tREFI on average.
 - MRW and ZQC are issued only during init, so their race with traffic (a
   case of the rank claim) cannot be reached and has no test.
