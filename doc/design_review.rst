@@ -256,8 +256,7 @@ Items are numbered on from the plan review.
      - pv_pwr claims a rank at least the pick-to-issue depth before its first
        command, and pv_sch picks nothing for a claimed rank.
      - the claim assertions ``a_claim_held`` and ``a_claimed_rank_idle``
-       in every top-level test, ``top_ref_force_hit_s1`` (fails, no
-       postponement under traffic),
+       in every top-level test, ``top_ref_force_hit_s1``,
        ``top_sr_under_hits_s1``, ``top_race_ref_dense_s1`` and ``_s2``,
        ``top_race_sr_queued_s1`` and ``_s2``
    * - 18

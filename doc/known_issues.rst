@@ -9,18 +9,16 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_ref_force_hit_s1``: under continuous row hits to rank 0 at tREFI 160,
-  every REF interval is 1.0 x tREFI, so refreshes are not postponed as
-  "Refresh" requires for a rank with queued requests. pv_pwr starts a refresh
-  whenever the rank's queue is empty for a single cycle, which happens between
-  row hits, so the refresh debt never builds. The forced refresh itself is
-  reached after idle periods and meets row hits without SLVERR or poison.
-- ``top_cov_ref_credit_s1``: the device model reports a refresh gap past
-  9 x tREFI on an idle rank at tREFI 64 nCK with tRFC 40, while another rank
-  is busy. The test was written to reach the postponement limit of a busy
-  rank, which the controller does not reach (see the test above), and its
-  timing set is far below any real tREFI. Whether the gap is a controller
-  fault at this extreme setting has not been worked out.
+- ``top_cov_ref_credit_s1``: the device model reports refresh gaps of 580 to
+  604 nCK (9.06 to 9.44 x tREFI) on the busy rank at tREFI 64 nCK with tRFC
+  40. The forced refresh starts at 8 x tREFI, as "Refresh" prescribes, and
+  must then wait tRAS from the rank's last ACT, PREA, tRP and the rank claim,
+  which takes longer than a tREFI of 64 nCK at the reset tRAS of 52 and tRP of
+  22. The specification's "a whole tREFI left" does not hold below about
+  100 nCK, so the test asks for a timing set outside what the rule can meet.
+  The same run also reports idle rank 0 unrefreshed 145 cycles after its init
+  ZQC, because pv_pwr counts the gap from the end of init rather than from
+  each rank's ZQC, which matters only at such a short tREFI.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 53.3% and 54.3% channel utilization, with every response
   correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
