@@ -143,12 +143,14 @@ module tb_pwr;
         last_ref[cmd_rank] <= cycle;
       end
       if (cmd_valid && cmd_op == PV_OP_PDE) begin
-        if (busy[cmd_rank] && gap_left[cmd_rank] == 0) error($sformatf("PDE to busy rank %0d", cmd_rank));
+        if (busy[cmd_rank] && gap_left[cmd_rank] == 0)
+          error($sformatf("PDE to busy rank %0d", cmd_rank));
         pde_times[cmd_rank].push_back(cycle);
       end
       for (int rank = 0; rank < PV_RANKS; rank++)
-        if (cycle - last_ref[rank] == gap_limit() + 1)
-          error($sformatf("rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
+      if (cycle - last_ref[rank] == gap_limit() + 1)
+        error($sformatf(
+              "rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
     end
   end
 
@@ -164,14 +166,14 @@ module tb_pwr;
                                    output longint longest);
     int count = 0;
     shortest = 64'h7fff_ffff;
-    longest = 0;
+    longest  = 0;
     for (int i = 1; i < ref_times[rank].size(); i++)
-      if (ref_times[rank][i-1] >= from && ref_times[rank][i] < to) begin
-        longint gap = ref_times[rank][i] - ref_times[rank][i-1];
-        count++;
-        if (gap < shortest) shortest = gap;
-        if (gap > longest) longest = gap;
-      end
+    if (ref_times[rank][i-1] >= from && ref_times[rank][i] < to) begin
+      longint gap = ref_times[rank][i] - ref_times[rank][i-1];
+      count++;
+      if (gap < shortest) shortest = gap;
+      if (gap > longest) longest = gap;
+    end
     return count;
   endfunction
 
@@ -194,8 +196,8 @@ module tb_pwr;
     longint shortest;
     longint longest;
     int count;
-    t_refi = 160;
-    t_rfc = 24;
+    t_refi  = 160;
+    t_rfc   = 24;
     gap_max = PV_REF_IDLE_CYCLES - BURST_CYCLES - 2;
     start();
     busy[0] = 1'b1;
@@ -203,9 +205,10 @@ module tb_pwr;
     from = cycle;
     run(12000);
     count = intervals(0, from, cycle, shortest, longest);
-    $display("MEASURE busy rank: %0d REF intervals, shortest %0.2f and longest %0.2f x tREFI", count,
-             real'(shortest * PV_PHASES) / t_refi, real'(longest * PV_PHASES) / t_refi);
-    if (count < 10) error($sformatf("%0d REF intervals of the busy rank, expected at least 10", count));
+    $display("MEASURE busy rank: %0d REF intervals, shortest %0.2f and longest %0.2f x tREFI",
+             count, real'(shortest * PV_PHASES) / t_refi, real'(longest * PV_PHASES) / t_refi);
+    if (count < 10)
+      error($sformatf("%0d REF intervals of the busy rank, expected at least 10", count));
     if (shortest * PV_PHASES < 8 * t_refi)
       error("a REF of the busy rank came before 8 x tREFI, so it was not postponed");
     for (int rank = 1; rank < PV_RANKS; rank++) begin
@@ -219,27 +222,28 @@ module tb_pwr;
   // Idle ranks take every REF that falls due and pull in 8 more
   task automatic test_idle_pulls_in();
     t_refi = 400;
-    t_rfc = 40;
+    t_rfc  = 40;
     start();
     run(4000);
     for (int rank = 0; rank < PV_RANKS; rank++) begin
       int count = ref_count(rank, 0, cycle);
       int want = ticks(cycle) + PV_REF_PULLIN;
       if (count < want - 1 || count > want + 1)
-        error($sformatf("rank %0d took %0d REFs, expected %0d to %0d", rank, count, want - 1, want + 1));
+        error($sformatf(
+              "rank %0d took %0d REFs, expected %0d to %0d", rank, count, want - 1, want + 1));
     end
   endtask
 
   // A busy rank that goes idle pays what it owes after an idle run, then pulls in
   task automatic test_owed_after_busy();
     longint idle_from;
-    t_refi = 160;
-    t_rfc = 24;
+    t_refi  = 160;
+    t_rfc   = 24;
     gap_max = 4;
     start();
     busy[0] = 1'b1;
     run(4000);
-    busy[0] = 1'b0;
+    busy[0]   = 1'b0;
     idle_from = cycle;
     run(3000);
     // A forced REF may fall in the first cycles, so the check takes the first one that is not
@@ -247,15 +251,18 @@ module tb_pwr;
       if (ref_times[0][i] >= idle_from &&
           (ref_times[0][i] - ref_times[0][i-1]) * PV_PHASES < 8 * t_refi) begin
         if (ref_times[0][i] - idle_from < PV_REF_IDLE_CYCLES)
-          error($sformatf("first REF %0d cycles after the rank went idle, before its idle run",
-                          ref_times[0][i] - idle_from));
+          error($sformatf(
+                "first REF %0d cycles after the rank went idle, before its idle run",
+                ref_times[0][i] - idle_from
+                ));
         break;
       end
     begin
       int count = ref_count(0, idle_from, cycle);
       int want = ticks(cycle) - ticks(idle_from) + PV_REF_POSTPONE + 1 + PV_REF_PULLIN;
       if (count < want - 2 || count > want)
-        error($sformatf("rank 0 took %0d REFs once idle, expected %0d to %0d", count, want - 2, want));
+        error($sformatf("rank 0 took %0d REFs once idle, expected %0d to %0d", count, want - 2, want
+              ));
     end
   endtask
 
@@ -280,9 +287,9 @@ module tb_pwr;
   // With power-down on, idle ranks pull in every refresh before PDE, whichever of the two
   // idle waits is shorter
   task automatic test_pd_after_pull_in(int wait_cycles);
-    t_refi = 400;
-    t_rfc = 40;
-    pd_en = 1'b1;
+    t_refi  = 400;
+    t_rfc   = 40;
+    pd_en   = 1'b1;
     pd_idle = wait_cycles;
     start();
     run(6000);
@@ -293,8 +300,14 @@ module tb_pwr;
         longint first = pde_times[rank][0];
         int count = ref_count(rank, 0, first);
         if (count < ticks(first) + PV_REF_PULLIN - 1)
-          error($sformatf("rank %0d entered power-down after %0d REFs, expected %0d", rank, count,
-                          ticks(first) + PV_REF_PULLIN));
+          error($sformatf(
+                "rank %0d entered power-down after %0d REFs, expected %0d",
+                rank,
+                count,
+                ticks(
+                    first
+                ) + PV_REF_PULLIN
+                ));
       end
     end
   endtask
