@@ -390,7 +390,7 @@ pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_add
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
-pv_pwr    3,113    384         1,057       0           31          ``reg_cfg`` (tREFI) to the sequencer
+pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
 pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
@@ -427,7 +427,9 @@ unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    r
 pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 
-The run time was taken on a machine shared with simulation builds. The other
+The pv_pwr layout predates the early PREA and the idle run of the refresh
+sequencer, which took the mapped unit from 3,113 to 3,485 cells. The run time
+was taken on a machine shared with simulation builds. The other
 units have no layout figure yet. pv_reg reached detailed routing and was
 stopped there when the machine ran out of memory, and pv_bst was stopped in
 global placement to free the machine. pv_phy, pv_act, pv_msk, pv_wdp,
