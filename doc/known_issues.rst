@@ -20,9 +20,9 @@ Failing tests
   ZQC, because pv_pwr counts the gap from the end of init rather than from
   each rank's ZQC, which matters only at such a short tREFI.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
-  four ranks reach 53.3% and 54.3% channel utilization, with every response
-  correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. The same
+  four ranks reach 51.9% and 54.4% channel utilization, with every response
+  correct, but the bundle stage drops 224 of 7,175 and 197 of 7,109 column
+  picks (3.1% and 2.8%) against the 1% limit of their list lines. The same
   limit holds in ``unit_sch_timing_random``, where no column pick is dropped,
   so the rule that the pick misses at the top level is one the unit bench does
   not exercise. It has not been found.
