@@ -390,7 +390,7 @@ pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_add
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
-pv_pwr    3,113    384         1,057       0           31          ``reg_cfg`` (tREFI) to the sequencer
+pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
 pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
@@ -427,7 +427,9 @@ unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    r
 pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 
-The run time was taken on a machine shared with simulation builds. The other
+The pv_pwr layout predates the early PREA and the idle run of the refresh
+sequencer, which took the mapped unit from 3,113 to 3,485 cells. The run time
+was taken on a machine shared with simulation builds. The other
 units have no layout figure yet. pv_reg reached detailed routing and was
 stopped there when the machine ran out of memory, and pv_bst was stopped in
 global placement to free the machine. pv_phy, pv_act, pv_msk, pv_wdp,
@@ -950,9 +952,42 @@ pv_sch that was picked before it. Both halves of the rule are asserted.
 For a refresh, a power-down or a self-refresh entry, pv_pwr claims the rank
 and waits three cycles. It then issues one PREA unless bnk_rank_closed is
 already high, and issues the REF, PDE or SRE once the rank reads closed. The
-first command therefore follows the claim by five cycles. Every rank is
+first command therefore follows the claim by five cycles, except on the
+forced path below. Every rank is
 claimed from reset until init is done, which covers the MRW and ZQC of the
 init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
 or SRX needs no wait. bnk_rank_closed also waits for tRC,
 so a rank whose banks were all closed by pv_sch a moment earlier still gets
 its PREA, which closes nothing and costs one command cycle.
+
+Each rank keeps a refresh credit and a gap timer. The credit rises at every
+tREFI tick and falls at every REF, from 8 refreshes pulled in to 8 postponed
+beyond the one due. A rank takes an owed or pulled-in REF only after
+``PV_REF_IDLE_CYCLES`` (16) cycles in a row with no queued request, no burst
+pending and no claim, or after ``PWR.PD_IDLE`` cycles when power-down is on
+and that is shorter, so pull-ins still come before PDE. One idle cycle is not
+enough, because under row hits the queue of a busy rank empties for a cycle
+between a column command and the next insertion.
+
+The credit never forces a REF. The gap timer restarts at every REF and SRX,
+and at 8 x tREFI it claims the rank for a forced refresh, which goes ahead of
+every other sequence but a PDX. A rank under continuous traffic is therefore
+refreshed once per 8 x tREFI, and the refreshes it could not postpone are
+dropped. When several ranks are due at once, the forced refreshes rotate from
+the rank after the last one refreshed. Owed and pulled-in refreshes go to the
+lowest idle rank first.
+
+Ranks that fall due together must all be refreshed within one tREFI, so the
+forced path is shortened in three ways:
+
+- A forced rank whose gap claim is already ``PV_CLAIM_CYCLES`` old skips the
+  settle wait.
+- In a cycle in which the sequencer issues nothing, PREA goes to another
+  forced rank with an old enough claim, so the tRP of several ranks runs
+  together.
+- The REF issues from the close state as soon as the rank reads closed.
+
+With these, four busy ranks that fall due in the same cycle stay within
+9 x tREFI at tREFI 128 nCK and tRC 74 (``unit_pwr_all_busy_gap``). The path
+still needs tRAS from the rank's last ACT, then tRP, and the claim, so a tREFI
+shorter than about 100 nCK at the reset timing cannot be met for a busy rank.

@@ -9,22 +9,20 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_ref_force_hit_s1``: under continuous row hits to rank 0 at tREFI 160,
-  every REF interval is 1.0 x tREFI, so refreshes are not postponed as
-  "Refresh" requires for a rank with queued requests. pv_pwr starts a refresh
-  whenever the rank's queue is empty for a single cycle, which happens between
-  row hits, so the refresh debt never builds. The forced refresh itself is
-  reached after idle periods and meets row hits without SLVERR or poison.
-- ``top_cov_ref_credit_s1``: the device model reports a refresh gap past
-  9 x tREFI on an idle rank at tREFI 64 nCK with tRFC 40, while another rank
-  is busy. The test was written to reach the postponement limit of a busy
-  rank, which the controller does not reach (see the test above), and its
-  timing set is far below any real tREFI. Whether the gap is a controller
-  fault at this extreme setting has not been worked out.
+- ``top_cov_ref_credit_s1``: the device model reports refresh gaps of 580 to
+  604 nCK (9.06 to 9.44 x tREFI) on the busy rank at tREFI 64 nCK with tRFC
+  40. The forced refresh starts at 8 x tREFI, as "Refresh" prescribes, and
+  must then wait tRAS from the rank's last ACT, PREA, tRP and the rank claim,
+  which takes longer than a tREFI of 64 nCK at the reset tRAS of 52 and tRP of
+  22. The specification's "a whole tREFI left" does not hold below about
+  100 nCK, so the test asks for a timing set outside what the rule can meet.
+  The same run also reports idle rank 0 unrefreshed 145 cycles after its init
+  ZQC, because pv_pwr counts the gap from the end of init rather than from
+  each rank's ZQC, which matters only at such a short tREFI.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
-  four ranks reach 53.3% and 54.3% channel utilization, with every response
-  correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. The same
+  four ranks reach 51.9% and 54.4% channel utilization, with every response
+  correct, but the bundle stage drops 224 of 7,175 and 197 of 7,109 column
+  picks (3.1% and 2.8%) against the 1% limit of their list lines. The same
   limit holds in ``unit_sch_timing_random``, where no column pick is dropped,
   so the rule that the pick misses at the top level is one the unit bench does
   not exercise. It has not been found.
@@ -62,11 +60,12 @@ survive do not run in CI.
   comparing every output fails at once, as expected for this row.
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
-  pv_pwr_ref against the mutant (smtbmc with yices) fails at 14 cycles: after
-  a REF without PREA the starvation guard (``pwr_rank_block``) goes to rank 0
-  instead of rank 3. The row is therefore not equivalent, but the difference
-  is only which due rank is refreshed first, and the specification leaves
-  that order free. We have no test from the specification that can fail it.
+  pv_pwr_ref against the mutant (``make -C dv/formal/miter row-11``, smtbmc
+  with yices) fails at 8 cycles: with every rank past the gap limit, after a
+  REF to rank 1 the product refreshes rank 2 next and the mutant sends PREA to
+  rank 0. The row is therefore not equivalent, but the difference is only
+  which due rank is refreshed first, and the specification leaves that order
+  free. We have no test from the specification that can fail it.
 - ``mutant_16``: proved equivalent. The default word index of the CE log in
   pv_rdp is used only when no word has a corrected error, and then the log is
   not loaded. ``make -C dv/formal/mutant16`` proves the two error-event
@@ -180,5 +179,10 @@ Weaknesses
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.
+- A rank under continuous traffic is refreshed once per 8 x tREFI by the gap
+  limit, as "Refresh" in the specification describes. Its credit stops at 8
+  postponed refreshes, so the refreshes beyond those are dropped, and over a
+  long busy period the rank gets one REF per 8 x tREFI instead of one per
+  tREFI on average.
 - MRW and ZQC are issued only during init, so their race with traffic (a
   case of the rank claim) cannot be reached and has no test.
