@@ -969,11 +969,11 @@ and that is shorter, so pull-ins still come before PDE. One idle cycle is not
 enough, because under row hits the queue of a busy rank empties for a cycle
 between a column command and the next insertion.
 
-The credit never forces a REF. The gap timer restarts at every REF and SRX,
-and at 8 x tREFI it claims the rank for a forced refresh, which goes ahead of
-every other sequence but a PDX. A rank under continuous traffic is therefore
-refreshed once per 8 x tREFI, and the refreshes it could not postpone are
-dropped. When several ranks are due at once, the forced refreshes rotate from
+The gap timer restarts at every REF and SRX, and at 8 x tREFI it claims the
+rank for a forced refresh, which goes ahead of every other sequence but a PDX.
+A ninth owed refresh is forced the same way, so a rank under continuous
+traffic postpones eight refreshes once and then takes one REF every tREFI.
+When several ranks are due at once, the forced refreshes rotate from
 the rank after the last one refreshed. Owed and pulled-in refreshes go to the
 lowest idle rank first.
 

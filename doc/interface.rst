@@ -690,10 +690,12 @@ to 8, and a rank without queued requests takes the refreshes it owes and pulls
 in up to 8 more. A rank never owes more than 8 refreshes, so when a ninth
 falls due the rank is refreshed ahead of its requests, as for the forced
 refresh below. Continuous traffic to a rank therefore reaches the forced
-refresh and then takes about one REF every tREFI. Independently of that credit, once 8 x tREFI have
-passed since a rank's last REF or SRX, the controller blocks the rank,
-precharges it and refreshes it ahead of every request. It has a whole tREFI
-left for that.
+refresh and then takes about one REF every tREFI. Independently of that
+credit, once 8 x tREFI have passed since a rank's last REF or SRX, the
+controller blocks the rank, precharges it and refreshes it ahead of every
+request. It has a whole tREFI left for that, provided tREFI is at least
+128 nCK and at least tRAS + tRP + 64 nCK. Device values are several
+thousand nCK.
 
 The invariant the device model checks, per rank and from the rank's init ZQC
 on: the time from the last REF or SRX to the next REF or SRE never exceeds

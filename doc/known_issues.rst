@@ -179,10 +179,5 @@ Weaknesses
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.
-- A rank under continuous traffic is refreshed once per 8 x tREFI by the gap
-  limit, as "Refresh" in the specification describes. Its credit stops at 8
-  postponed refreshes, so the refreshes beyond those are dropped, and over a
-  long busy period the rank gets one REF per 8 x tREFI instead of one per
-  tREFI on average.
 - MRW and ZQC are issued only during init, so their race with traffic (a
   case of the rank claim) cannot be reached and has no test.

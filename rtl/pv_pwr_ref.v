@@ -118,7 +118,7 @@ module pv_pwr_ref (
   reg        [  SINCE_W-1:0] since_q                                                [0:PV_RANKS-1];
   reg        [  TIMER_W-1:0] timer_q                                                [0:PV_RANKS-1];
   reg        [ PV_RANKS-1:0] seq_block_q;
-  reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX
+  reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX, or a ninth REF owed
   reg        [ PV_RANKS-1:0] gap_block_q;
   reg        [          1:0] gap_age_q                                              [0:PV_RANKS-1];
   reg        [ PV_RANKS-1:0] gap_ready;
@@ -140,7 +140,7 @@ module pv_pwr_ref (
     end
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       rank_timer_busy[rank] = (timer_q[rank] != {TIMER_W{1'b0}});
-      rank_gap_due[rank] = ref_on && (since_q[rank] >= t_force);
+      rank_gap_due[rank] = ref_on && ((since_q[rank] >= t_force) || (debt_q[rank] > DEBT_POSTPONE));
       rank_idle[rank] = !que_rank_pend[rank] && (idle_q[rank] >= ref_idle_min);
       rank_forced[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
           rank_gap_due[rank];
@@ -506,8 +506,8 @@ module pv_pwr_ref (
   // PER-RANK TIMERS AND CREDIT
   // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
   // the credit is cleared on SRX.
-  // The credit stops at 8 postponed refreshes and never forces a REF by itself.
-  // A rank that stays busy is refreshed by the gap limit alone, once per 8 x tREFI.
+  // The credit counts up to a ninth owed refresh, which is forced like a gap past the limit, so a
+  // rank that stays busy is refreshed once per tREFI after its first eight are postponed.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin

@@ -189,32 +189,41 @@ module tb_pwr;
   // TESTS
 
   // Rank 0 carries row hits whose queue runs empty for up to 12 cycles at a time, so none of its
-  // idle runs reaches PV_REF_IDLE_CYCLES. Every REF of rank 0 must then come from the gap limit,
-  // and the idle ranks still take one REF per tREFI.
+  // idle runs reaches PV_REF_IDLE_CYCLES. It must postpone eight refreshes once and then owe no
+  // more than eight, and the idle ranks still take one REF per tREFI.
   task automatic test_busy_postpones();
     longint from;
     longint shortest;
     longint longest;
     int count;
+    int want;
     t_refi  = 160;
     t_rfc   = 24;
     gap_max = PV_REF_IDLE_CYCLES - BURST_CYCLES - 2;
     start();
     busy[0] = 1'b1;
-    run(2000);
     from = cycle;
-    run(12000);
+    run(14000);
     count = intervals(0, from, cycle, shortest, longest);
+
+    // The postponed refreshes show as the wait from the start of traffic to the first REF
+    foreach (ref_times[0][i])
+    if (ref_times[0][i] >= from) begin
+      if (ref_times[0][i] - from > longest) longest = ref_times[0][i] - from;
+      break;
+    end
     $display("MEASURE busy rank: %0d REF intervals, shortest %0.2f and longest %0.2f x tREFI",
              count, real'(shortest * PV_PHASES) / t_refi, real'(longest * PV_PHASES) / t_refi);
-    if (count < 10)
-      error($sformatf("%0d REF intervals of the busy rank, expected at least 10", count));
-    if (shortest * PV_PHASES < 8 * t_refi)
-      error("a REF of the busy rank came before 8 x tREFI, so it was not postponed");
+    if (longest * PV_PHASES < 8 * t_refi)
+      error("no REF interval of the busy rank reached 8 x tREFI, so nothing was postponed");
+    want  = ticks(cycle) - ticks(from);
+    count = ref_count(0, from, cycle);
+    if (count < want - PV_REF_POSTPONE - 2)
+      error($sformatf("busy rank took %0d REFs in %0d tREFI, so it owes more than %0d", count,
+                      want, PV_REF_POSTPONE));
     for (int rank = 1; rank < PV_RANKS; rank++) begin
-      int want = ticks(cycle) - ticks(from);
       count = ref_count(rank, from, cycle);
-      if (count < want - 1 || count > want + 1)
+      if (count < want - 1 || count > want + PV_REF_PULLIN + 1)
         error($sformatf("idle rank %0d took %0d REFs in %0d tREFI", rank, count, want));
     end
   endtask
