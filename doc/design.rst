@@ -168,32 +168,47 @@ T+3    word assembly of each burst, read buffer write, and a bypass of the whole
 T+4    RVALID
 =====  ============================================================================
 
-This meets the target of 4 cycles for every burst, also when several end in one
+This meets the target of 4 cycles for every burst, also when two end in one
 DFI cycle. The bypass is taken when the completing slot holds the line the port
 sends next. Otherwise the port reads the slot back later through its own read
 request.
 
-A burst takes at least one device clock, so up to four bursts can end in one
-DFI cycle. We handle all of them in the same cycle:
+pv_sch issues at most one column command a cycle and a burst holds the bus for
+at least one device clock, so at most two bursts end in one DFI cycle, and at
+most w + 1 in any w consecutive cycles. The return path is sized for exactly
+that:
 
-- pv_phy keeps the descriptors of the bursts in flight in four FIFOs filled in
-  turn, so the four oldest bursts sit at the FIFO heads. Every burst is handed
+- pv_phy keeps the descriptors of the bursts in flight in two FIFOs filled in
+  turn, so the two oldest bursts sit at the FIFO heads. Every burst is handed
   over in the cycle after its last beat, and the beats stay in their lanes.
+  After a PHY read error the remaining bursts are flushed one a cycle.
 - pv_rdp decodes each captured DFI cycle once, with eight decoders, and keeps
-  the previous cycle. A burst spans at most two cycles, so each burst picks its
-  words from these sixteen lanes by its start lane and mask.
-- Each burst that carries every word of its slot goes to the ports on its own
-  completion channel. Bursts for different ports that end together therefore
-  all reach RVALID by T+4.
+  the previous cycle. A burst spans at most two cycles, so the first burst of a
+  cycle picks its words from these sixteen lanes by its start lane and mask.
+  The second starts after the first one's last beat and needs only the eight
+  lanes of the current cycle.
+- The read buffer has one write port per word lane, and bursts that end
+  together can share a lane. The buffer write, the slot state, the ECC events,
+  the fill and the scrub request therefore take one burst a cycle, and a
+  second burst waits one cycle in a hold register. The w + 1 bound keeps that
+  register free whenever a second burst arrives, and nothing on the return
+  path stalls.
+- A burst that carries every word of its slot goes to the ports in T+3 on one
+  of two completion channels. The write channel carries the burst that takes
+  the write port, and its line is the write-stage register. The hold channel
+  carries the burst that enters the hold register, and its line is that
+  register. Line data is therefore held in flops only in the decoded window,
+  the write stage, the hold register and the copy FIFO.
 
-The read buffer has one write port per word lane, and bursts that end together
-can share a lane. The buffer write, the slot state, the ECC events, the fill
-and the scrub request therefore take one burst a cycle, and the later bursts of
-a cycle wait in a return queue of four entries. pv_sch issues at most one
-column command a cycle, so no more than two bursts wait, and nothing on the
-return path stalls. A slot whose burst is still queued is not handed out
-again. The port keeps a bypassed line's release until the slot is done, which
-keeps the rule that a slot is released only once its buffer write is complete.
+A slot whose burst still waits in the hold register is not handed out again.
+The port keeps a bypassed line's release until the slot is done, which keeps
+the rule that a slot is released only once its buffer write is complete.
+
+Each port's references to slots are kept in a table of 32 entries, one per
+slot the port holds, with the number of the port's responses that wait on it.
+The port's slot cap guarantees a free entry for every insertion. A per-slot
+bit for each port marks the slots in use, and the lowest free slot is picked
+from them by a binary tree.
 
 Command issue
 -------------
@@ -323,6 +338,7 @@ predictor            512 x 8 bits         flops, a zero mask is empty
 predictor history    16 lines             flops, line CAM
 response tables      64 tags per port     flops in pv_port, linked per ID
 copy FIFO            4 lines              flops in pv_rdp
+return hold          1 line               flops in pv_rdp, a second burst of a cycle
 RMW fill FIFO        4 lines              flops in pv_wdp
 ===================  ===================  ==================================================
 
@@ -383,8 +399,8 @@ pv_port   58,788   7,802       620         0           36          ``rdp_cpl_slo
 pv_msk    40,752   5,588       441         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
 pv_que    84,066   10,515      269         0           37          ``wdp_word_part`` to ``que_rq_alloc``
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
-pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
-                                                                   ``rdp_fill_data``
+pv_rdp    82,511   13,162      541         0           -2          ``port_lrd_valid`` through the line-read
+                                                                   grant to the delivered-mask register
 pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
@@ -409,6 +425,15 @@ bundle one after another, and at 41,603 cells and 757 ps with the parallel
 update before the ACT mask lookup and the column compare were shared across
 the banks. Sharing changed no function, which Yosys equivalence checking
 proved.
+
+pv_rdp was 206,614 cells while it took four read bursts a cycle. Sized for
+two, with the line data held only in the decoded window, the write stage, the
+hold register and the copy FIFO, it maps to 91,597 cells and then, with one-hot
+slot lookups, per-port slot tables and no reset on slot bookkeeping, to
+82,511. That is still above its budget of 80,000. Its hold figure at FF is
+-2 ps before placement, on the write-stage flops that drive the data pins of
+the read-buffer macros directly, and is left to hold repair after clock tree
+synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 Layout
 ------
@@ -612,19 +637,23 @@ Line delivery, pv_rdp and the ports
 rdp_slot_done              128       slot holds every word of its delivered mask. Set on the
                                      edge that writes the last word, cleared on the edge that
                                      allocates the slot.
-rdp_cpl_valid              4         per channel, pulse: a slot completed with one DRAM burst
+rdp_cpl_valid              2         per channel, pulse: a slot completed with one DRAM burst
                                      that carried all of its words, in T+3 of that burst, or
                                      (channel 0 only) with one copy, in the cycle of its write
-rdp_cpl_slot, _data        4x7,      per channel, the slot and its whole line
-                           4x512
-rdp_cpl_err                4x8       per word: uncorrectable, poisoned or lost to a PHY error
-rdp_cpl_mask               4x8       the slot's delivered mask
+rdp_cpl_slot, _data        2x7,      per channel, the slot and its line. Words outside the
+                           2x512     delivered mask are undefined.
+rdp_cpl_err                2x8       per word: uncorrectable, poisoned or lost to a PHY error
+rdp_cpl_mask               2x8       the slot's delivered mask
 port_lrd_valid/_slot       1, 7      a port asks to read a done slot
 rdp_lrd_ready              1         combinational grant, one port a cycle
 rdp_lrd_valid              1         data of the granted read, exactly one cycle after the grant
 rdp_lrd_data/_err/_mask              shared by the four ports, as for rdp_cpl
 port_rel_valid/_slot       1, 7      the port drops one reference to a slot
 =========================  ========  =========================================================
+
+Channel 0 is the write channel and channel 1 the hold channel of the return
+pipeline. pv_port has four completion inputs, and pv_top ties the two that
+pv_rdp does not drive to zero.
 
 A port takes a line either from a rdp_cpl channel, when the completing slot is
 the one its next line waits on, or through port_lrd. It releases its reference
@@ -651,9 +680,12 @@ word of que_rins_dram that the burst does not carry leaves the delivered mask.
 These are predicted words that the scheduler dropped because their sectors were
 not open, so the slot completes without them, and rdp_cpl_mask and
 rdp_lrd_mask show only the delivered words. A demand word is never dropped.
-The port clears RUSER and zeroes the data outside the delivered mask and
-raises SLVERR only for demand words, so both stay right. A slot with
-que_rins_dram zero completes as before.
+A slot with que_rins_dram zero completes as before.
+
+rdp_cpl_err and rdp_lrd_err mark every bad word of the slot, whichever read
+demanded it, because coalesced reads share the slot and only the port knows
+each response's own demand mask. The port forms RUSER and RRESP from them as
+the interface specification gives under Responses.
 
 Write buffer, pv_que and pv_wdp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -789,12 +821,14 @@ wdp_wb_valid/_beats        1, 576    encoded beats of one WR, beat k in slice k,
                                      after its sch_col. The valid is a flop and the beats are
                                      the RAM output through the encoder, so pv_phy registers
                                      them. pv_phy pairs them with WR commands in order.
-phy_rd_valid               4         read bursts, in command order from bit 0, each the cycle
-                                     after its last beat was on dfi_rddata
-phy_rd_kind, _dest, _mask  4x.       per burst, as on sch_col, with phy_rd_line
-phy_rd_start               4x4       per burst, lane of its first beat: 0 to 7 in the DFI
-                                     cycle before the one captured, 8 to 15 in that cycle
-phy_rd_err                 4         per burst: beats missing or out of place, or flushed after
+phy_rd_valid               2         read bursts, in command order from bit 0, each the cycle
+                                     after its last beat was on dfi_rddata, or one a cycle
+                                     while flushing
+phy_rd_kind, _dest, _mask  2x.       per burst, as on sch_col, with phy_rd_line
+phy_rd_start               2x4       per burst, lane of its first beat: 0 to 7 in the DFI
+                                     cycle before the one captured, 8 to 15 in that cycle.
+                                     The second burst always starts at 9 or later.
+phy_rd_err                 2         per burst: beats missing or out of place, or flushed after
                                      an error
 phy_rd_lanes               576       the lanes of the DFI cycle captured, every cycle
 phy_err_event              1         pulse: a missing or unexpected beat was seen

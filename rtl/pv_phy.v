@@ -48,7 +48,7 @@ module pv_phy (
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
 
-  localparam RET_BURSTS = 4;  // read bursts handed to pv_rdp in one cycle
+  localparam RET_BURSTS = 2;  // read bursts handed to pv_rdp in one cycle
   localparam RET_POS_W = 4;
 
   input wire clk;

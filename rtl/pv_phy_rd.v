@@ -30,14 +30,14 @@ module pv_phy_rd (
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
 
-  localparam RET_BURSTS = 4;  // bursts that can end in one DFI cycle, one a device clock
+  localparam RET_BURSTS = 2;  // bursts handed over in one cycle
   localparam RET_POS_W = 4;  // beat position in the previous and the current DFI cycle
   localparam SPAN = 64;  // future cycles of read enables, covers RDLAT up to 255 nCK
   localparam INFLIGHT = 64;  // read bursts between command and delivery
   localparam INFLIGHT_W = 6;
   localparam BANK_DEPTH = INFLIGHT / RET_BURSTS;
-  localparam BANK_PTR_W = 4;
-  localparam BANK_SEL_W = 2;
+  localparam BANK_PTR_W = 5;
+  localparam BANK_SEL_W = 1;
   localparam STAMP_W = 8;
   localparam COUNT_W = 4;
   localparam LANE_SEL_W = 3;
@@ -156,8 +156,8 @@ module pv_phy_rd (
   end
 
   // BURSTS IN FLIGHT
-  // Descriptors go round-robin into four banks, so the four oldest bursts sit at
-  // the bank heads and up to four can be delivered in one cycle.
+  // Descriptors go round-robin into two banks, so the two oldest bursts sit at
+  // the bank heads and both can be delivered in one cycle.
   reg [BANK_SEL_W-1:0] desc_wr_bank_q;
   reg [BANK_SEL_W-1:0] desc_rd_bank_q;
   wire [RET_BURSTS-1:0] bank_valid;
@@ -171,7 +171,7 @@ module pv_phy_rd (
     phy_rcmd_kind, phy_rcmd_dest, phy_rcmd_mask, phy_rcmd_line, rcmd_lane, rcmd_first, rcmd_last
   };
 
-  // Each bank holds a quarter of the bursts in flight, and the round-robin
+  // Each bank holds half of the bursts in flight, and the round-robin
   // fill keeps them within one entry of each other.
   /* verilator lint_off PINCONNECTEMPTY */
   generate
@@ -202,7 +202,8 @@ module pv_phy_rd (
 
     desc_count = {(INFLIGHT_W + 1) {1'b0}};
     for (idx = 0; idx < RET_BURSTS; idx = idx + 1) begin
-      desc_count = desc_count + {2'd0, bank_count[idx*(BANK_PTR_W+1)+:BANK_PTR_W+1]};
+      desc_count = desc_count + {{(INFLIGHT_W - BANK_PTR_W) {1'b0}},
+                                 bank_count[idx*(BANK_PTR_W+1)+:BANK_PTR_W+1]};
     end
   end
 
@@ -228,8 +229,11 @@ module pv_phy_rd (
   wire flushing = phy_rd_pause | beat_error;
 
   // DELIVERY PICK
-  // Bursts end in command order, so the due heads form a prefix. Every burst is
-  // delivered in the cycle after its last beat, and a flush takes every head.
+  // Bursts end in command order, so the due heads form a prefix. A burst is
+  // delivered in the cycle after its last beat. Three bursts can end in one cycle
+  // only when tRTRS is below 2 or tCCD_S or tCCD_L below 3, and then the third waits one cycle
+  // at the head and is assembled from the previous cycle's lanes. A flush takes one
+  // head a cycle.
   reg [RET_BURSTS-1:0] head_pop;
   reg [RET_BURSTS-1:0] head_now;  // first beat in the current cycle
   reg [RET_BURSTS*LANE_SEL_W-1:0] head_lane;
@@ -246,8 +250,8 @@ module pv_phy_rd (
       head_first = head_desc[head*DESC_W+STAMP_W+:2];
       head_lane[head*LANE_SEL_W+:LANE_SEL_W] = head_desc[head*DESC_W+STAMP_W+2+:LANE_SEL_W];
       head_now[head] = (head_first == rd_cycle_q[1:0]);
-      pop_chain = pop_chain && head_valid[head] &&
-          (flushing || head_wait[STAMP_W-1] || (head_wait == {STAMP_W{1'b0}}));
+      pop_chain = pop_chain && head_valid[head] && (flushing ? (head == 0) :
+          (head_wait[STAMP_W-1] || (head_wait == {STAMP_W{1'b0}})));
       head_pop[head] = pop_chain;
       pop_count = pop_count + {{BANK_SEL_W{1'b0}}, pop_chain};
     end
@@ -295,8 +299,9 @@ module pv_phy_rd (
           {phy_rd_kind[head*PV_KIND_W+:PV_KIND_W], phy_rd_dest[head*PV_DEST_W+:PV_DEST_W],
            phy_rd_mask[head*PV_MASK_W+:PV_MASK_W], phy_rd_line[head*PV_LINE_W+:PV_LINE_W]} <=
               head_desc[head*DESC_W+STAMP_W+2+LANE_SEL_W+:DESC_W-STAMP_W-2-LANE_SEL_W];
-          phy_rd_start[head*RET_POS_W+:RET_POS_W] <=
-              {head_now[head], head_lane[head*LANE_SEL_W+:LANE_SEL_W]};
+          phy_rd_start[head*RET_POS_W+:RET_POS_W] <= {
+            head_now[head], head_lane[head*LANE_SEL_W+:LANE_SEL_W]
+          };
         end
       end
     end

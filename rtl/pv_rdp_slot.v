@@ -8,7 +8,8 @@ module pv_rdp_slot (
     que_rins_new,
     port_rel_valid,
     port_rel_slot,
-    slot_hold,
+    slot_hold_valid,
+    slot_hold_slot,
     rdp_free_valid,
     rdp_free_slot,
     rdp_port_room
@@ -17,7 +18,10 @@ module pv_rdp_slot (
   `include "pv_cfg.vh"
 
   localparam REF_W = PV_TAG_W + 1;  // one port can hold every one of its tags on one slot
-  localparam HELD_W = PV_SLOT_W + 1;
+  localparam ENTRIES = PV_PORT_SLOT_CAP;  // slots one port can hold
+  localparam ENTRY_W = 5;
+  localparam HELD_W = ENTRY_W + 1;
+  localparam HOLD_DEPTH = 2;  // bursts waiting for the write port
 
   input wire clk;
   input wire rst_n;
@@ -27,96 +31,192 @@ module pv_rdp_slot (
   input wire que_rins_new;
   input wire [PV_PORTS-1:0] port_rel_valid;
   input wire [PV_PORTS*PV_SLOT_W-1:0] port_rel_slot;
-  input wire [PV_SLOTS-1:0] slot_hold;  // a burst for the slot waits for the write port
+  input wire [HOLD_DEPTH-1:0] slot_hold_valid;  // a burst for the slot waits for the write port
+  input wire [HOLD_DEPTH*PV_SLOT_W-1:0] slot_hold_slot;
   output wire rdp_free_valid;
   output wire [PV_SLOT_W-1:0] rdp_free_slot;
   output wire [PV_PORTS-1:0] rdp_port_room;
 
-  integer slot_idx;
-  integer port_idx;
-  integer ref_idx;
+  genvar port;
+  genvar node;
 
-  reg [PV_SLOTS*PV_PORTS*REF_W-1:0] slot_ref_q;  // references per slot and port
-  reg [PV_PORTS*HELD_W-1:0] port_held_q;  // slots with a reference of the port
-  reg [PV_PORTS-1:0] port_room_q;
-  reg free_valid_q;
-  reg [PV_SLOT_W-1:0] free_slot_q;
+  // SLOTS HELD BY EACH PORT
+  // Every port keeps its held slots in a table of PV_PORT_SLOT_CAP entries, each with the
+  // slot and the port's count of references to it. The port's room guarantees a free
+  // entry for every insertion, so the table never overflows.
+  reg [PV_SLOTS*PV_PORTS-1:0] slot_port_q;  // slot has a reference of the port, {slot, port}
+  wire [PV_PORTS-1:0] port_gain;
+  wire [PV_PORTS-1:0] port_lose;
 
-  // REFERENCE EVENTS
-  reg [PV_PORTS-1:0] port_ins;
-  reg [PV_PORTS-1:0] port_same;  // insertion and release hit one slot
-  reg [REF_W-1:0] ins_ref;
-  reg [REF_W-1:0] rel_ref;
-  reg [PV_PORTS-1:0] port_gain;
-  reg [PV_PORTS-1:0] port_lose;
-  reg [PV_SLOT_W-1:0] rel_slot;
+  generate
+    for (port = 0; port < PV_PORTS; port = port + 1) begin : g_port
+      localparam [PV_PORT_W-1:0] PORT_ID = port;
 
-  always @(*) begin
-    for (port_idx = 0; port_idx < PV_PORTS; port_idx = port_idx + 1) begin
-      rel_slot = port_rel_slot[port_idx*PV_SLOT_W+:PV_SLOT_W];
-      port_ins[port_idx] = que_rins_valid & (que_rins_port == port_idx[PV_PORT_W-1:0]);
-      port_same[port_idx] = port_ins[port_idx] & port_rel_valid[port_idx] &
-          (rel_slot == que_rins_slot);
-      ins_ref = slot_ref_q[({que_rins_slot, port_idx[PV_PORT_W-1:0]})*REF_W+:REF_W];
-      rel_ref = slot_ref_q[({rel_slot, port_idx[PV_PORT_W-1:0]})*REF_W+:REF_W];
-      port_gain[port_idx] = port_ins[port_idx] & ~port_same[port_idx] & (ins_ref == {REF_W{1'b0}});
-      port_lose[port_idx] = port_rel_valid[port_idx] & ~port_same[port_idx] &
-          (rel_ref == {{(REF_W - 1) {1'b0}}, 1'b1});
-    end
-  end
+      reg [ENTRIES-1:0] ent_valid_q;
+      reg [ENTRIES*PV_SLOT_W-1:0] ent_slot_q;
+      reg [ENTRIES*REF_W-1:0] ent_count_q;
+      reg [HELD_W-1:0] held_q;
+      reg room_q;
 
-  // REFERENCE COUNTS
-  reg [PV_SLOTS*PV_PORTS-1:0] ref_inc;
-  reg [PV_SLOTS*PV_PORTS-1:0] ref_dec;
+      // REFERENCE EVENTS
+      wire [PV_SLOT_W-1:0] rel_slot = port_rel_slot[port*PV_SLOT_W+:PV_SLOT_W];
+      wire ins = que_rins_valid & (que_rins_port == PORT_ID);
+      wire rel = port_rel_valid[port];
+      wire same = ins & rel & (rel_slot == que_rins_slot);  // no change to the count
+      reg [ENTRIES-1:0] ins_match;
+      reg [ENTRIES-1:0] rel_match;
+      reg [REF_W-1:0] ins_count;
+      reg [REF_W-1:0] rel_count;
+      integer entry;
 
-  always @(*) begin
-    for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-      for (port_idx = 0; port_idx < PV_PORTS; port_idx = port_idx + 1) begin
-        ref_inc[slot_idx*PV_PORTS+port_idx] = port_ins[port_idx] &
-            (que_rins_slot == slot_idx[PV_SLOT_W-1:0]);
-        ref_dec[slot_idx*PV_PORTS+port_idx] = port_rel_valid[port_idx] &
-            (port_rel_slot[port_idx*PV_SLOT_W+:PV_SLOT_W] == slot_idx[PV_SLOT_W-1:0]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_ref_q <= {(PV_SLOTS * PV_PORTS * REF_W) {1'b0}};
-    end else begin
-      for (ref_idx = 0; ref_idx < PV_SLOTS * PV_PORTS; ref_idx = ref_idx + 1) begin
-        if (ref_inc[ref_idx] && !ref_dec[ref_idx]) begin
-          slot_ref_q[ref_idx*REF_W+:REF_W] <= slot_ref_q[ref_idx*REF_W+:REF_W] + 1'b1;
-        end else if (ref_dec[ref_idx] && !ref_inc[ref_idx]) begin
-          slot_ref_q[ref_idx*REF_W+:REF_W] <= slot_ref_q[ref_idx*REF_W+:REF_W] - 1'b1;
+      // Matches are one-hot, so the counts are merged by AND-OR.
+      always @(*) begin
+        ins_count = {REF_W{1'b0}};
+        rel_count = {REF_W{1'b0}};
+        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+          ins_match[entry] = ent_valid_q[entry] &
+              (ent_slot_q[entry*PV_SLOT_W+:PV_SLOT_W] == que_rins_slot);
+          rel_match[entry] = ent_valid_q[entry] &
+              (ent_slot_q[entry*PV_SLOT_W+:PV_SLOT_W] == rel_slot);
+          ins_count = ins_count | ({REF_W{ins_match[entry]}} & ent_count_q[entry*REF_W+:REF_W]);
+          rel_count = rel_count | ({REF_W{rel_match[entry]}} & ent_count_q[entry*REF_W+:REF_W]);
         end
       end
-    end
-  end
 
-  // PORT SLOT COUNT AND ROOM
-  reg [PV_PORTS*HELD_W-1:0] held_next;
+      wire gain = ins & ~(|ins_match);
+      wire lose = rel & ~same & (rel_count == {{(REF_W - 1) {1'b0}}, 1'b1});
+      wire [REF_W-1:0] ins_count_next = ins_count + 1'b1;
+      wire [REF_W-1:0] rel_count_next = rel_count - 1'b1;
 
-  always @(*) begin
-    for (port_idx = 0; port_idx < PV_PORTS; port_idx = port_idx + 1) begin
-      held_next[port_idx*HELD_W+:HELD_W] = port_held_q[port_idx*HELD_W+:HELD_W];
-      if (port_gain[port_idx] && !port_lose[port_idx]) begin
-        held_next[port_idx*HELD_W+:HELD_W] = port_held_q[port_idx*HELD_W+:HELD_W] + 1'b1;
-      end else if (port_lose[port_idx] && !port_gain[port_idx]) begin
-        held_next[port_idx*HELD_W+:HELD_W] = port_held_q[port_idx*HELD_W+:HELD_W] - 1'b1;
+      // FREE ENTRY
+      // Lowest free entry by a binary tree, as for the free slot below.
+      // The root flag is left unused, because the port's room keeps an entry free.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*ENTRIES-1:1] etree_any;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [(2*ENTRIES)*ENTRY_W-1:ENTRY_W] etree_idx;
+      genvar enode;
+
+      for (enode = 0; enode < ENTRIES; enode = enode + 1) begin : g_eleaf
+        localparam [ENTRY_W-1:0] ENTRY_ID = enode;
+        assign etree_any[ENTRIES+enode] = ~ent_valid_q[enode];
+        assign etree_idx[(ENTRIES+enode)*ENTRY_W+:ENTRY_W] = ENTRY_ID;
       end
-    end
-  end
+      for (enode = 1; enode < ENTRIES; enode = enode + 1) begin : g_ejoin
+        assign etree_any[enode] = etree_any[2*enode] | etree_any[2*enode+1];
+        assign etree_idx[enode*ENTRY_W+:ENTRY_W] = etree_any[2*enode] ?
+            etree_idx[(2*enode)*ENTRY_W+:ENTRY_W] : etree_idx[(2*enode+1)*ENTRY_W+:ENTRY_W];
+      end
 
-  always @(posedge clk or negedge rst_n) begin
+      wire [ENTRY_W-1:0] alloc_idx = etree_idx[ENTRY_W+:ENTRY_W];
+
+      // ENTRY UPDATE
+      // An insertion and a release of one slot in one cycle leave it as it is. The
+      // allocated entry is free, so it is never the released one. The slot and count
+      // of an entry are written when it is allocated, so only the valid bits are reset.
+      integer upd;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ent_valid_q <= {ENTRIES{1'b0}};
+        end else begin
+          for (upd = 0; upd < ENTRIES; upd = upd + 1) begin
+            if (gain && alloc_idx == upd[ENTRY_W-1:0]) begin
+              ent_valid_q[upd] <= 1'b1;
+            end else if (lose && rel_match[upd]) begin
+              ent_valid_q[upd] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      integer data_upd;
+
+      always @(posedge clk) begin
+        for (data_upd = 0; data_upd < ENTRIES; data_upd = data_upd + 1) begin
+          if (gain && alloc_idx == data_upd[ENTRY_W-1:0]) begin
+            ent_slot_q[data_upd*PV_SLOT_W+:PV_SLOT_W] <= que_rins_slot;
+            ent_count_q[data_upd*REF_W+:REF_W] <= {{(REF_W - 1) {1'b0}}, 1'b1};
+          end else if (ins && !same && ins_match[data_upd]) begin
+            ent_count_q[data_upd*REF_W+:REF_W] <= ins_count_next;
+          end else if (rel && !same && rel_match[data_upd]) begin
+            ent_count_q[data_upd*REF_W+:REF_W] <= rel_count_next;
+          end
+        end
+      end
+
+      // HELD COUNT AND ROOM
+      reg [HELD_W-1:0] held_next;
+
+      always @(*) begin
+        held_next = held_q;
+        if (gain && !lose) begin
+          held_next = held_q + 1'b1;
+        end else if (lose && !gain) begin
+          held_next = held_q - 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q <= {HELD_W{1'b0}};
+          room_q <= 1'b1;
+        end else begin
+          held_q <= held_next;
+          room_q <= (held_next < PV_PORT_SLOT_CAP[HELD_W-1:0]);
+        end
+      end
+
+      assign port_gain[port] = gain;
+      assign port_lose[port] = lose;
+      assign rdp_port_room[port] = room_q;
+    end
+  endgenerate
+
+  // SLOT OWNERSHIP
+  wire [PV_SLOTS-1:0] ins_hot;
+  wire [HOLD_DEPTH*PV_SLOTS-1:0] hold_hot;
+  genvar hold;
+  wire [PV_PORTS*PV_SLOTS-1:0] rel_hot;
+
+  pv_rdp_hot u_ins_hot (
+      .hot_slot(que_rins_slot),
+      .hot_vec (ins_hot)
+  );
+
+  generate
+    for (hold = 0; hold < HOLD_DEPTH; hold = hold + 1) begin : g_hold_hot
+      pv_rdp_hot u_hold_hot (
+          .hot_slot(slot_hold_slot[hold*PV_SLOT_W+:PV_SLOT_W]),
+          .hot_vec (hold_hot[hold*PV_SLOTS+:PV_SLOTS])
+      );
+    end
+  endgenerate
+
+  generate
+    for (port = 0; port < PV_PORTS; port = port + 1) begin : g_rel_hot
+      pv_rdp_hot u_rel_hot (
+          .hot_slot(port_rel_slot[port*PV_SLOT_W+:PV_SLOT_W]),
+          .hot_vec (rel_hot[port*PV_SLOTS+:PV_SLOTS])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin : b_own
+    integer slot;
+    integer owner;
+
     if (!rst_n) begin
-      port_held_q <= {(PV_PORTS * HELD_W) {1'b0}};
-      port_room_q <= {PV_PORTS{1'b1}};
+      slot_port_q <= {(PV_SLOTS * PV_PORTS) {1'b0}};
     end else begin
-      port_held_q <= held_next;
-      for (port_idx = 0; port_idx < PV_PORTS; port_idx = port_idx + 1) begin
-        port_room_q[port_idx] <=
-            (held_next[port_idx*HELD_W+:HELD_W] < PV_PORT_SLOT_CAP[HELD_W-1:0]);
+      for (slot = 0; slot < PV_SLOTS; slot = slot + 1) begin
+        for (owner = 0; owner < PV_PORTS; owner = owner + 1) begin
+          if (port_gain[owner] && ins_hot[slot]) begin
+            slot_port_q[slot*PV_PORTS+owner] <= 1'b1;
+          end else if (port_lose[owner] && rel_hot[owner*PV_SLOTS+slot]) begin
+            slot_port_q[slot*PV_PORTS+owner] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -124,17 +224,21 @@ module pv_rdp_slot (
   // FREE SLOT PICK
   // The pick uses this cycle's busy set with the slot taken in this cycle removed.
   // A slot released in this cycle becomes a candidate one cycle later. A released
-  // slot whose burst still waits in the return queue stays out until it is written.
+  // slot whose burst still waits in the hold stage stays out until it is written.
   reg [PV_SLOTS-1:0] slot_free;
   wire [PV_SLOT_W-1:0] free_pick;
   wire free_any;
   wire alloc_now = que_rins_valid & que_rins_new;
+  reg free_valid_q;
+  reg [PV_SLOT_W-1:0] free_slot_q;
 
-  always @(*) begin
-    for (slot_idx = 0; slot_idx < PV_SLOTS; slot_idx = slot_idx + 1) begin
-      slot_free[slot_idx] = (slot_ref_q[slot_idx*PV_PORTS*REF_W+:PV_PORTS*REF_W] ==
-                             {(PV_PORTS * REF_W) {1'b0}}) &
-          ~slot_hold[slot_idx] & ~(alloc_now & (que_rins_slot == slot_idx[PV_SLOT_W-1:0]));
+  always @(*) begin : b_free
+    integer slot;
+
+    for (slot = 0; slot < PV_SLOTS; slot = slot + 1) begin
+      slot_free[slot] = (slot_port_q[slot*PV_PORTS+:PV_PORTS] == {PV_PORTS{1'b0}}) &
+          ~(slot_hold_valid[0] & hold_hot[slot]) &
+          ~(slot_hold_valid[1] & hold_hot[PV_SLOTS+slot]) & ~(alloc_now & ins_hot[slot]);
     end
   end
 
@@ -142,7 +246,6 @@ module pv_rdp_slot (
   // nodes PV_SLOTS to 2*PV_SLOTS-1, and the lower half wins.
   wire [2*PV_SLOTS-1:1] tree_any;
   wire [(2*PV_SLOTS)*PV_SLOT_W-1:PV_SLOT_W] tree_slot;
-  genvar node;
 
   generate
     for (node = 0; node < PV_SLOTS; node = node + 1) begin : g_leaf
@@ -163,15 +266,16 @@ module pv_rdp_slot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_valid_q <= 1'b0;
-      free_slot_q  <= {PV_SLOT_W{1'b0}};
     end else begin
       free_valid_q <= free_any;
-      free_slot_q  <= free_pick;
     end
+  end
+
+  always @(posedge clk) begin
+    free_slot_q <= free_pick;
   end
 
   assign rdp_free_valid = free_valid_q;
   assign rdp_free_slot  = free_slot_q;
-  assign rdp_port_room  = port_room_q;
 
 endmodule

@@ -29,7 +29,11 @@ rtl/pv_que_rq.v
 rtl/pv_que_wins.v
 rtl/pv_que_wq.v
 rtl/pv_rdp.v
+rtl/pv_rdp_buf.v
+rtl/pv_rdp_cpy.v
 rtl/pv_rdp_dec.v
+rtl/pv_rdp_hot.v
+rtl/pv_rdp_ret.v
 rtl/pv_rdp_slot.v
 rtl/pv_reg.v
 rtl/pv_reg_apb.v

@@ -85,7 +85,8 @@ module pv_top (
 `include "pv_sch_cand.vh"
 `include "pv_timer.vh"
 
-  localparam RET_BURSTS = 4;  // read bursts from pv_phy and completions to the ports a cycle
+  localparam RET_BURSTS = 2;  // read bursts from pv_phy and completions from pv_rdp a cycle
+  localparam PORT_CPL = 4;  // completion channels of pv_port
   localparam RET_POS_W = 4;
 
   // RESETS
@@ -150,6 +151,11 @@ module pv_top (
   wire [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
   wire [     RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
   wire [     RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
+  wire [                 PORT_CPL-1:0] port_cpl_valid;
+  wire [       PORT_CPL*PV_SLOT_W-1:0] port_cpl_slot;
+  wire [  PORT_CPL*PV_LINE_DATA_W-1:0] port_cpl_data;
+  wire [       PORT_CPL*PV_MASK_W-1:0] port_cpl_err;
+  wire [       PORT_CPL*PV_MASK_W-1:0] port_cpl_mask;
   wire [     PV_PORTS-1:0] port_lrd_valid;
   wire [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
   wire [     PV_PORTS-1:0] rdp_lrd_ready;
@@ -283,6 +289,14 @@ module pv_top (
   wire [PV_LINE_W-1:0] rdp_ue_line;
   wire [         15:0] rdp_ue_info;
 
+  // COMPLETION CHANNELS TO THE PORTS
+  // pv_port takes four channels and pv_rdp drives two, so the others are tied off.
+  assign port_cpl_valid = {{(PORT_CPL - RET_BURSTS) {1'b0}}, rdp_cpl_valid};
+  assign port_cpl_slot  = {{((PORT_CPL - RET_BURSTS) * PV_SLOT_W) {1'b0}}, rdp_cpl_slot};
+  assign port_cpl_data  = {{((PORT_CPL - RET_BURSTS) * PV_LINE_DATA_W) {1'b0}}, rdp_cpl_data};
+  assign port_cpl_err   = {{((PORT_CPL - RET_BURSTS) * PV_MASK_W) {1'b0}}, rdp_cpl_err};
+  assign port_cpl_mask  = {{((PORT_CPL - RET_BURSTS) * PV_MASK_W) {1'b0}}, rdp_cpl_mask};
+
   // AXI PORTS
   genvar port_idx;
   generate
@@ -353,11 +367,11 @@ module pv_top (
           .que_rins_tag  (que_rins_tag),
           .que_rins_slot (que_rins_slot),
           .rdp_slot_done (rdp_slot_done),
-          .rdp_cpl_valid (rdp_cpl_valid),
-          .rdp_cpl_slot  (rdp_cpl_slot),
-          .rdp_cpl_data  (rdp_cpl_data),
-          .rdp_cpl_err   (rdp_cpl_err),
-          .rdp_cpl_mask  (rdp_cpl_mask),
+          .rdp_cpl_valid (port_cpl_valid),
+          .rdp_cpl_slot  (port_cpl_slot),
+          .rdp_cpl_data  (port_cpl_data),
+          .rdp_cpl_err   (port_cpl_err),
+          .rdp_cpl_mask  (port_cpl_mask),
           .port_lrd_valid(port_lrd_valid[port_idx]),
           .port_lrd_slot (port_lrd_slot[port_idx*PV_SLOT_W+:PV_SLOT_W]),
           .rdp_lrd_ready (rdp_lrd_ready[port_idx]),

@@ -8,7 +8,7 @@ module pv_phy_chk (
     input wire wdp_wb_valid,
     input wire [3:0] sch_cmd_valid,
     input wire [15:0] dfi_cs_n,
-    input wire [3:0] phy_rd_valid,
+    input wire [1:0] phy_rd_valid,
     input wire phy_rd_pause,
     input wire phy_err_event,
     input wire [6:0] wr_cmdq_count,
@@ -54,9 +54,24 @@ module pv_phy_chk (
   // Bursts are handed over oldest first, so the valid bits form a prefix.
   a_rd_prefix :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ((phy_rd_valid + 4'd1) & phy_rd_valid) == 4'd0);
+      phy_rd_valid != 2'b10);
   c_two_bursts : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_rd_valid[1]);
-  c_three_bursts : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_rd_valid[2]);
+
+  // One column command a cycle lets at most w + 2 bursts end in any w cycles. A
+  // consumer that takes one burst a cycle is then never more than two behind, which is
+  // what the hold stage of pv_rdp is sized for.
+  logic [2:0] rd_backlog;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_backlog <= 3'd0;
+    end else if (rd_backlog + 3'(phy_rd_valid[0]) + 3'(phy_rd_valid[1]) != 3'd0) begin
+      rd_backlog <= rd_backlog + 3'(phy_rd_valid[0]) + 3'(phy_rd_valid[1]) - 3'd1;
+    end
+  end
+
+  a_rd_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_backlog <= 3'd2);
 
   a_event_pauses :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_err_event |-> phy_rd_pause);

@@ -21,6 +21,7 @@ UNIT_RTL_pred := rtl/pv_msk_pred.v rtl/pv_msk_hist.v dv/checkers/pv_pred_chk.sv
 UNIT_CHK_sch := dv/checkers/pv_sch_chk.sv dv/checkers/pv_bnk_chk.sv dv/checkers/pv_act_chk.sv \
                 dv/checkers/pv_bst_chk.sv
 UNIT_CHK_bst := dv/checkers/pv_bst_chk.sv
+UNIT_CHK_rdp := dv/checkers/pv_rdp_chk.sv
 
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
@@ -29,7 +30,7 @@ UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_int
                   random_traffic
 UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \
                   slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic \
-                  bursts_in_one_cycle dram_words_dropped
+                  bursts_in_one_cycle dram_words_dropped undemanded_bad_words burst_backlog_of_two
 UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates act_window_full_masks \
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \

@@ -5,7 +5,8 @@ module tb_rdp;
   localparam int READ_LATENCY = 6;  // RD issue to phy_rd_valid in the copy test
   localparam int DONE_BOUND = 40;  // model complete to rdp_slot_done
   localparam int EVENT_BOUND = 12;  // burst to its ECC, fill or scrub event
-  localparam int RET_BURSTS = 4;  // bursts that can end in one DFI cycle
+  localparam int RET_BURSTS = 2;  // bursts handed over in one cycle
+  localparam int BURST_CREDIT = RET_BURSTS + 1;  // w cycles hand over at most w + 2 bursts
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -313,6 +314,11 @@ module tb_rdp;
   // PORT AGENTS
   localparam int PORT_IDLE = 0, PORT_REQ = 1, PORT_WAIT = 2, PORT_REL = 3;
   int port_fifo [PV_PORTS][$];
+  bit [7:0] port_demand[PV_PORTS][$];  // demand mask of each response
+  bit [15:0] port_expect[PV_PORTS][$];  // directed RUSER and SLVERR words, zero when from the model
+  bit check_responses = 1'b0;
+  int responses_checked = 0;
+  int responses_trimmed = 0;  // a bad word left the delivered mask
   int port_state[PV_PORTS];
   bit port_stall[PV_PORTS];
   int port_delivered[PV_PORTS];
@@ -325,6 +331,10 @@ module tb_rdp;
   bit       ins_new;
   bit [7:0] ins_mask;
   bit [7:0] ins_dram;
+  bit [7:0] ins_demand;
+  bit [15:0] ins_expect;
+  bit [7:0] que_rins_demand;
+  bit [15:0] que_rins_expect;
   int       room_low_since[PV_PORTS];
   int       free_short_since;
 
@@ -333,33 +343,38 @@ module tb_rdp;
   endfunction
 
   // New slot for port, returns the slot or -1
-  function automatic int insert_new(int port, bit [7:0] mask);
+  // A zero demand stands for the whole mask
+  function automatic int insert_new(int port, bit [7:0] mask, bit [7:0] demand = 8'd0);
     if (!can_insert(port) || !rdp_free_valid) return -1;
-    ins_valid = 1'b1;
-    ins_port  = port;
-    ins_slot  = rdp_free_slot;
-    ins_new   = 1'b1;
-    ins_mask  = mask;
-    ins_dram  = 8'd0;
+    ins_valid  = 1'b1;
+    ins_port   = port;
+    ins_slot   = rdp_free_slot;
+    ins_new    = 1'b1;
+    ins_mask   = mask;
+    ins_dram   = 8'd0;
+    ins_demand = (demand == 8'd0) ? mask : demand;
+    ins_expect = 16'd0;
     return rdp_free_slot;
   endfunction
 
-  task automatic insert_wait(int port, bit [7:0] mask, output int slot);
-    slot = insert_new(port, mask);
+  task automatic insert_wait(int port, bit [7:0] mask, output int slot, input bit [7:0] demand = 8'd0);
+    slot = insert_new(port, mask, demand);
     while (slot < 0) begin
       step();
-      slot = insert_new(port, mask);
+      slot = insert_new(port, mask, demand);
     end
   endtask
 
-  function automatic bit insert_join(int port, int slot, bit [7:0] mask);
+  function automatic bit insert_join(int port, int slot, bit [7:0] mask, bit [7:0] demand = 8'd0);
     if (!can_insert(port) || !slot_used[slot] || slot_issued[slot]) return 1'b0;
-    ins_valid = 1'b1;
-    ins_port  = port;
-    ins_slot  = slot;
-    ins_new   = 1'b0;
-    ins_mask  = slot_mask[slot] | mask;
-    ins_dram  = 8'd0;
+    ins_valid  = 1'b1;
+    ins_port   = port;
+    ins_slot   = slot;
+    ins_new    = 1'b0;
+    ins_mask   = slot_mask[slot] | mask;
+    ins_dram   = 8'd0;
+    ins_demand = (demand == 8'd0) ? mask : demand;
+    ins_expect = 16'd0;
     return 1'b1;
   endfunction
 
@@ -665,6 +680,25 @@ module tb_rdp;
     end
   endfunction
 
+  // RESPONSE AS THE PORT FORMS IT
+  // A bad word outside the response's own demand leaves its delivered mask and raises
+  // no SLVERR, and a bad demand word raises SLVERR. The expected words come from the
+  // slot model, or from the directed values given at insertion.
+  function automatic void check_response(int port, int slot, bit [7:0] err, bit [7:0] mask);
+    bit [7:0] demand = port_demand[port][0];
+    bit [7:0] user = mask & ~(err & ~demand);
+    bit [7:0] bad = err & demand;
+    bit [7:0] want_user = slot_mask[slot] & ~(slot_err[slot] & ~demand);
+    bit [7:0] want_bad = slot_err[slot] & demand;
+    if (!check_responses) return;
+    if (port_expect[port][0] != 16'd0) {want_user, want_bad} = port_expect[port][0];
+    responses_checked++;
+    if (want_user != slot_mask[slot]) responses_trimmed++;
+    if (user != want_user || bad != want_bad)
+      fail($sformatf("port %0d slot %0d demand %02h: RUSER %02h SLVERR words %02h, expected %02h %02h",
+                     port, slot, demand, user, bad, want_user, want_bad));
+  endfunction
+
   // PORT AGENTS, OUTPUT SIDE
   function automatic void ports_observe();
     for (int p = 0; p < PV_PORTS; p++) begin
@@ -673,11 +707,17 @@ module tb_rdp;
         PORT_IDLE:
         if (!port_stall[p] && port_fifo[p].size() > 0 && port_use_cpl)
           for (int c = 0; c < RET_BURSTS; c++)
-            if (rdp_cpl_valid[c] && rdp_cpl_slot[c] == port_fifo[p][0]) port_state[p] = PORT_REL;
+            if (rdp_cpl_valid[c] && rdp_cpl_slot[c] == port_fifo[p][0]) begin
+              check_response(p, port_fifo[p][0], rdp_cpl_err[c], rdp_cpl_mask[c]);
+              port_state[p] = PORT_REL;
+            end
         PORT_WAIT: begin
           if (!rdp_lrd_valid[p]) fail($sformatf("port %0d lrd data missing", p));
-          else compare_line($sformatf("port %0d lrd", p), port_fifo[p][0], rdp_lrd_data,
-                            rdp_lrd_err, rdp_lrd_mask);
+          else begin
+            compare_line($sformatf("port %0d lrd", p), port_fifo[p][0], rdp_lrd_data,
+                         rdp_lrd_err, rdp_lrd_mask);
+            check_response(p, port_fifo[p][0], rdp_lrd_err, rdp_lrd_mask);
+          end
           port_state[p] = PORT_REL;
         end
         default: ;
@@ -714,6 +754,8 @@ module tb_rdp;
       if (port_state[p] == PORT_REQ && rdp_lrd_ready[p]) port_state[p] = PORT_WAIT;
       if (port_rel_valid[p]) begin
         int slot = port_fifo[p].pop_front();
+        void'(port_demand[p].pop_front());
+        void'(port_expect[p].pop_front());
         port_state[p] = PORT_IDLE;
         port_delivered[p]++;
         slot_refs[slot][p]--;
@@ -739,14 +781,17 @@ module tb_rdp;
       slot_dram[que_rins_slot] = que_rins_dram;
       slot_refs[que_rins_slot][que_rins_port]++;
       port_fifo[que_rins_port].push_back(que_rins_slot);
+      port_demand[que_rins_port].push_back(que_rins_demand);
+      port_expect[que_rins_port].push_back(que_rins_expect);
     end
   endfunction
 
   // DFI LANES
   // A group of bursts is laid out a cycle before it is handed over. Its first burst
   // may start in the free lanes of the cycle driven now, and every burst of the
-  // group ends in the next cycle. A credit of one burst a cycle, up to four, stands
-  // in for the scheduler's one column command a cycle.
+  // group ends in the next cycle. A credit of one burst a cycle, up to three, stands
+  // in for the scheduler's one column command a cycle, which lets w cycles hand over
+  // at most w + 2 bursts.
   typedef struct {
     burst_t     burst;
     bit [575:0] beats;
@@ -775,7 +820,7 @@ module tb_rdp;
 
     group_now = group_next;
     group_next.delete();
-    if (group_credit < RET_BURSTS) group_credit++;
+    if (group_credit < BURST_CREDIT) group_credit++;
     while (group_next.size() < group_max && group_next.size() < group_credit &&
            burst_queue.size() > 0 && burst_queue[0].at <= cycle + 1) begin
       int count = $countones(burst_queue[0].mask);
@@ -852,6 +897,8 @@ module tb_rdp;
     que_rins_new = ins_new;
     que_rins_mask = ins_mask;
     que_rins_dram = ins_dram;
+    que_rins_demand = ins_demand;
+    que_rins_expect = ins_expect;
     ins_valid = 1'b0;
 
     ports_drive();
@@ -881,7 +928,7 @@ module tb_rdp;
     phy_rd_lanes = '0;
     lanes_now = random_lanes();
     used_now = 0;
-    group_credit = RET_BURSTS;
+    group_credit = BURST_CREDIT;
     group_next.delete();
     port_lrd_valid = '0;
     port_rel_valid = '0;
@@ -1163,7 +1210,7 @@ module tb_rdp;
     drain(4000);
   endtask
 
-  // Short bursts to several ports end together, on words that share buffer lanes.
+  // Short bursts to two ports end together, on words that share buffer lanes.
   // Each one that fills its slot reaches its port on its own channel in T+3.
   task automatic test_bursts_in_one_cycle();
     int slots[$];
@@ -1194,9 +1241,9 @@ module tb_rdp;
     end
     for (int p = 0; p < PV_PORTS; p++) port_stall[p] = 1'b0;
     drain(3000);
-    $display("groups handed over: %0d of one, %0d of two, %0d of three, %0d of four, %0d completions",
-             group_seen[1], group_seen[2], group_seen[3], group_seen[4], cpl_delivered);
-    if (group_seen[3] < 50 || group_seen[4] < 50) fail("too few groups of three or four bursts");
+    $display("groups handed over: %0d of one, %0d of two, %0d completions", group_seen[1],
+             group_seen[2], cpl_delivered);
+    if (group_seen[2] < 200) fail("too few groups of two bursts");
   endtask
 
   // A slot that expects more words from DRAM than its burst carries drops the missing
@@ -1230,6 +1277,124 @@ module tb_rdp;
     drain(3000);
   endtask
 
+  // A bad word that a response did not demand, predicted or demanded only by a coalesced
+  // partner, leaves that response's delivered mask without SLVERR. A bad demand word
+  // keeps its SLVERR. The first rounds are directed, with the expected RUSER and SLVERR
+  // words given, on both the completion channels and the line read.
+  task automatic test_undemanded_bad_words();
+    int slot;
+    check_responses = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      port_use_cpl = round[0];
+
+      // Demand word 0, predicted word 3 uncorrectable
+      insert_wait(0, 8'h09, slot, 8'h01);
+      ins_expect = {8'h01, 8'h00};
+      step();
+      queue_read(slot, 8'h09, cycle + 1, 0, 1'b0);
+      burst_queue[burst_queue.size()-1].inject[3] = round[1] ? INJ_POISON : INJ_DOUBLE;
+      repeat (4) step();
+
+      // Port 1 joins demanding word 3, which is bad, and port 0 demanded only word 0
+      insert_wait(0, 8'h01, slot);
+      ins_expect = {8'h01, 8'h00};
+      step();
+      while (!insert_join(1, slot, 8'h08)) step();
+      ins_expect = {8'h09, 8'h08};
+      step();
+      queue_read(slot, 8'h09, cycle + 1, 0, 1'b0);
+      burst_queue[burst_queue.size()-1].inject[3] = round[1] ? INJ_DOUBLE : INJ_POISON;
+      repeat (4) step();
+
+      // Demand word 0 from DRAM, a poisoned forwarded word 3 was predicted
+      insert_wait(2, 8'h09, slot, 8'h01);
+      ins_expect = {8'h01, 8'h00};
+      step();
+      queue_copy(slot, 8'h08, cycle, 0);
+      copy_queue[copy_queue.size()-1].poison = 8'h08;
+      queue_read(slot, 8'h01, cycle + 2, 0, 1'b0);
+      repeat (6) step();
+
+      // The demand word bad as well
+      insert_wait(3, 8'h09, slot, 8'h01);
+      ins_expect = {8'h01, 8'h01};
+      step();
+      queue_read(slot, 8'h09, cycle + 1, 0, 1'b0);
+      burst_queue[burst_queue.size()-1].inject[0] = INJ_DOUBLE;
+      burst_queue[burst_queue.size()-1].inject[3] = INJ_POISON;
+      repeat (4) step();
+    end
+    drain(500);
+
+    // Random demands, predictions, joins and errors, checked against the slot model
+    for (int n = 0; n < 1500; n++) begin
+      int port = $urandom_range(3, 0);
+      bit [7:0] mask = random_mask();
+      bit [7:0] demand = mask & 8'($urandom_range(255, 1));
+      if (n % 300 == 0) port_use_cpl = !port_use_cpl;
+      if (demand == 8'd0) demand = mask & (~mask + 8'd1);
+      insert_wait(port, mask, slot, demand);
+      step();
+      if ($urandom_range(1, 0) == 0) begin
+        bit [7:0] extra = 8'($urandom_range(255, 1));
+        if (insert_join((port + 1) % PV_PORTS, slot, extra, extra)) step();
+      end
+      serve_slot(slot, cycle + 1, 30, 30);
+      repeat ($urandom_range(2, 0)) step();
+    end
+    drain(3000);
+    $display("%0d responses checked, %0d with a bad word left out of RUSER", responses_checked,
+             responses_trimmed);
+    if (responses_trimmed < 100) fail("too few responses with an undemanded bad word");
+  endtask
+
+  // Groups of two short bursts in consecutive cycles, then single bursts, as one column
+  // command a cycle allows. The hold stage reaches two bursts, and the two bursts that
+  // enter it in one cycle each reach their port in T+3.
+  int hold_two_cycles = 0;
+  int hold_two_enter = 0;
+
+  always @(posedge clk) begin
+    if (running && u_rdp.u_ret.hold_valid_q[1]) hold_two_cycles++;
+    if (running && u_rdp.u_ret.ent_valid_s2 == 2'b11) hold_two_enter++;
+  end
+
+  task automatic test_burst_backlog_of_two();
+    int slots[$];
+    pack_tight = 1'b1;
+    for (int round = 0; round < 300; round++) begin
+      int count = $urandom_range(8, 4);
+      int at;
+      if (round % 100 == 50)
+        for (int p = 0; p < PV_PORTS; p++) port_stall[p] = ($urandom_range(3, 0) == 0);
+      slots.delete();
+      while (slots.size() < count) begin
+        int slot;
+        bit [7:0] mask = ($urandom_range(3, 0) == 0) ? 8'h03 << (2 * $urandom_range(3, 0)) :
+                         8'd1 << $urandom_range(7, 0);
+        int port = (round + slots.size()) % PV_PORTS;
+        if (port_count(port) >= PV_PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
+        insert_wait(port, mask, slot);
+        slots.push_back(slot);
+        step();
+      end
+      while (group_credit < BURST_CREDIT) step();
+      at = cycle + 1;
+      foreach (slots[i]) begin
+        if ($urandom_range(5, 0) == 0)
+          queue_rmw($urandom_range(47, 0), 8'd1 << $urandom_range(7, 0), at, 5, 1'b0);
+        queue_read(slots[i], slot_mask[slots[i]], at, 5, 1'b0);
+      end
+      repeat (count + 2) step();
+    end
+    for (int p = 0; p < PV_PORTS; p++) port_stall[p] = 1'b0;
+    drain(3000);
+    $display("cycles with two bursts held: %0d, cycles two bursts entered: %0d, %0d completions",
+             hold_two_cycles, hold_two_enter, cpl_delivered);
+    if (hold_two_cycles < 300) fail("too few cycles with two bursts held");
+    if (hold_two_enter < 100) fail("too few cycles in which two bursts entered the hold stage");
+  endtask
+
   // MAIN
   initial begin
     automatic int max_cycles = 200000;
@@ -1252,6 +1417,8 @@ module tb_rdp;
           "random_traffic": test_random_traffic();
           "bursts_in_one_cycle": test_bursts_in_one_cycle();
           "dram_words_dropped": test_dram_words_dropped();
+          "undemanded_bad_words": test_undemanded_bad_words();
+          "burst_backlog_of_two": test_burst_backlog_of_two();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
