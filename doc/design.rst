@@ -169,18 +169,39 @@ T+4    RVALID
 =====  ============================================================================
 
 This meets the target of 4 cycles for every burst, also when two end in one
-DFI cycle. The bypass is taken when the completing slot holds the line the port
+DFI cycle. A third burst ending in the same cycle, which needs tRTRS below 2 or
+tCCD below 3, takes 5 cycles (see ``known_issues.rst``). The bypass is taken when the completing slot holds the line the port
 sends next. Otherwise the port reads the slot back later through its own read
 request.
 
-pv_sch issues at most one column command a cycle and a burst holds the bus for
-at least one device clock, so at most two bursts end in one DFI cycle, and at
-most w + 1 in any w consecutive cycles. The return path is sized for exactly
-that:
+Bursts reach pv_rdp in the cycle after their last beat, and we size the
+return path by how many can end close together. Beat positions are counted
+in lanes, eight to a DFI cycle. A RD at time ``T`` starts at lane
+``2(T + RDLAT)``, which is always even, and a burst of ``n`` beats ends ``n - 1``
+lanes later. Bursts never overlap, so a burst starts at least one lane after
+the previous one ends. At most one column command is issued a cycle, so ``m``
+consecutive RDs span at least ``4(m - 1) - 3`` nCK, from phase 3 of one cycle
+to phase 0 of the cycle ``m - 1`` later. tCCD and tRTRS only lengthen the
+gaps, and the specification sets no lower limit on them. The bound follows:
+
+- Take the first burst that ends in a window of ``w`` DFI cycles. Every later
+  burst that ends in the window also starts in it, at lane 2 of the window or
+  later. The ``m`` of them span at least ``8(m - 1) - 6`` lanes of starts,
+  which must fit before lane ``8w``, so ``m <= w + 1``. At most ``w + 2``
+  bursts therefore end in any ``w`` DFI cycles.
+- Three bursts end in one cycle only when two RDs are 2 nCK or less apart,
+  which needs tRTRS below 2 (one-beat bursts of different ranks) or tCCD_S or
+  tCCD_L below 3. With the reset values (tRTRS 2, tCCD_S 4) at most two end
+  in a cycle, and two cycles can end two each, for example one-beat bursts of
+  alternating ranks 3 nCK apart.
+
+The return path is sized for exactly that:
 
 - pv_phy keeps the descriptors of the bursts in flight in two FIFOs filled in
-  turn, so the two oldest bursts sit at the FIFO heads. Every burst is handed
-  over in the cycle after its last beat, and the beats stay in their lanes.
+  turn, so the two oldest bursts sit at the FIFO heads. A burst is handed over
+  in the cycle after its last beat, and the beats stay in their lanes. When
+  three end in one cycle the third is handed over one cycle later, as the first
+  burst of that cycle, which still leaves at most ``w + 2`` in ``w`` cycles.
   After a PHY read error the remaining bursts are flushed one a cycle.
 - pv_rdp decodes each captured DFI cycle once, with eight decoders, and keeps
   the previous cycle. A burst spans at most two cycles, so the first burst of a
@@ -189,18 +210,24 @@ that:
   lanes of the current cycle.
 - The read buffer has one write port per word lane, and bursts that end
   together can share a lane. The buffer write, the slot state, the ECC events,
-  the fill and the scrub request therefore take one burst a cycle, and a
-  second burst waits one cycle in a hold register. The w + 1 bound keeps that
-  register free whenever a second burst arrives, and nothing on the return
-  path stalls.
+  the fill and the scrub request therefore take one burst a cycle, oldest
+  first, and the bursts behind it wait in a hold stage of two entries. With
+  one burst served a cycle and at most ``w + 2`` arriving in ``w`` cycles, no
+  more than two ever wait, and nothing on the return path stalls.
+  ``a_bursts_per_cycle`` in ``pv_rdp_chk`` fails if a third would have to wait,
+  and ``a_rd_backlog`` in ``pv_phy_chk`` checks the same bound at the pv_phy
+  output. Both are bound in every top-level test.
 - A burst that carries every word of its slot goes to the ports in T+3 on one
-  of two completion channels. The write channel carries the burst that takes
-  the write port, and its line is the write-stage register. The hold channel
-  carries the burst that enters the hold register, and its line is that
-  register. Line data is therefore held in flops only in the decoded window,
-  the write stage, the hold register and the copy FIFO.
+  of two completion channels, with the line of the register it sits in. The
+  write channel carries the burst that takes the write port straight from
+  pv_phy, with the write-stage register as its line, or a burst that enters
+  hold entry 1, with that entry. The hold channel carries the burst that
+  enters hold entry 0. A burst enters entry 1 only while the write port serves
+  the hold stage, so the two uses of the write channel never meet. Line data
+  is therefore held in flops only in the decoded window, the write stage, the
+  two hold entries and the copy FIFO.
 
-A slot whose burst still waits in the hold register is not handed out again.
+A slot whose burst still waits in the hold stage is not handed out again.
 The port keeps a bypassed line's release until the slot is done, which keeps
 the rule that a slot is released only once its buffer write is complete.
 
@@ -338,7 +365,7 @@ predictor            512 x 8 bits         flops, a zero mask is empty
 predictor history    16 lines             flops, line CAM
 response tables      64 tags per port     flops in pv_port, linked per ID
 copy FIFO            4 lines              flops in pv_rdp
-return hold          1 line               flops in pv_rdp, a second burst of a cycle
+return hold          2 lines              flops in pv_rdp, bursts waiting for the write port
 RMW fill FIFO        4 lines              flops in pv_wdp
 ===================  ===================  ==================================================
 
@@ -652,7 +679,7 @@ port_rel_valid/_slot       1, 7      the port drops one reference to a slot
 =========================  ========  =========================================================
 
 Channel 0 is the write channel and channel 1 the hold channel of the return
-pipeline. pv_port has four completion inputs, and pv_top ties the two that
+pipeline, as described under the read return. pv_port has four completion inputs, and pv_top ties the two that
 pv_rdp does not drive to zero.
 
 A port takes a line either from a rdp_cpl channel, when the completing slot is

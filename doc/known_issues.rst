@@ -157,9 +157,15 @@ Weaknesses
 - The refresh sequencer issues one PREA per refresh, but a rank whose banks
   are closed while a bank timer still runs (``bnk_rank_closed`` waits for tRC)
   gets a PREA that closes nothing, one command cycle.
-- The return queue of pv_rdp relies on one column command a cycle, which
-  bounds the bursts waiting for the buffer write port. An assertion checks
-  it.
+- The hold stage of pv_rdp relies on one column command a cycle, which lets
+  at most w + 2 read bursts end in any w DFI cycles (``design.rst``, read
+  return). ``a_bursts_per_cycle`` in pv_rdp and ``a_rd_backlog`` in pv_phy
+  check it in every test. The bound was worked out by hand and has no proof.
+- When tRTRS is below 2 or tCCD_S or tCCD_L below 3, three read bursts can end
+  in one DFI cycle. pv_phy hands the third over a cycle late, so its last PHY
+  beat to RVALID is 5 cycles against the target of 4. The data is correct by
+  reading the RTL, but no test programs such timing, so neither the latency
+  nor the late hand-over has been run.
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.

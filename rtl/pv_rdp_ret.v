@@ -64,8 +64,8 @@ module pv_rdp_ret (
   input wire [RET_BURSTS*PV_DEST_W-1:0] phy_rd_dest;
   input wire [RET_BURSTS*PV_MASK_W-1:0] phy_rd_mask;
   input wire [RET_BURSTS*PV_LINE_W-1:0] phy_rd_line;
-  // The second burst always starts in the current cycle, so its top start bit is only
-  // checked by an assertion.
+  // A burst starts on an even lane, and the second burst always starts in the current
+  // cycle, so those start bits are only checked by assertions.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [RET_BURSTS*RET_POS_W-1:0] phy_rd_start;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -145,8 +145,8 @@ module pv_rdp_ret (
   reg [RET_BURSTS*PV_DEST_W-1:0] arr_dest_s2;
   reg [RET_BURSTS*PV_MASK_W-1:0] arr_mask_s2;
   reg [RET_BURSTS*PV_LINE_W-1:0] arr_line_s2;
-  reg [RET_POS_W-1:0] arr_first_start_s2;
-  reg [CUR_POS_W-1:0] arr_second_start_s2;
+  reg [RET_POS_W-1:1] arr_first_start_s2;
+  reg [CUR_POS_W-1:1] arr_second_start_s2;
   reg [RET_BURSTS-1:0] arr_err_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -163,8 +163,8 @@ module pv_rdp_ret (
       arr_dest_s2         <= phy_rd_dest;
       arr_mask_s2         <= phy_rd_mask;
       arr_line_s2         <= phy_rd_line;
-      arr_first_start_s2  <= phy_rd_start[RET_POS_W-1:0];
-      arr_second_start_s2 <= phy_rd_start[RET_POS_W+:CUR_POS_W];
+      arr_first_start_s2  <= phy_rd_start[RET_POS_W-1:1];
+      arr_second_start_s2 <= phy_rd_start[RET_POS_W+1+:CUR_POS_W-1];
       arr_err_s2          <= phy_rd_err;
     end
   end
@@ -182,7 +182,7 @@ module pv_rdp_ret (
       .LANES(WIN_LANES),
       .POS_W(RET_POS_W)
   ) u_first (
-      .dec_start        (arr_first_start_s2),
+      .dec_start        ({arr_first_start_s2, 1'b0}),
       .dec_mask         (arr_mask_s2[PV_MASK_W-1:0]),
       .win_data         (win_data_s2),
       .win_ce           (win_ce_s2),
@@ -200,7 +200,7 @@ module pv_rdp_ret (
       .LANES(PV_DFI_BEATS),
       .POS_W(CUR_POS_W)
   ) u_second (
-      .dec_start        (arr_second_start_s2),
+      .dec_start        ({arr_second_start_s2, 1'b0}),
       .dec_mask         (arr_mask_s2[PV_MASK_W+:PV_MASK_W]),
       .win_data         (win_data_s2[PV_DFI_BEATS*PV_WORD_W+:PV_DFI_BEATS*PV_WORD_W]),
       .win_ce           (win_ce_s2[PV_DFI_BEATS+:PV_DFI_BEATS]),
@@ -245,7 +245,6 @@ module pv_rdp_ret (
   reg [PV_LINE_DATA_W-1:0] hold_line_q[0:HOLD_DEPTH-1];
 
   wire [ITEM_W-1:0] hold_item_0 = {hold_top_q[0], hold_line_q[0], hold_low_q[0]};
-  wire [ITEM_W-1:0] hold_item_1 = {hold_top_q[1], hold_line_q[1], hold_low_q[1]};
   wire hold_none = ~hold_valid_q[0];
   wire hold_one = hold_valid_q[0] & ~hold_valid_q[1];
   wire hold_two = hold_valid_q[1];
@@ -291,8 +290,8 @@ module pv_rdp_ret (
   assign ent_err_s2 = {ent1_item[ERR_BIT], ent0_item[ERR_BIT]};
   assign ent_ue_s2 = {ent1_item[UE_LSB+:PV_MASK_W], ent0_item[UE_LSB+:PV_MASK_W]};
 
-  assign hold_kind_q = {hold_item_1[KIND_LSB+:PV_KIND_W], hold_item_0[KIND_LSB+:PV_KIND_W]};
-  assign hold_dest_q = {hold_item_1[DEST_LSB+:PV_DEST_W], hold_item_0[DEST_LSB+:PV_DEST_W]};
+  assign hold_kind_q = {hold_top_q[1][KIND_LSB+:PV_KIND_W], hold_item_0[KIND_LSB+:PV_KIND_W]};
+  assign hold_dest_q = {hold_top_q[1][DEST_LSB+:PV_DEST_W], hold_item_0[DEST_LSB+:PV_DEST_W]};
   assign hold_data_q = {hold_line_q[1], hold_line_q[0]};
 
   // WRITE-STAGE BURST

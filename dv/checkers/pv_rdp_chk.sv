@@ -70,6 +70,10 @@ module pv_rdp_chk (
 
   // The second burst of a cycle starts in the current DFI cycle, after the first one ends.
   a_second_current: assert property (phy_rd_valid[1] |-> phy_rd_start[7]);
+  // Beat 0 of a RD sits at beat position 2(T + RDLAT), always an even lane.
+  for (genvar b = 0; b < 2; b++) begin : g_even
+    a_start_even: assert property (phy_rd_valid[b] |-> !phy_rd_start[b*4]);
+  end
 
   // At most w + 2 bursts arrive in w cycles and the write port takes one a cycle, so
   // the hold stage never has to take a third burst.

@@ -828,7 +828,10 @@ module tb_rdp;
       int high = 16 - count;
       planned_t item;
       if (low > high) break;
-      item.start = (pack_tight || $urandom_range(1, 0)) ? low : $urandom_range(high, low);
+      // A burst starts on an even lane, at beat position 2(T + RDLAT).
+      low = low + (low % 2);
+      if (low > high) break;
+      item.start = (pack_tight || $urandom_range(1, 0)) ? low : 2 * $urandom_range(high / 2, low / 2);
       item.burst = burst_queue.pop_front();
       item.beats = burst_beats(item.burst);
       for (int i = 0; i < count; i++) begin
