@@ -77,7 +77,9 @@ Rows 40 and 41 are killed by ``top_pred_off_s1`` (assertions ``a_one_line``
 and ``a_empty_when_off`` of the predictor checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
 and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
-because their lines are gone, and row 49 because it does not build.
+because their lines are gone, and row 49 because it does not build. Rows 58
+to 65 were drawn for the two-burst read return and its hold stage of two. All
+eight are killed by ``unit_rdp_random_traffic`` and run in CI.
 
 Missed targets
 --------------
