@@ -188,7 +188,10 @@ gaps, and the specification sets no lower limit on them. The bound follows:
   burst that ends in the window also starts in it, at lane 2 of the window or
   later. The ``m`` of them span at least ``8(m - 1) - 6`` lanes of starts,
   which must fit before lane ``8w``, so ``m <= w + 1``. At most ``w + 2``
-  bursts therefore end in any ``w`` DFI cycles.
+  bursts therefore end in any ``w`` DFI cycles. ``scripts/burst_bound.py``
+  reaches the same counts by exhaustive search over RD placements for windows
+  of up to six cycles, at tCCD 1 and tRTRS 0 and at the reset values. It is
+  run by hand and is not part of CI.
 - Three bursts end in one cycle only when two RDs are 2 nCK or less apart,
   which needs tRTRS below 2 (one-beat bursts of different ranks) or tCCD_S or
   tCCD_L below 3. With the reset values (tRTRS 2, tCCD_S 4) at most two end

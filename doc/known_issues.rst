@@ -162,7 +162,9 @@ Weaknesses
 - The hold stage of pv_rdp relies on one column command a cycle, which lets
   at most w + 2 read bursts end in any w DFI cycles (``design.rst``, read
   return). ``a_bursts_per_cycle`` in pv_rdp and ``a_rd_backlog`` in pv_phy
-  check it in every test. The bound was worked out by hand and has no proof.
+  check it in every test. The bound was worked out by hand and repeated by
+  the exhaustive search of ``scripts/burst_bound.py`` for windows of up to
+  six cycles. No proof on the RTL was run.
 - When tRTRS is below 2 or tCCD_S or tCCD_L below 3, three read bursts can end
   in one DFI cycle. pv_phy hands the third over a cycle late, so its last PHY
   beat to RVALID is 5 cycles against the target of 4. The data is correct by
