@@ -429,8 +429,8 @@ pv_port   58,788   7,802       620         0           36          ``rdp_cpl_slo
 pv_msk    40,752   5,588       441         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
 pv_que    84,066   10,515      269         0           37          ``wdp_word_part`` to ``que_rq_alloc``
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
-pv_rdp    82,511   13,162      541         0           -2          ``port_lrd_valid`` through the line-read
-                                                                   grant to the delivered-mask register
+pv_rdp    88,500   13,845      577         0           -2          ``port_lrd_valid`` through the line-read
+                                                                   grant to the error-mask register
 pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
@@ -458,11 +458,16 @@ proved.
 
 pv_rdp was 206,614 cells while it took four read bursts a cycle. Sized for
 two, with the line data held only in the decoded window, the write stage, the
-hold register and the copy FIFO, it maps to 91,597 cells and then, with one-hot
-slot lookups, per-port slot tables and no reset on slot bookkeeping, to
-82,511. That is still above its budget of 80,000. Its hold figure at FF is
--2 ps before placement, on the write-stage flops that drive the data pins of
-the read-buffer macros directly, and is left to hold repair after clock tree
+hold register and the copy FIFO, it mapped to 91,597 cells and then, with
+one-hot slot lookups, per-port slot tables and no reset on slot bookkeeping,
+to 82,511. That version held one waiting burst and overflowed under mixed
+traffic. The hold stage of two entries that the w + 2 bound needs, a second
+entry lookup of the slot's copy mask and the second completion source of the
+write channel bring it to 88,500 cells (``make -C syn unit-pv_rdp``), after
+assembly from even start lanes only saved one level of the beat shifters.
+That is above its budget of 80,000. Its hold figure at FF is -2 ps before
+placement, on the write-stage flops that drive the data pins of the
+read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 Layout

@@ -95,16 +95,13 @@ logic outside the unit on every input and output.
   ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free the
   machine, while ABC was still mapping it. The old
   pick alone was 232,929 generic cells, so we expect pv_sch above its budget.
-- pv_rdp is 206,614 cells against its budget of 80,000, because the read
-  return still takes four bursts a cycle and keeps whole lines in flops. A
-  version sized for two bursts (82,511 cells, +541 ps) failed the burst bound
-  assertion ``a_bursts_per_cycle`` in most random top-level tests once the
-  scheduler stopped dropping column picks, so it was withdrawn. Its hold
-  register of one burst assumed at most w + 1 bursts ending in w cycles. The
-  cause was not confirmed. By reasoning, a burst can end in any of three DFI
-  cycles after its command when the read latency and burst length do not
-  line up with the DFI cycle, which breaks that bound. pv_rdp.v is still
-  about 850 lines, past the 600 at which a module is split.
+- pv_rdp maps to 88,500 cells (``make -C syn unit-pv_rdp``, +577 ps at SS)
+  against its budget of 80,000. The read return takes two bursts a cycle and
+  keeps line data in flops only in the decoded window, the write stage, the
+  two hold entries and the copy FIFO. The version with one hold entry
+  (82,511 cells) failed ``a_bursts_per_cycle`` in ``top_mix_util_s1`` once
+  more than w + 1 bursts ended in w cycles, which one column command a cycle
+  allows, so the second entry stays and the area target is missed.
 - pv_port maps to 58,788 cells, above its first figure of 53,493, because the
   R path keeps a second line per ID, a third line buffer entry and an AR skid
   register, which one read ID needs to send a line every cycle.
