@@ -82,7 +82,9 @@ an entry is free. Rows 40 and 41 are killed by ``top_pred_off_s1``
 checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
 and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
-because their lines are gone, and row 49 because it does not build.
+because their lines are gone, and row 49 because it does not build. Rows 58
+to 65 were drawn for the two-burst read return and its hold stage of two. All
+eight are killed by ``unit_rdp_random_traffic`` and run in CI.
 
 Missed targets
 --------------
@@ -98,16 +100,13 @@ logic outside the unit on every input and output.
   ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free the
   machine, while ABC was still mapping it. The old
   pick alone was 232,929 generic cells, so we expect pv_sch above its budget.
-- pv_rdp is 206,614 cells against its budget of 80,000, because the read
-  return still takes four bursts a cycle and keeps whole lines in flops. A
-  version sized for two bursts (82,511 cells, +541 ps) failed the burst bound
-  assertion ``a_bursts_per_cycle`` in most random top-level tests once the
-  scheduler stopped dropping column picks, so it was withdrawn. Its hold
-  register of one burst assumed at most w + 1 bursts ending in w cycles. The
-  cause was not confirmed. By reasoning, a burst can end in any of three DFI
-  cycles after its command when the read latency and burst length do not
-  line up with the DFI cycle, which breaks that bound. pv_rdp.v is still
-  about 850 lines, past the 600 at which a module is split.
+- pv_rdp maps to 88,500 cells (``make -C syn unit-pv_rdp``, +577 ps at SS)
+  against its budget of 80,000. The read return takes two bursts a cycle and
+  keeps line data in flops only in the decoded window, the write stage, the
+  two hold entries and the copy FIFO. The version with one hold entry
+  (82,511 cells) failed ``a_bursts_per_cycle`` in ``top_mix_util_s1`` once
+  more than w + 1 bursts ended in w cycles, which one column command a cycle
+  allows, so the second entry stays and the area target is missed.
 - pv_port maps to 58,788 cells, above its first figure of 53,493, because the
   R path keeps a second line per ID, a third line buffer entry and an AR skid
   register, which one read ID needs to send a line every cycle.
@@ -173,9 +172,17 @@ Weaknesses
 - The refresh sequencer issues one PREA per refresh, but a rank whose banks
   are closed while a bank timer still runs (``bnk_rank_closed`` waits for tRC)
   gets a PREA that closes nothing, one command cycle.
-- The return queue of pv_rdp relies on one column command a cycle, which
-  bounds the bursts waiting for the buffer write port. An assertion checks
-  it.
+- The hold stage of pv_rdp relies on one column command a cycle, which lets
+  at most w + 2 read bursts end in any w DFI cycles (``design.rst``, read
+  return). ``a_bursts_per_cycle`` in pv_rdp and ``a_rd_backlog`` in pv_phy
+  check it in every test. The bound was worked out by hand and repeated by
+  the exhaustive search of ``scripts/burst_bound.py`` for windows of up to
+  six cycles. No proof on the RTL was run.
+- When tRTRS is below 2 or tCCD_S or tCCD_L below 3, three read bursts can end
+  in one DFI cycle. pv_phy hands the third over a cycle late, so its last PHY
+  beat to RVALID is 5 cycles against the target of 4. The data is correct by
+  reading the RTL, but no test programs such timing, so neither the latency
+  nor the late hand-over has been run.
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.
