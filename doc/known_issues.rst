@@ -84,7 +84,10 @@ reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
 and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
 because their lines are gone, and row 49 because it does not build. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
-eight are killed by ``unit_rdp_random_traffic`` and run in CI.
+eight are killed by ``unit_rdp_random_traffic``. Row 61, the take of the
+first hold entry, runs in CI, and the others run in ``make mutants`` only,
+because each costs a unit bench build that the two-core CI time has no room
+for.
 
 Missed targets
 --------------
