@@ -5,10 +5,12 @@
 BUILD  ?= $(CURDIR)/../build/syn
 UNITS  ?= pv_port pv_msk pv_que pv_wdp pv_rdp pv_sch pv_bnk pv_act pv_bst pv_phy pv_pwr pv_reg
 JOBS   ?= 4
+# Units mapped with their submodules kept, so that ABC maps each submodule on its own
+HIER_UNITS ?= pv_sch
 PLAT    = $(FLOW_HOME)/platforms/asap7
 ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk ABC_AREA=1
 
-.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS)) $(addprefix pnr-,$(UNITS))
+.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS)) $(addprefix generic-,$(UNITS)) $(addprefix pnr-,$(UNITS))
 
 synth: synth-units
 	$(MAKE) synth-top
@@ -20,22 +22,22 @@ check-flow:
 synth-units: check-flow
 	$(MAKE) -j $(JOBS) $(addprefix unit-,$(UNITS))
 
-# unit-<name>: map one unit flat with the unit SDC, then time it
+# unit-<name>: map one unit with the unit SDC, then time it
 $(addprefix unit-,$(UNITS)): unit-%:
 	mkdir -p $(BUILD)/$*
-	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/$* SYNTH_HIERARCHICAL=0 \
+	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/$* SYNTH_HIERARCHICAL=$(if $(filter $*,$(HIER_UNITS)),1,0) \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=2 synth > $(BUILD)/$*/flow.log 2>&1
 	$(MAKE) sta DESIGN=$* SDC=$(CURDIR)/unit.sdc
 
 synth-top: check-flow
 	mkdir -p $(BUILD)/pv_top
 	$(ORFS) DESIGN_NAME=pv_top WORK_HOME=$(BUILD)/pv_top NUM_CORES=4 synth > $(BUILD)/pv_top/flow.log 2>&1
-	$(MAKE) sta DESIGN=pv_top SDC=$(CURDIR)/constraint.sdc
+	$(MAKE) sta DESIGN=pv_top SDC=$(CURDIR)/constraint.sdc CROSS=1
 
-# sta DESIGN=<name> SDC=<file>: time a mapped netlist at the slow and fast corners
+# sta DESIGN=<name> SDC=<file> [CROSS=1]: time a mapped netlist at the slow and fast corners
 sta:
 	for corner in SS FF; do \
-	  CORNER=$$corner DESIGN=$(DESIGN) NETLIST=$(BUILD)/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v \
+	  $(if $(CROSS),CROSS=1) CORNER=$$corner DESIGN=$(DESIGN) NETLIST=$(BUILD)/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v \
 	    PLATFORM_DIR=$(PLAT) SDC_FILE=$(SDC) sta -no_init -exit sta.tcl > $(BUILD)/$(DESIGN)/sta_$$corner.log 2>&1 || exit 1; \
 	done
 
@@ -56,3 +58,9 @@ $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status
+
+# generic-<name>: Yosys gate count of one unit per submodule, without mapping
+$(addprefix generic-,$(UNITS)): generic-%:
+	mkdir -p $(BUILD)/$*
+	ROOT=$(CURDIR)/.. DESIGN=$* OUT=$(BUILD)/$* PLATFORM_DIR=$(PLAT) \
+	  yosys -q -l $(BUILD)/$*/generic.log -c generic.tcl

@@ -29,4 +29,18 @@ for design in "$@"; do
   fi
   printf '%-8s %7s %9s %9s %11s %9s %11s  %s -> %s\n' "$design" "$cells" "$area" "$wns_ss" "$tns_ss" "$wns_ff" "$hold_ff" "$from" "$to"
 done
+
+# Paths between units, from the hierarchical pv_top run
+for design in "$@"; do
+  [ "$design" = pv_top ] || continue
+  ss=$build/$design/sta_SS.log
+  [ -f "$ss" ] || continue
+  if grep -q '^CROSS [-0-9.]* ' "$ss"; then
+    echo "worst paths between units at SS: slack (ps), from unit -> to unit, startpoint -> endpoint"
+    grep '^CROSS ' "$ss" | cut -d' ' -f2-
+  else
+    echo "$design: no paths between units in $ss"
+    status=1
+  fi
+done
 exit $status

@@ -27,3 +27,8 @@ report_wns
 report_tns
 report_worst_slack -max
 report_worst_slack -min
+
+# Paths between units of a hierarchical netlist
+if {[info exists ::env(CROSS)]} {
+  source [file join [file dirname [info script]] cross.tcl]
+}
