@@ -1,4 +1,4 @@
-# Worst setup paths through the pins of the unit instances, one per endpoint
+# Five worst setup paths that leave one unit and end in a unit, one per endpoint
 set unit_pins {}
 foreach cell [get_cells *] {
   if {[string match pv_* [get_property $cell ref_name]]} {
@@ -16,10 +16,16 @@ proc unit_of {name} {
   return $first
 }
 
-set ends [find_timing_paths -path_delay max -through $unit_pins -group_path_count 5 \
+set ends [find_timing_paths -path_delay max -through $unit_pins -group_path_count 500 \
   -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
+set listed 0
 foreach path_end $ends {
   set from [get_full_name [get_property $path_end startpoint]]
   set to [get_full_name [get_property $path_end endpoint]]
-  puts [format "CROSS %s %s -> %s %s %s" [get_property $path_end slack] [unit_of $from] [unit_of $to] $from $to]
+  set from_unit [unit_of $from]
+  set to_unit [unit_of $to]
+  if {$from_unit eq "port" || $to_unit eq "port"} { continue }
+  puts [format "CROSS %.0f %s -> %s %s -> %s" [get_property $path_end slack] $from_unit $to_unit $from $to]
+  incr listed
+  if {$listed == 5} { break }
 }

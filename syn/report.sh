@@ -36,7 +36,7 @@ for design in "$@"; do
   ss=$build/$design/sta_SS.log
   [ -f "$ss" ] || continue
   if grep -q '^CROSS [-0-9.]* ' "$ss"; then
-    echo "worst paths between units at SS: slack (ps), from unit -> to unit, startpoint -> endpoint"
+    echo "worst paths between units at SS: slack (ps), unit -> unit, startpoint -> endpoint"
     grep '^CROSS ' "$ss" | cut -d' ' -f2-
   else
     echo "$design: no paths between units in $ss"
