@@ -375,6 +375,12 @@ AND-OR reduction, never as a loop that updates its result one candidate at a
 time, which maps to a chain as long as the loop. Before placement only data
 pins are timed, and wires are not modelled.
 
+Every unit is mapped flat except pv_sch, which keeps its submodules
+(``HIER_UNITS`` in ``syn/Makefile``), so that ABC maps each of them on its own.
+``make synth-top`` maps pv_top with every unit kept as hierarchy, times it with
+``syn/constraint.sdc`` and lists the five worst paths that leave a unit and
+end in a unit.
+
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at SS
                                (ps)        (ps)        (ps)
@@ -385,7 +391,7 @@ pv_que    84,066   10,515      269         0           37          ``wdp_word_pa
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
 pv_rdp    206,614  25,869      689         0           2           entry stage of the return queue to
                                                                    ``rdp_fill_data``
-pv_sch    none     none        none        none        none        not finished, see ``known_issues.rst``
+pv_sch    none     none        none        none        none        ABC did not finish, see ``known_issues.rst``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
@@ -409,6 +415,30 @@ bundle one after another, and at 41,603 cells and 757 ps with the parallel
 update before the ACT mask lookup and the column compare were shared across
 the banks. Sharing changed no function, which Yosys equivalence checking
 proved.
+
+``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
+submodule before mapping (``synth -noabc``). For pv_sch it gives 487,745
+cells, 13,783 of them flops, and takes about ten minutes. Each row below counts
+a module's own cells, without its submodules.
+
+==================  =============  =======
+pv_sch submodule    generic cells  flops
+==================  =============  =======
+pv_sch_pick         269,385        331
+pv_sch_rdy          80,244         2,932
+pv_sch_st           31,873         2,350
+pv_sch_eff in pick  29,589         504
+pv_sch_eff in rdy   28,737         504
+pv_sch_out          21,578         0
+pv_sch_age          18,648         6,216
+pv_sch itself       7,691          946
+==================  =============  =======
+
+Most of pv_sch_pick is in three groups, going by its gate types and its RTL
+rather than a measured split: the four picks over 112 candidates (about
+100,000 cells), the bank-indexed code lookups that every candidate repeats
+(about 60,000 multiplexers) and the 112 x 112 priority matrix (about 50,000
+cells).
 
 Layout
 ------

@@ -86,13 +86,17 @@ The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
 unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
 logic outside the unit on every input and output.
 
-- pv_sch has no figure. The reworked scheduler keeps bank status per request
-  and applies the previous column command's bus rules at the pick, but
-  neither a generic Yosys count nor ``make synth`` finished on it, so its area
-  budget of 200,000 cells and the pick loop's timing are not shown. The last
-  ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free the
-  machine, while ABC was still mapping it. The old
-  pick alone was 232,929 generic cells, so we expect pv_sch above its budget.
+- pv_sch has no mapped figure, so its timing at SS and FF is not known.
+  Before mapping it is 487,745 generic cells (``make -C syn
+  generic-pv_sch``) against its budget of 200,000 mapped cells, and
+  pv_sch_pick alone is 269,385 (see the Synthesis section of ``design.rst``).
+  The flat ``make -C syn unit-pv_sch`` was stopped after 89 minutes in ABC.
+  The second attempt keeps the submodules of pv_sch as hierarchy. ABC mapped
+  pv_sch itself, pv_sch_age, both pv_sch_eff and pv_sch_out in about five
+  minutes, then ran for 61 minutes on pv_sch_pick alone, and the run was
+  stopped there after 81 minutes in all, to end within the time available.
+  pv_sch_rdy and pv_sch_st were not reached. Memory was not the limit (Yosys
+  held about 1.5 GB and ABC 0.3 GB).
 - pv_rdp is 206,614 cells against its budget of 80,000, because the read
   return still takes four bursts a cycle and keeps whole lines in flops. A
   version sized for two bursts (82,511 cells, +541 ps) failed the burst bound
@@ -107,7 +111,9 @@ logic outside the unit on every input and output.
   R path keeps a second line per ID, a third line buffer entry and an AR skid
   register, which one read ID needs to send a line every cycle.
 - pv_top has not been mapped whole, so the top-level slack and the paths
-  between units are not measured.
+  between units are not measured. ``make synth-top`` was not run, because it
+  maps pv_sch_pick with the same ABC script, which did not finish on that
+  module alone.
 - Layout: only pv_pwr has been laid out (``make pnr``). See the layout table
   in ``design.rst``.
 
