@@ -515,6 +515,7 @@ unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    r
           (um2)     (um2)                    (ps)      (ps)    (ps)            (min)
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
+pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      93
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 
 The pv_pwr layout predates the early PREA and the idle run of the refresh
