@@ -11,16 +11,21 @@ COV_MAKE = $(MAKE) --no-print-directory VERILATOR="$(VERILATOR) --coverage-line 
            RESULTS=$(COV_BUILD)/results COV_DAT=$(abspath $(COV_BUILD))/dat \
            TB_BUILD=$(COV_BUILD)/tb TB_CHK_F=dv/tb/pv_top_cov.f UNIT_BUILD=$(COV_BUILD)/unit
 
-.PHONY: coverage
+.PHONY: coverage coverage-build
 
 $(COV_BUILD)/tb/obj/Vtb_top: dv/tb/pv_top_cov.sv dv/tb/pv_top_cov.f
+
+# The instrumented benches alone, so that a shared machine can build them in a build slot and run
+# the tests outside it. make coverage then finds them up to date.
+coverage-build:
+	-$(COV_MAKE) JOBS=$(COV_BUILD_JOBS) tb-build
+	$(COV_MAKE) -k -j $(shell n=$(COV_BUILD_JOBS); echo $$(( (n + 1) / 2 ))) unit-build
 
 # A bench that does not build or run leaves no data, which fails the target after the summary
 coverage:
 	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/results $(COV_BUILD)/annotate
 	mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/results
-	-$(COV_MAKE) JOBS=$(COV_BUILD_JOBS) tb-build
-	-$(COV_MAKE) -k -j $(shell n=$(COV_BUILD_JOBS); echo $$(( (n + 1) / 2 ))) unit-build
+	-$(MAKE) --no-print-directory coverage-build
 	-$(COV_MAKE) -j $(JOBS) $(UNIT_RUNS) | tee $(COV_BUILD)/unit_summary.txt
 	-$(COV_MAKE) test-top
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/coverage.dat $(COV_BUILD)/dat/*.dat
