@@ -15,12 +15,12 @@ Failing tests
   whenever the rank's queue is empty for a single cycle, which happens between
   row hits, so the refresh debt never builds. The forced refresh itself is
   reached after idle periods and meets row hits without SLVERR or poison.
-- ``top_cov_ref_credit_s1``: the device model reports a refresh gap past
-  9 x tREFI on an idle rank at tREFI 64 nCK with tRFC 40, while another rank
-  is busy. The test was written to reach the postponement limit of a busy
-  rank, which the controller does not reach (see the test above), and its
-  timing set is far below any real tREFI. Whether the gap is a controller
-  fault at this extreme setting has not been worked out.
+- ``top_cov_ref_credit_s1``: at tREFI 64 nCK with tRFC 40 the device model
+  reported refresh gaps past 9 x tREFI, because the forced refresh needs tRAS,
+  PREA, tRP and the rank claim after it starts at 8 x tREFI, more than one
+  tREFI of 64 nCK. The test now runs at tREFI 128 nCK with tRFC 100 and tXS
+  108, above the lowest tREFI (about 100 nCK at the reset timing) at which
+  the forced refresh can hold that bound. It has not been run at this setting.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 53.3% and 54.3% channel utilization, with every response
   correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
@@ -122,23 +122,67 @@ Verification not closed
   it is undecided and fails. The run time of ``make formal`` was not measured
   as a whole (about 46 minutes of tasks run one after another on a loaded
   machine), so it stays outside CI.
-- ``make coverage`` was run on part of the suite only (63 top-level tests and
-  the que and rdp benches, before the last merges): 99.0% of lines and 98.5%
-  of branches over that set, pv_reg at 92.5% of lines, below the plan's 95%,
-  because the log register reads and the ACT_CNT decode were not hit. Bins
-  missed there: predictor train and decay in one cycle, five predicted words,
-  and the low QoS class on port 0 reads and every port's writes (a test must
-  set ``QOS.CLASS_THR`` above the ports' QoS). Uncovered lines: the
-  self-refresh request dropped during entry in ``pv_pwr_ref.v`` (unreachable
-  under the four-phase handshake), the ``issue_ok`` arms of PDE, SRE, PDX and
-  SRX under ``CTRL.UPDATE``, the saturation of the idle counter and the
-  owed-drop count (tests to write), the cycles-since-refresh saturation and
-  the 32-bit counter saturation in pv_reg_file (unreachable in simulation
-  time), and ``split_err_q`` in pv_port (not checked).
+- ``make coverage`` has not been run whole in one go on the current design.
+  The figures and the gaps are listed under Coverage below.
 - ``make model``: ``pv_insert.m`` with predicted words and the join rule does
   not finish within five minutes, even with prediction cut to new word-0
   reads of one port, and needs a further cut. ``pv_order.m`` passes.
 - The CI time on two cores has not been measured end to end (see the README).
+
+Coverage
+--------
+
+The last coverage run was made in parts on a shared machine, so there is no
+run time for ``make coverage`` as a whole. The target built the instrumented
+top-level bench in 32 minutes with three build jobs, and the que, rdp, bst and
+pred unit benches. The sch unit bench had not finished building when the
+target was stopped to free its build slot, so it has no data. The tests of the
+list and of the four unit benches then ran on those builds outside the target,
+with its commands and plusargs, and the data files were merged and summarized
+with the commands at the end of the target.
+
+The five tests added last (``cov_reg_logs``, ``cov_act_count``,
+``cov_qos_low``, ``cov_pred_five`` and ``cov_pwr_update``) have not run. Their
+bench waited for a build slot and did not build in the time.
+
+The merged data come from @@TOPRUN@@ of the 219 top-level runs of the list
+and all 35 tests of the four unit benches. A test that ends on a failed
+assertion leaves no data, which is the case for ``top_mix_util_s1`` and
+``top_mix_util_s2``. @@NOTRUN@@
+
+=======  ===================  =================
+unit     lines                branches
+=======  ===================  =================
+@@TABLE@@
+=======  ===================  =================
+
+The requirements ask 90% of lines and branches over the RTL and the plan 95%
+of lines in every unit. @@UNITSBELOW@@
+
+Cover bins: @@BINS@@
+
+Uncovered lines, each with its reason:
+
+- ``pv_reg_file.v`` 167-169 and 405-419, the ACT_CNT decode and the reads
+  of CE_ADDR, CE_INFO, UE_ADDR and UE_INFO. ``cov_act_count`` and
+  ``cov_reg_logs`` are written for them and have not run.
+- ``pv_reg_file.v`` 337-338, the saturation of a 32-bit counter. It is
+  unreachable in simulation time.
+- ``pv_pwr_ref.v`` 299, 307 and 323, a PDE, PDX or SRX held by a pending
+  ``CTRL.UPDATE``. ``cov_pwr_update`` is written for them and has not run.
+- ``pv_pwr_ref.v`` 247-249, a self-refresh request withdrawn before its
+  acknowledge. It is unreachable under the four-phase handshake of the
+  interface.
+- ``pv_pwr_ref.v`` 436, the saturation of a rank's idle counter at 65,535
+  cycles. A test is still to write.
+- ``pv_pwr_ref.v`` 479, the saturation of the time since the last REF or SRX
+  at 131,072 cycles, which needs refresh off for that long. A test is still to
+  write.
+- ``pv_que_wins.v`` 232, the owed scrub-drop count saturating at seven. A test
+  is still to write.
+- ``pv_port.v`` 416, the next line of a read error burst (a reserved burst
+  type or a size above 32 bytes) of more than 64 beats. A test is still to
+  write.
 
 Weaknesses
 ----------

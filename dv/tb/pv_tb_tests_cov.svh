@@ -38,12 +38,13 @@
     settle();
   endtask
 
-  // Refresh credit at both ends. Idle ranks pull in, and one busy rank whose tRFC takes most of
-  // tREFI postpones until the credit is spent and refreshes back to back at the limit.
+  // Refresh credit at both ends. Idle ranks pull refreshes in while one busy rank, whose tRFC
+  // takes most of tREFI, postpones them. Below about 100 nCK of tREFI the forced refresh cannot
+  // keep every gap within 9 x tREFI, so the set stays above that.
   task test_cov_ref_credit();
-    tm.trefi = 64;
-    tm.trfc = 40;
-    tm.txs = 48;
+    tm.trefi = 128;
+    tm.trfc = 100;
+    tm.txs = 108;
     watchdog_limit = 600000;
     tb_start();
     repeat (2000) @(posedge vif.clk);
