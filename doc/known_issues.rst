@@ -145,21 +145,45 @@ The five tests added last (``cov_reg_logs``, ``cov_act_count``,
 ``cov_qos_low``, ``cov_pred_five`` and ``cov_pwr_update``) have not run. Their
 bench waited for a build slot and did not build in the time.
 
-The merged data come from @@TOPRUN@@ of the 219 top-level runs of the list
-and all 35 tests of the four unit benches. A test that ends on a failed
-assertion leaves no data, which is the case for ``top_mix_util_s1`` and
-``top_mix_util_s2``. @@NOTRUN@@
+The merged data come from 217 of the 219 top-level runs of the list and all
+35 tests of the four unit benches. A test that ends on a failed assertion
+leaves no data, which is the case for ``top_mix_util_s1`` and
+``top_mix_util_s2``. ``top_cov_ref_credit_s1`` and ``top_ref_force_hit_s1``
+failed and left their data, and ``top_cov_ref_credit_s1`` ran at its old
+tREFI of 64 nCK.
 
-=======  ===================  =================
-unit     lines                branches
-=======  ===================  =================
-@@TABLE@@
-=======  ===================  =================
+=======  =======================  =======================
+unit     lines                    branches
+=======  =======================  =======================
+pv_port  398 of 398 (100.0%)      208 of 208 (100.0%)
+pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
+pv_que   325 of 326 (99.7%)       100 of 101 (99.0%)
+pv_wdp   122 of 122 (100.0%)      52 of 52 (100.0%)
+pv_rdp   314 of 314 (100.0%)      105 of 105 (100.0%)
+pv_sch   541 of 541 (100.0%)      123 of 123 (100.0%)
+pv_bnk   210 of 210 (100.0%)      29 of 29 (100.0%)
+pv_act   99 of 99 (100.0%)        26 of 26 (100.0%)
+pv_bst   94 of 94 (100.0%)        26 of 26 (100.0%)
+pv_phy   217 of 217 (100.0%)      56 of 56 (100.0%)
+pv_pwr   303 of 304 (99.7%)       157 of 158 (99.4%)
+pv_reg   209 of 226 (92.5%)       84 of 90 (93.3%)
+common   41 of 41 (100.0%)        27 of 27 (100.0%)
+all      3,029 of 3,048 (99.4%)   1,037 of 1,045 (99.2%)
+=======  =======================  =======================
 
 The requirements ask 90% of lines and branches over the RTL and the plan 95%
-of lines in every unit. @@UNITSBELOW@@
+of lines in every unit. Both hold over the whole RTL (99.4% and 99.2%), and
+every unit meets the plan except pv_reg at 92.5%. Its missing lines are those
+that ``cov_act_count`` and ``cov_reg_logs`` are written for and the counter
+saturation, listed below.
 
-Cover bins: @@BINS@@
+The run hit 356 of the 364 cover bins. Three are waived in
+``dv/coverage_waivers.txt``: the two INCR crosses of more than 128 beats of
+32 bytes, which cross 4 KB, and ``cg_pred`` train and decay in one cycle,
+which the history cannot produce because a read either finds its line and
+trains or enters as a new line and decays the oldest. The five bins missed are
+the low QoS class on port 0 reads and on the writes of every port.
+``cov_qos_low`` is written for them and has not run.
 
 Uncovered lines, each with its reason:
 
@@ -168,21 +192,10 @@ Uncovered lines, each with its reason:
   ``cov_reg_logs`` are written for them and have not run.
 - ``pv_reg_file.v`` 337-338, the saturation of a 32-bit counter. It is
   unreachable in simulation time.
-- ``pv_pwr_ref.v`` 299, 307 and 323, a PDE, PDX or SRX held by a pending
-  ``CTRL.UPDATE``. ``cov_pwr_update`` is written for them and has not run.
-- ``pv_pwr_ref.v`` 247-249, a self-refresh request withdrawn before its
-  acknowledge. It is unreachable under the four-phase handshake of the
-  interface.
 - ``pv_pwr_ref.v`` 436, the saturation of a rank's idle counter at 65,535
   cycles. A test is still to write.
-- ``pv_pwr_ref.v`` 479, the saturation of the time since the last REF or SRX
-  at 131,072 cycles, which needs refresh off for that long. A test is still to
-  write.
 - ``pv_que_wins.v`` 232, the owed scrub-drop count saturating at seven. A test
   is still to write.
-- ``pv_port.v`` 416, the next line of a read error burst (a reserved burst
-  type or a size above 32 bytes) of more than 64 beats. A test is still to
-  write.
 
 Weaknesses
 ----------
