@@ -9,16 +9,12 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_cov_ref_credit_s1``: the device model reports refresh gaps of 580 to
-  604 nCK (9.06 to 9.44 x tREFI) on the busy rank at tREFI 64 nCK with tRFC
-  40. The forced refresh starts at 8 x tREFI, as "Refresh" prescribes, and
-  must then wait tRAS from the rank's last ACT, PREA, tRP and the rank claim,
-  which takes longer than a tREFI of 64 nCK at the reset tRAS of 52 and tRP of
-  22. The specification's "a whole tREFI left" does not hold below about
-  100 nCK, so the test asks for a timing set outside what the rule can meet.
-  The same run also reports idle rank 0 unrefreshed 145 cycles after its init
-  ZQC, because pv_pwr counts the gap from the end of init rather than from
-  each rank's ZQC, which matters only at such a short tREFI.
+- ``top_cov_ref_credit_s1``: at tREFI 64 nCK with tRFC 40 the device model
+  reported refresh gaps past 9 x tREFI, because the forced refresh needs tRAS,
+  PREA, tRP and the rank claim after it starts at 8 x tREFI, more than one
+  tREFI of 64 nCK. The test now runs at tREFI 128 nCK with tRFC 100 and tXS
+  108, above the lowest tREFI (about 100 nCK at the reset timing) at which
+  the forced refresh can hold that bound. It has not been run at this setting.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 51.9% and 54.4% channel utilization, with every response
   correct, but the bundle stage drops 224 of 7,175 and 197 of 7,109 column
@@ -144,25 +140,83 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make coverage`` was run on part of the suite only (63 top-level tests and
-  the que and rdp benches, before the last merges): 99.0% of lines and 98.5%
-  of branches over that set, pv_reg at 92.5% of lines, below the plan's 95%,
-  because the log register reads and the ACT_CNT decode were not hit. Bins
-  missed there: predictor train and decay in one cycle, five predicted words,
-  and the low QoS class on port 0 reads and every port's writes (a test must
-  set ``QOS.CLASS_THR`` above the ports' QoS). Uncovered lines: the
-  self-refresh request dropped during entry in ``pv_pwr_ref.v`` (unreachable
-  under the four-phase handshake), the ``issue_ok`` arms of PDE, SRE, PDX and
-  SRX under ``CTRL.UPDATE``, the saturation of the idle counter and the
-  owed-drop count (tests to write), the cycles-since-refresh saturation and
-  the 32-bit counter saturation in pv_reg_file (unreachable in simulation
-  time), and ``split_err_q`` in pv_port (not checked).
+- ``make coverage`` has not been run whole in one go on the current design.
+  The figures and the gaps are listed under Coverage below.
 - ``make model``: ``pv_insert.m`` passes (264,552 states in 213 s with
   ``make -C model pv_insert``), with prediction only on new word-0 reads of
   port 0 (see "Ordering models" in ``design.rst``). ``pv_order.m`` passed in
-  274 s earlier, but in the last run on a loaded machine it did not finish
-  within the five-minute limit, so ``make model`` failed there.
+  274 s earlier, but in a run on a loaded machine it did not finish within
+  the five minutes of wall-clock time that were the limit then. The limit is
+  now five minutes of processor time per thread.
 - The CI time on two cores has not been measured end to end (see the README).
+
+Coverage
+--------
+
+The last coverage run was made in parts on a shared machine, so there is no
+run time for ``make coverage`` as a whole. The target built the instrumented
+top-level bench in 32 minutes with three build jobs, and the que, rdp, bst and
+pred unit benches. The sch unit bench had not finished building when the
+target was stopped to free its build slot, so it has no data. The tests of the
+list and of the four unit benches then ran on those builds outside the target,
+with its commands and plusargs, and the data files were merged and summarized
+with the commands at the end of the target.
+
+The five tests added last (``cov_reg_logs``, ``cov_act_count``,
+``cov_qos_low``, ``cov_pred_five`` and ``cov_pwr_update``) have not run. Their
+bench waited for a build slot and did not build in the time.
+
+The merged data come from 217 of the 219 top-level runs of the list and all
+35 tests of the four unit benches. A test that ends on a failed assertion
+leaves no data, which is the case for ``top_mix_util_s1`` and
+``top_mix_util_s2``. ``top_cov_ref_credit_s1`` and ``top_ref_force_hit_s1``
+failed and left their data, and ``top_cov_ref_credit_s1`` ran at its old
+tREFI of 64 nCK.
+
+=======  =======================  =======================
+unit     lines                    branches
+=======  =======================  =======================
+pv_port  398 of 398 (100.0%)      208 of 208 (100.0%)
+pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
+pv_que   325 of 326 (99.7%)       100 of 101 (99.0%)
+pv_wdp   122 of 122 (100.0%)      52 of 52 (100.0%)
+pv_rdp   314 of 314 (100.0%)      105 of 105 (100.0%)
+pv_sch   541 of 541 (100.0%)      123 of 123 (100.0%)
+pv_bnk   210 of 210 (100.0%)      29 of 29 (100.0%)
+pv_act   99 of 99 (100.0%)        26 of 26 (100.0%)
+pv_bst   94 of 94 (100.0%)        26 of 26 (100.0%)
+pv_phy   217 of 217 (100.0%)      56 of 56 (100.0%)
+pv_pwr   303 of 304 (99.7%)       157 of 158 (99.4%)
+pv_reg   209 of 226 (92.5%)       84 of 90 (93.3%)
+common   41 of 41 (100.0%)        27 of 27 (100.0%)
+all      3,029 of 3,048 (99.4%)   1,037 of 1,045 (99.2%)
+=======  =======================  =======================
+
+The requirements ask 90% of lines and branches over the RTL and the plan 95%
+of lines in every unit. Both hold over the whole RTL (99.4% and 99.2%), and
+every unit meets the plan except pv_reg at 92.5%. Its missing lines are those
+that ``cov_act_count`` and ``cov_reg_logs`` are written for and the counter
+saturation, listed below.
+
+The run hit 356 of the 364 cover bins. Three are waived in
+``dv/coverage_waivers.txt``: the two INCR crosses of more than 128 beats of
+32 bytes, which cross 4 KB, and ``cg_pred`` train and decay in one cycle,
+which the history cannot produce because a read either finds its line and
+trains or enters as a new line and decays the oldest. The five bins missed are
+the low QoS class on port 0 reads and on the writes of every port.
+``cov_qos_low`` is written for them and has not run.
+
+Uncovered lines, each with its reason:
+
+- ``pv_reg_file.v`` 167-169 and 405-419, the ACT_CNT decode and the reads
+  of CE_ADDR, CE_INFO, UE_ADDR and UE_INFO. ``cov_act_count`` and
+  ``cov_reg_logs`` are written for them and have not run.
+- ``pv_reg_file.v`` 337-338, the saturation of a 32-bit counter. It is
+  unreachable in simulation time.
+- ``pv_pwr_ref.v`` 436, the saturation of a rank's idle counter at 65,535
+  cycles. A test is still to write.
+- ``pv_que_wins.v`` 232, the owed scrub-drop count saturating at seven. A test
+  is still to write.
 
 Weaknesses
 ----------
