@@ -71,6 +71,10 @@ class pv_dev_model;
   longint ref_times[4][$];
   longint last_rd_cycle;
   longint last_cmd_cycle[4];
+  int     act_window_max[4];    // most sector activations seen in one tFAW window
+  int     pde_count[4];
+  int     sre_count[4];
+  longint pdx_times[4][$];
 
   function new(pv_timing timing, pv_phy_model phy_model);
     tm = timing;
@@ -269,9 +273,12 @@ class pv_dev_model;
             violation("BURST_PENDING", $sformatf("power-down entry on rank %0d with write beats due", rank));
         t_pde[rank] = t;
         cke_low_from[rank] = t / 4 + 1;
-        if (op == PV_OP_PDE) power_down[rank] = 1;
-        else begin
+        if (op == PV_OP_PDE) begin
+          power_down[rank] = 1;
+          pde_count[rank]++;
+        end else begin
           check_gap(rank, t);
+          sre_count[rank]++;
           self_refresh[rank] = 1;
           for (int i = rank * 16; i < rank * 16 + 16; i++) bank_latch_valid[i] = 0;
         end
@@ -280,6 +287,7 @@ class pv_dev_model;
         if (!power_down[rank]) violation("PDX", $sformatf("PDX to rank %0d not in power-down", rank));
         else if (t - t_pde[rank] < tm.tcke) violation("tCKE", $sformatf("PDX at %0d, PDE at %0d", t, t_pde[rank]));
         power_down[rank] = 0;
+        pdx_times[rank].push_back(t);
         rank_ready[rank] = t + tm.txp;
         rank_ready_rule[rank] = "tXP";
       end
@@ -321,6 +329,7 @@ class pv_dev_model;
       void'(act_cost[rank].pop_front());
     end
     foreach (act_cost[rank][i]) window += act_cost[rank][i];
+    if (window > act_window_max[rank]) act_window_max[rank] = window;
     if (window > PV_ACT_BUDGET)
       violation("tFAW", $sformatf("rank %0d would have %0d sector activations in tFAW at %0d", rank, window, t));
     act_time[rank].push_back(t);

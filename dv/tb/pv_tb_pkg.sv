@@ -18,6 +18,10 @@ package pv_tb_pkg;
   longint last_rd_beat_cycle = -1;
   longint first_rvalid_cycle[4] = '{-1, -1, -1, -1};
   longint rd_beat_total;
+  longint wr_beat_total;
+  longint rd_cmd_beats;       // popcount of every RD and WR mask on the DFI
+  longint wr_cmd_beats;
+  bit     offer_in_reset;     // masters keep their valids up while rst_n is low
 
   // RD commands and returned read lanes, kept only while log_reads is set
   typedef struct {

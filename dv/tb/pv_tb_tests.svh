@@ -2349,6 +2349,7 @@ class pv_tests;
 `include "pv_tb_tests_feat.svh"
 `include "pv_tb_tests_cov.svh"
 `include "pv_tb_tests_sched.svh"
+`include "pv_tb_tests_gap.svh"
 
   task run_test(input string name);
     case (name)
@@ -2361,6 +2362,14 @@ class pv_tests;
       "corner_widen":          test_corner_widen();
       "corner_partial_overlap": test_corner_partial_overlap();
       "corner_ue_one_beat":    test_corner_ue_one_beat();
+      "corner_ref_pd_exit":    test_corner_ref_pd_exit();
+      "inv_beats":             test_inv_beats();
+      "inv_act_budget":        test_inv_act_budget();
+      "inv_newest":            test_inv_newest();
+      "inv_ref_power":         test_inv_ref_power();
+      "reset_core_offer":      test_reset_core_offer();
+      "reset_core_idle":       test_reset_core_idle();
+      "reset_apb_write":       test_reset_apb_write();
       "raw_forward":           test_raw_forward();
       "write_merge":           test_write_merge();
       "war":                   test_war();

@@ -242,7 +242,7 @@ module tb_top;
         tb_fail("scoreboard", $sformatf("port %0d RVALID fell inside a line", p));
       if (axi_bvalid[p] && axi_bready[p])
         sb.b_beat(p, axi_bid[8*p+:8], axi_bresp[2*p+:2], cycle);
-      mst[p].step(cycle, axi_arready[p], axi_awready[p], axi_wready[p], traffic_on && rst_n);
+      mst[p].step(cycle, axi_arready[p], axi_awready[p], axi_wready[p], traffic_on && (rst_n || offer_in_reset));
     end
 
     // DFI commands, one per phase
@@ -262,6 +262,8 @@ module tb_top;
           if (op == PV_OP_RD || op == PV_OP_WR) begin
             automatic int k = 0;
             if (op == PV_OP_RD && first_rd_cmd_cycle < 0) first_rd_cmd_cycle = cycle;
+            if (op == PV_OP_RD) rd_cmd_beats += $countones(address[PV_DA_CMASK_LSB+:8]);
+            else wr_cmd_beats += $countones(address[PV_DA_CMASK_LSB+:8]);
             if (op == PV_OP_RD && log_reads)
               rd_cmd_log.push_back('{t, 16 * rank + 4 * address[PV_DA_BG_LSB+:2] + address[PV_DA_BA_LSB+:2],
                                      address[PV_DA_COL_LSB+:7], address[PV_DA_CMASK_LSB+:8]});
@@ -293,6 +295,7 @@ module tb_top;
       if (log_reads) rd_lanes[cycle] = dfi_rddata_valid;
     end
 
+    wr_beat_total += $countones(dfi_wrdata_en);
     phy.write_cycle(dfi_wrdata_en, dfi_wrdata, dev_en, dev_data);
     if (dfi_check_on && cycle >= 2) dev.end_cycle(cycle, dfi_cke, dfi_reset_n, dev_en, dev_data);
     phy.read_cycle(cycle + 1, rd_data, rd_valid);
