@@ -511,16 +511,16 @@ Each bank has an open row, a set of open sectors and a latched mask.
   reset, REF, PREA or self-refresh, it opens all eight.
 - PREA closes every open bank of the rank and clears every latched mask of the
   rank.
+- With ``CTRL.FULLROW`` set, every PRE the controller issues carries 0xFF.
+  Bursts stay variable.
 
 A closed bank's latched mask belongs to the row it was latched for. A PRE that
 replaces it for another row is issued only when no queued request of the
 current mode is to the latched row, or when the request for the other row has
 reached the age cap. Two rows that wait on one closed bank therefore never
-trade PREs: starting from row C open, with reads to rows A and B queued before
+trade PREs. Starting from row C open, with reads to rows A and B queued before
 the first PRE, the bank sees one PRE for A and, once A has been served, one
-for B. MRW and ZQC are issued only in the init sequence.
-- With ``CTRL.FULLROW`` set, every PRE the controller issues carries 0xFF.
-  Bursts stay variable.
+for B.
 
 A request is a row hit when its bank is open in its row and its mask is a
 subset of the open sectors. Otherwise the bank is precharged with a mask

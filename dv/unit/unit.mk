@@ -89,7 +89,7 @@ UNIT_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/unit_$${tb}_
 
 # Every test leaves a log ending in PASS or FAIL, a build failure included
 unit-run.%:
-	@tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
+	@mkdir -p $(RESULTS); tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
 	log=$(RESULTS)/unit_$${tb}_$$test.log; bin=$(UNIT_BUILD)/$$tb/Vtb_$$tb; \
 	if [ ! -x $$bin ]; then \
 	  { echo "build of tb_$$tb failed"; cat $(UNIT_BUILD)/$$tb/make.log 2>/dev/null; echo FAIL; } > $$log; \

@@ -56,6 +56,8 @@ ordering models. `.ci/run` checks for them and runs `make ci`.
 | `make ci` | lint, elab and tests side by side, then the CI rows of the mutant table, with one summary line |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make test` | unit and top-level tests under Verilator |
+| `make tb-run TEST=smoke SEED=1` | one top-level test, after building the bench when needed. The plusargs of the test's line in `dv/tests/top.list` are not added |
+| `make unit-build.bst unit-run.bst.random_stream` | one unit test with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
 | `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
