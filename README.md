@@ -49,7 +49,8 @@ and its tests are in `doc/design_review.rst`.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur for the
-ordering models. `.ci/run` checks for them and runs `make ci`.
+ordering models. `.ci/run` checks for the first three and runs `make ci`.
+`make model` installs rumur through apt when it is missing.
 
 | command | what it does |
 |---|---|
