@@ -99,6 +99,7 @@ unit-run.%:
 	     && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo PASS >> $$log; echo "PASS unit_$${tb}_$$test"; \
 	else \
+	  [ $$? -eq 124 ] && echo "wall-clock time-out after $(UNIT_TIMEOUT) s" >> $$log; \
 	  echo FAIL >> $$log; echo "FAIL unit_$${tb}_$$test"; \
 	fi
 
