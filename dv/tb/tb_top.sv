@@ -295,7 +295,7 @@ module tb_top;
       if (log_reads) rd_lanes[cycle] = dfi_rddata_valid;
     end
 
-    wr_beat_total += $countones(dfi_wrdata_en);
+    if (cycle >= 2) wr_beat_total += $countones(dfi_wrdata_en);
     phy.write_cycle(dfi_wrdata_en, dfi_wrdata, dev_en, dev_data);
     if (dfi_check_on && cycle >= 2) dev.end_cycle(cycle, dfi_cke, dfi_reset_n, dev_en, dev_data);
     phy.read_cycle(cycle + 1, rd_data, rd_valid);
