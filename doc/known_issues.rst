@@ -28,12 +28,6 @@ Failing tests
   limit holds in ``unit_sch_timing_random``, where no column pick is dropped,
   so the rule that the pick misses at the top level is one the unit bench does
   not exercise. It has not been found.
-- ``top_inv_beats_s1``: on its first run the bench counted 3,459 write beats
-  at the pins against 3,456 in the WR masks, while ``WR_BEATS`` and the
-  per-lane enable check agreed with the masks. The lane check covers every
-  cycle from cycle 2, so the three extra beats lie in cycles 0 and 1, before
-  the first reset edge, where the flops start random. The bench now counts
-  from cycle 2 as well, but the test has not been run again since.
 - ``unit_sch_act_applied_once``: on random single-sector reads to new rows
   across 16 banks at the activation-rate timing set, 4 of 4,630 ACT picks are
   dropped by the bundle stage, against none required by the plan. The refused
