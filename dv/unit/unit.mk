@@ -92,7 +92,7 @@ UNIT_COV_ARGS = $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/unit_$${tb}_
 
 # Every test leaves a log ending in PASS or FAIL, a build failure included
 unit-run.%:
-	@tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
+	@mkdir -p $(RESULTS); tb=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
 	log=$(RESULTS)/unit_$${tb}_$$test.log; bin=$(UNIT_BUILD)/$$tb/Vtb_$$tb; \
 	if [ ! -x $$bin ]; then \
 	  { echo "build of tb_$$tb failed"; cat $(UNIT_BUILD)/$$tb/make.log 2>/dev/null; echo FAIL; } > $$log; \
@@ -102,6 +102,7 @@ unit-run.%:
 	     && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo PASS >> $$log; echo "PASS unit_$${tb}_$$test"; \
 	else \
+	  [ $$? -eq 124 ] && echo "wall-clock time-out after $(UNIT_TIMEOUT) s" >> $$log; \
 	  echo FAIL >> $$log; echo "FAIL unit_$${tb}_$$test"; \
 	fi
 
