@@ -80,7 +80,7 @@ ordering models. `.ci/run` checks for the first three and runs `make ci`.
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
-| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles) | mean 91.1 against 151.9 cycles, maximum 181 against 223 | `make test` (top_qos_class_s1) |
+| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 91.1 against 151.9 cycles, maximum 181 against 223 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 11 of 12 units meet it. pv_sch has no figure, and pv_top was not mapped whole | `make synth` |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr only: +1,037 ps setup, +30 ps hold, no DRC violation. No other unit finished | `make pnr` |
 
@@ -109,20 +109,20 @@ These run outside CI:
   verilates and compiles the whole testbench, so the full table does not fit
   in the CI time.
 - `make coverage` and `make formal`. Either joins CI as a step with its own
-  log through `make ci CI_MORE="coverage formal"`. The proofs take about 46
-  minutes one after another and the coverage run more than the whole CI, so
-  neither fits the CI time.
+  log through `make ci CI_MORE="coverage formal"`. The coverage run takes
+  longer than the whole CI. The proofs take about 8 minutes of processor time,
+  which the two-core CI time has no room for.
 - `make model`, `make synth` and `make pnr`
 
 Their last results, all from 2026-12-21:
 
 | target | last result |
 |---|---|
-| `make formal` | 6 of 8 proofs pass: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the rank-closed property of pv_bnk and the tRRD spacing of pv_act. The activation window of pv_act is undecided at pdr frame 6 within 900 s, and the open-sector property of pv_bnk fails its k-induction step at depth 1 on the current pv_bnk (it passed on the earlier one). Both count as failures |
-| `make coverage` | run on part of the suite before the last merges: 99.0% of lines and 98.5% of branches, pv_reg at 92.5% of lines, 355 of 364 bins hit, 2 waived, 7 missed |
-| `make model` | `pv_order.m` passes (3,091,672 states). `pv_insert.m` does not finish within five minutes |
-| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_sch has no figure and pv_top was not mapped whole |
-| `make pnr` | pv_pwr routed with no DRC violation, +1,037 ps setup at SS and +30 ps hold at FF. The other units did not finish |
+| `make formal` | all 10 proofs pass, in 282 s with two jobs (`make -C dv/formal JOBS=2`): pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable |
+| `make coverage` | run in parts, not as one target: 99.4% of lines and 99.2% of branches over the RTL, every unit at 99.7% of lines or more except pv_reg at 92.5%, 356 of 364 cover bins hit, 3 waived and 5 missed. The five newest coverage tests were not in that run |
+| `make model` | `pv_order.m` passes (3,091,672 states in 240 s) and `pv_insert.m` passes (264,552 states in 213 s), each on two threads |
+| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_rdp is 88,500 cells against its budget of 80,000. pv_sch has no mapped figure (487,745 generic cells, and ABC did not finish pv_sch_pick in 61 minutes), so pv_top was not mapped whole |
+| `make pnr` | pv_pwr and pv_reg routed with no DRC violation and no negative slack at SS or FF. The other units had not finished |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
