@@ -6,10 +6,14 @@ BUILD := $(ROOT)/build/formal/miter
 TABLE ?= $(ROOT)/dv/mutants/mutants.tsv
 DEPTH ?= 14
 
+# Submodules of a row's module, shared by both copies
+EXTRA_46 := rtl/pv_sch_eff.v
+EXTRA_47 := rtl/pv_sch_eff.v
+
 .PHONY: row-% prove-%
 
 row-%:
-	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/row$*
+	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/row$* --extra $(EXTRA_$*)
 
 prove-%:
-	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/prove$* --prove
+	python3 miter.py --root $(ROOT) --table $(TABLE) --row $* --depth $(DEPTH) --work $(BUILD)/prove$* --extra $(EXTRA_$*) --prove

@@ -38,6 +38,7 @@ def main():
     parser.add_argument("--depth", type=int, default=14)
     parser.add_argument("--work", required=True)
     parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
+    parser.add_argument("--extra", nargs="*", default=[], help="submodule sources both copies share")
     args = parser.parse_args()
 
     row = mutant_row(args.table, args.row)
@@ -60,7 +61,8 @@ def main():
 
     # Flip-flops start at zero in both copies, then reset and every input are free
     include = os.path.join(os.path.abspath(args.root), "rtl", "include")
-    script = f"""read_verilog -I {include} gold.v gate.v
+    shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
+    script = f"""read_verilog -I {include} gold.v gate.v {shared}
 prep
 async2sync
 miter -equiv -flatten -make_assert -ignore_gold_x {module}_gold {module}_gate miter
