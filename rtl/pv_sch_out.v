@@ -167,8 +167,11 @@ module pv_sch_out (
   wire [PV_WQ_W-1:0] col_wq_index = pick_col_index[PV_WQ_W-1:0];
   wire col_read = !pick_col_write;
   // A merge or a coalesced read can change the entry up to the cycle before the bundle,
-  // so the column command is dropped when the entry no longer matches its pick.
-  wire col_same = cand_present[pick_col_index] && (cand_write[pick_col_index] == pick_col_write) &&
+  // so the column command is dropped when the entry no longer matches its pick. A read held
+  // for a join tried in this cycle still goes, because pv_que then gives the joining read an
+  // entry of its own. A read held after its join was not pickable a cycle ago.
+  wire col_queued = col_from_wq ? cand_present[pick_col_index] : cand_valid[pick_col_index];
+  wire col_same = col_queued && (cand_write[pick_col_index] == pick_col_write) &&
       (cand_mask[pick_col_index*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
   // The pick saw the rank and bus rules without the previous bundle, so every command is
   // checked against this cycle's timers and dropped if it does not fit.

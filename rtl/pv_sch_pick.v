@@ -189,14 +189,15 @@ module pv_sch_pick (
     end
   end
 
-  wire [PV_CODE_W-1:0] rrd_s_code = rrd_s_table_q[pick_act_phase];
-  wire [PV_CODE_W-1:0] rrd_l_code = rrd_l_table_q[pick_act_phase];
+  reg [PV_PHASE_W-1:0] pick_act_placed;  // phase the ACT takes in the bundle, or a later one
+  wire [PV_CODE_W-1:0] rrd_s_code = rrd_s_table_q[pick_act_placed];
+  wire [PV_CODE_W-1:0] rrd_l_code = rrd_l_table_q[pick_act_placed];
   reg [RELATIONS*PV_CODE_W-1:0] pick_col_effect;  // by {same rank, same bg, next write}
 
   // WINDOW FIT PER RANK
   // The ACT in between adds its cost to every ACT of its rank. The table of that rank is
   // shifted by the registered cost once, ahead of the per-candidate select.
-  reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle, minus one
+  reg [PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle or more, minus one
   reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] fit_rank;
   reg [PV_COST_W:0] fit_index;
   integer fit_rank_idx;
@@ -418,6 +419,18 @@ module pv_sch_pick (
   wire act_valid_win = (act_set != {PV_CANDS{1'b0}}) &&
       !(col_valid_win && (col_phase_win == LAST_PHASE) && (act_phase_win == LAST_PHASE));
 
+  // ACT AS THE BUNDLE PLACES IT
+  // The bundle stage moves an ACT past a column command in its phase. A widening PRE to the
+  // ACT's closed bank may go with it as a pair, which opens up to eight sectors at a phase
+  // chosen only there. The feedback then takes the last phase and eight sectors, so the next
+  // ACT is never picked early. The ACT itself keeps its earliest phase.
+  wire pre_valid_win = (pre_set != {PV_CANDS{1'b0}});
+  wire act_after_col = col_valid_win && (col_phase_win == act_phase_win);
+  wire act_pair_maybe = pre_valid_win && pre_closed_win && (pre_bank_win == act_bank_win);
+  wire [PV_PHASE_W-1:0] act_placed_win = act_pair_maybe ? LAST_PHASE :
+      act_phase_win + {{(PV_PHASE_W - 1) {1'b0}}, act_after_col};
+  wire [PV_COST_W-1:0] act_charge_win = act_pair_maybe ? {PV_COST_W{1'b1}} : act_cost_win;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_col_valid  <= 1'b0;
@@ -430,6 +443,7 @@ module pv_sch_pick (
       pick_act_valid  <= 1'b0;
       pick_act_index  <= {PV_CAND_W{1'b0}};
       pick_act_phase  <= {PV_PHASE_W{1'b0}};
+      pick_act_placed <= {PV_PHASE_W{1'b0}};
       pick_act_bank   <= {PV_BANK_W{1'b0}};
       pick_act_cost   <= {PV_COST_W{1'b0}};
       pick_pre_valid  <= 1'b0;
@@ -448,9 +462,10 @@ module pv_sch_pick (
       pick_act_valid  <= act_valid_win;
       pick_act_index  <= act_index_win;
       pick_act_phase  <= act_phase_win;
+      pick_act_placed <= act_placed_win;
       pick_act_bank   <= act_bank_win;
-      pick_act_cost   <= act_cost_win;
-      pick_pre_valid  <= (pre_set != {PV_CANDS{1'b0}});
+      pick_act_cost   <= act_charge_win;
+      pick_pre_valid  <= pre_valid_win;
       pick_pre_index  <= pre_index_win;
       pick_pre_bank   <= pre_bank_win;
       pick_pre_closed <= pre_closed_win;

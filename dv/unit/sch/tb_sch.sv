@@ -214,6 +214,10 @@ module tb_sch;
   bit qos_random = 1'b1;
   int war_hold[PV_WQ_DEPTH];  // read entry that holds the write back, or -1
   int rq_hold_until[PV_RQ_DEPTH];  // last cycle of que_rq_hold after a join
+  int join_percent = 0;  // cycles with a join try on the picked read
+  int join_entry = -1;
+  bit [7:0] join_words;
+  int join_tries, join_own;
 
   function automatic bit [28:0] entry_line(entry_t entry);
     return {entry.bank[5:4], entry.row, entry.bank[1:0], entry.col, entry.bank[3:2]};
@@ -616,6 +620,7 @@ module tb_sch;
   int exp_col_phase, exp_act_phase, exp_pre_phase;
   int exp_col_bank, exp_act_bank, exp_pre_bank;
   int model_prev_cost = 0, model_next_cost = 0;  // sectors of the ACT in the pick register
+  int model_prev_placed = 0, model_next_placed = 0;  // its phase in the bundle, or a later one
 
   function automatic bit model_ahead(int first, int second);  // first goes ahead of second
     if (model_capped[first] != model_capped[second]) return model_capped[first];
@@ -712,7 +717,7 @@ module tb_sch;
       rrd_code = act_rrd_ahead[3*(rank * 4 + bg)+:3];
       fit_index = u_sch.rdy_cost[3*c+:3];
       if (u_sch.pick_act_valid && prev_act_bank / 16 == rank) begin
-        rrd_code = join_code(rrd_code, spacing_code(u_sch.pick_act_phase,
+        rrd_code = join_code(rrd_code, spacing_code(model_prev_placed,
                                                     (prev_act_bank / 4) % 4 == bg ? t_rrd_l : t_rrd_s));
         fit_index += prev_cost;
       end
@@ -747,10 +752,19 @@ module tb_sch;
       exp_act_phase = act_phase[exp_act];
       exp_act_bank = que_bank_of(exp_act);
       model_next_cost = int'(u_sch.rdy_cost[3*exp_act+:3]) + 1;
+      model_next_placed = exp_act_phase;
+      if (exp_col_valid && col_phase[exp_col] == exp_act_phase) model_next_placed++;
     end
     if (exp_pre_valid) begin
       exp_pre_phase = 0;
       exp_pre_bank = que_bank_of(exp_pre);
+    end
+    // A PRE to the ACT's closed bank may go with it as a widening pair, at a later phase and
+    // for up to eight sectors, so the next pick counts the worst case
+    if (exp_act_valid && exp_pre_valid && u_sch.rdy_pre_closed[exp_pre] &&
+        exp_pre_bank == exp_act_bank) begin
+      model_next_placed = 3;
+      model_next_cost = 8;
     end
     for (int r = 0; r < PV_RANKS; r++) begin
       int guard = model_best(guard_set, r);
@@ -786,6 +800,7 @@ module tb_sch;
                         u_sch.pick_pre_bank, exp_pre_valid, exp_pre, exp_pre_phase, exp_pre_bank);
     end
     if (exp_act_valid) model_prev_cost = model_next_cost;
+    if (exp_act_valid) model_prev_placed = model_next_placed;
     if (exp_col_valid) model_prev_clocks = model_next_clocks;
     model_evaluate();
     model_expect = 1'b1;
@@ -811,6 +826,8 @@ module tb_sch;
     exp_pre_valid = 1'b0;
     model_prev_cost = 0;
     model_next_cost = 0;
+    model_prev_placed = 0;
+    model_next_placed = 0;
     for (int c = 0; c < PV_CANDS; c++) model_alloc[c] = 0;
   endfunction
 
@@ -847,6 +864,7 @@ module tb_sch;
     rst_n = 1'b0;
     pwr_init_done = 1'b0;
     block_before = '0;
+    join_entry = -1;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       rq[e] = '0;
       rq_hold_until[e] = -1;
@@ -898,14 +916,41 @@ module tb_sch;
     endcase
   endfunction
 
+  // JOIN TRIES
+  // A new read of a queued line tries to join its entry, and pv_que holds the entry in the
+  // try cycle. If the entry issues in that cycle, the new read takes an entry of its own.
+  // Otherwise the entry is widened in the next cycle and held once more. Tries are aimed at
+  // the read in the pick register, as sequential narrow reads of one line do at the top level.
+  function automatic void join_step();
+    if (join_entry >= 0) begin
+      if (rq[join_entry].valid) begin
+        rq[join_entry].mask |= join_words;
+        rq_hold_until[join_entry] = cycle;
+      end else if (add_read(rq[join_entry].bank, rq[join_entry].row, rq[join_entry].col,
+                            join_words) >= 0) begin
+        join_own++;
+      end
+      join_entry = -1;
+    end else if (join_percent > 0 && u_sch.pick_col_valid && u_sch.pick_col_index < PV_WQ_FIRST &&
+                 $urandom_range(99, 0) < join_percent) begin
+      join_entry = int'(u_sch.pick_col_index);
+      join_words = random_mask();
+      rq_hold_until[join_entry] = cycle;
+      join_tries++;
+    end
+  endfunction
+
   // TESTS
 
-  // Random reads and writes over four ranks under a random timing set
+  // Random reads and writes over four ranks under a random timing set, with join tries
   task automatic test_timing_random(bit random_set, bit sector_focus);
     if (random_set) timing_random();
     wm_high = $urandom_range(40, 16);
     wm_low = $urandom_range(wm_high - 4, 2);
     age_cap = $urandom_range(400, 64);
+    join_percent = 10;
+    join_tries = 0;
+    join_own = 0;
     reset_dut();
     for (int n = 0; n < 20000; n++) begin
       int rank = sector_focus ? 0 : $urandom_range(3, 0);
@@ -918,11 +963,14 @@ module tb_sch;
         else void'(add_write(bank, row, $urandom_range(127, 0), mask));
       end
       step();
+      join_step();
     end
+    join_percent = 0;
     drain(ISSUE_BOUND);
     $display("%0d RD, %0d WR, %0d ACT, %0d PRE, peak window %0d, longest wait %0d/%0d cycles",
              rd_issued, wr_issued, act_count, pre_count, act_window_peak, rd_latency_max,
              wr_latency_max);
+    $display("%0d join tries, %0d issued in the try cycle", join_tries, join_own);
   endtask
 
   // RD waits for rdp_skip_rd and phy_rd_pause, and a blocked rank gets nothing
