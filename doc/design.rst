@@ -255,7 +255,8 @@ the PRE in the pick register set for the next bundle:
   read-to-write and write-to-read turnarounds, the rank switch, tCCD_S and
   tCCD_L, by the candidate's relation to it (same rank, same bank group,
   read or write),
-- for the ACT, tRRD_S and tRRD_L, and its sector cost in the rank's window.
+- for the ACT, tRRD_S and tRRD_L from the phase the ACT takes in the bundle,
+  and its sector cost in the rank's window.
 
 The loop starts from registers. The column winner carries the code it leaves
 each of the eight relations, looked up after the pick from tables of
@@ -266,11 +267,22 @@ select. The priority rows do not depend on the feedback, so the loop holds a
 2-bit compare and an 8:1 select of the relation code, a code join, the
 AND-NOR of the pick, the field select and the effect table.
 
+The bundle stage places the ACT one phase later when the column command takes
+its earliest phase, so the ACT winner carries that placed phase for tRRD. A
+widening PRE picked for the ACT's closed bank can form a pair with it, which
+moves the ACT behind the PRE and opens the widened mask. The pair is decided
+only in the bundle stage, so with such a PRE the winner carries the last phase
+and a cost of eight sectors. The next ACT may then wait longer than it needs
+to, but it is never early.
+
 The bundle stage still checks every command against the ``_now`` codes and
-the issue gates. It drops a pick only when an issue gate, a pv_pwr command
-cycle, a change of the entry since its readiness, or a phase clash between the
-ACT and the column command of one bundle gets in the way. pv_sch_chk counts
-picks and drops.
+the issue gates. It drops a pick only when an issue gate or a pv_pwr command
+cycle gets in the way, or when the entry changed after its readiness. A read
+held by pv_que for a join tried in the bundle cycle is not a change, because
+pv_que gives the joining read an entry of its own when the target issues in
+that cycle. The bundle stage therefore issues it, and checks only that the
+entry is still valid with the same kind and mask. pv_sch_chk counts picks and
+drops.
 
 Pick rules
 ~~~~~~~~~~
@@ -829,10 +841,9 @@ entry-write cycle is not joined either. It takes an entry and a slot of its
 own, under the same conditions as any new read. sch_col of that cycle depends
 on the queue view, so the view must not depend on sch_col. The entry is
 therefore written in that cycle but shown from the next, with its que_rq_alloc
-pulse then, which costs the read one cycle. The present pv_sch drops a column
-command whose entry is held, and a join target is held in the join cycle, so
-at the top level the case needs a scheduler that does not recheck
-que_rq_hold. The queue testbench covers it.
+pulse then, which costs the read one cycle. pv_sch issues a picked read whose
+entry is held in the join cycle, so the case can occur at the top level. The
+queue testbench covers it.
 
 Inside the command group
 ~~~~~~~~~~~~~~~~~~~~~~~~

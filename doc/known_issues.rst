@@ -23,16 +23,24 @@ Failing tests
   fault at this extreme setting has not been worked out.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 53.3% and 54.3% channel utilization, with every response
-  correct, but the bundle stage drops 214 of 7,297 and 190 of 7,025 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. The same
-  limit holds in ``unit_sch_timing_random``, where no column pick is dropped,
-  so the rule that the pick misses at the top level is one the unit bench does
-  not exercise. It has not been found.
-- ``unit_sch_act_applied_once``: on random single-sector reads to new rows
-  across 16 banks at the activation-rate timing set, 4 of 4,630 ACT picks are
-  dropped by the bundle stage, against none required by the plan. The refused
-  ACT half of the test passes. The activation-rate target is met
-  (``top_perf_act_s1``, ``unit_sch_sector_act_rate`` with no dropped ACT).
+  correct, but the bundle stage dropped 214 of 7,297 and 190 of 7,025 column
+  picks (2.9% and 2.7%) against the 1% limit of their list lines. By reading
+  pv_que we found one cause and fixed it in pv_sch. The bundle stage dropped a
+  picked read whose entry pv_que held for a join tried in the same cycle,
+  although pv_que then gives the joining read an entry of its own. Coalescing
+  is on at the top level and off in the unit bench, which is why
+  ``unit_sch_timing_random`` dropped nothing. That test now aims join tries
+  at the picked read and issues 974 of them in the try cycle with no drop.
+  By reading, the old bundle stage would have dropped each of them (6.3% of
+  15,492 column picks), but the test was not run on the old RTL.
+  Neither top-level test has been run since the fix, so both stay listed, and
+  how much of the 2.9% the join hold was is not known. The issue gates
+  (``rdp_skip_rd``, ``phy_rd_pause``), pv_pwr command cycles and merges into
+  write entries can still drop a pick. pv_pwr is a small share, because the
+  DFI trace of ``top_mix_util_s1`` shows one REF and five PREA while traffic
+  runs. By reading, pv_sch_eff applies the same bus, turnaround, rank switch,
+  tCCD and tWTR rules as pv_bst. In ``unit_sch_pick_model_random`` every
+  dropped column pick was a toggled issue gate.
 
 Surviving mutants
 -----------------
@@ -49,12 +57,12 @@ survive do not run in CI.
   mask in the history's update stage, which is read only with its valid.
   ``make -C dv/formal/miter prove-42`` was undecided at pdr frame 11 when its
   13-minute limit ran out, so the row is neither proved nor killed.
-- ``mutant_46`` and ``mutant_47``: drawn for the new readiness stage. Row 46
-  inverts the test that a candidate is the column winner of the cycle, and
-  row 47 costs an ACT with no latched mask as zero sectors instead of eight.
-  Both survive ``unit_sch_timing_random``. Row 47 can only delay or drop an
-  ACT, because pv_act and the bundle stage check the real cost. Tests that
-  measure these lost cycles are still to write.
+- ``mutant_47``: proved equivalent. The row costs an ACT with no latched mask
+  as zero sectors instead of eight, but the cost is kept as sectors minus one
+  in three bits, so both give seven. ``make -C dv/formal/miter prove-47``
+  proves the whole of pv_sch_rdy equal to the mutant by abc pdr. The same
+  miter finds row 46 not equivalent at step 1, which shows that it can fail.
+  The row stays in the table and survives ``unit_sch_timing_random``.
 - ``mutant_55``: drawn for the read return. The reset value of the UE log's
   line register in pv_rdp, which is loaded in the same cycle as the
   ``rdp_ue_valid`` pulse that its reader waits for, so by reading the row is
@@ -75,9 +83,11 @@ survive do not run in CI.
 
 Rows 40 and 41 are killed by ``top_pred_off_s1`` (assertions ``a_one_line``
 and ``a_empty_when_off`` of the predictor checker). Of the rows drawn for the
-reworked scheduler, bank state, read return and port, rows 48, 50 to 53, 56
-and 57 are killed. Rows 7, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
-because their lines are gone, and row 49 because it does not build.
+reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
+56 and 57 are killed. Row 46 is killed by ``unit_sch_seq_read_bandwidth``,
+where sequential full-line reads reach half of the data bus. Rows 7, 19, 24,
+25, 31, 35, 38, 43 and 54 left the table because their lines are gone, and
+row 49 because it does not build.
 
 Missed targets
 --------------
@@ -86,13 +96,18 @@ The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
 unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
 logic outside the unit on every input and output.
 
-- pv_sch has no figure. The reworked scheduler keeps bank status per request
-  and applies the previous column command's bus rules at the pick, but
-  neither a generic Yosys count nor ``make synth`` finished on it, so its area
-  budget of 200,000 cells and the pick loop's timing are not shown. The last
-  ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free the
-  machine, while ABC was still mapping it. The old
-  pick alone was 232,929 generic cells, so we expect pv_sch above its budget.
+- pv_sch has no mapped figure. The reworked scheduler keeps bank status per
+  request and applies the previous column command's bus rules at the pick.
+  The last ``make -C syn unit-pv_sch`` was stopped after 89 minutes to free
+  the machine, while ABC was still mapping it, so the pick loop's timing is
+  not shown. The generic count of ``make -C syn generic-pv_sch`` (before the
+  ACT placement and join fixes, which add a few compares and a two-bit
+  register) is 487,745 cells against the area budget of 200,000, and the
+  pick alone is 269,385. Read from the RTL, not measured, most of the pick
+  is the four 112-wide priority picks, the per-candidate selects of bank,
+  class and window codes, and the 112 x 112 priority matrix. We do not expect
+  mapping to shrink that 2.4 times, so pv_sch misses its budget until the
+  pick is split, for example by rank.
 - pv_rdp is 206,614 cells against its budget of 80,000, because the read
   return still takes four bursts a cycle and keeps whole lines in flops. A
   version sized for two bursts (82,511 cells, +541 ps) failed the burst bound
@@ -151,6 +166,10 @@ Weaknesses
   that is legal only in the last phase waits a cycle when the column command
   takes that phase. The depth of the new-entry lookup path and of the pick
   loop is estimated at 24 gate levels or more and not measured.
+- When a widening PRE is picked with the ACT of its bank, the next ACT pick
+  assumes the pair, with the ACT in the last phase and eight sectors, whether
+  or not the bundle stage forms it. This can delay an ACT by a cycle and is
+  not measured apart.
 - A widening PRE and the ACT of its bank go out in one bundle only when the
   rank's window has room for eight sectors, because the widened cost is known
   too late to look up. Otherwise the PRE is dropped and issued later.
