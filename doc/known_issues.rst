@@ -23,24 +23,29 @@ Failing tests
   fault at this extreme setting has not been worked out.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 53.3% and 54.3% channel utilization, with every response
-  correct, but the bundle stage dropped 214 of 7,297 and 190 of 7,025 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. By reading
-  pv_que we found one cause and fixed it in pv_sch. The bundle stage dropped a
-  picked read whose entry pv_que held for a join tried in the same cycle,
-  although pv_que then gives the joining read an entry of its own. Coalescing
-  is on at the top level and off in the unit bench, which is why
-  ``unit_sch_timing_random`` dropped nothing. That test now aims join tries
-  at the picked read and issues 974 of them in the try cycle with no drop.
-  By reading, the old bundle stage would have dropped each of them (6.3% of
-  15,492 column picks), but the test was not run on the old RTL.
-  Neither top-level test has been run since the fix, so both stay listed, and
-  how much of the 2.9% the join hold was is not known. The issue gates
-  (``rdp_skip_rd``, ``phy_rd_pause``), pv_pwr command cycles and merges into
-  write entries can still drop a pick. pv_pwr is a small share, because the
-  DFI trace of ``top_mix_util_s1`` shows one REF and five PREA while traffic
-  runs. By reading, pv_sch_eff applies the same bus, turnaround, rank switch,
-  tCCD and tWTR rules as pv_bst. In ``unit_sch_pick_model_random`` every
-  dropped column pick was a toggled issue gate.
+  correct, but the bundle stage drops 214 of 7,297 and 187 of 6,927 column
+  picks (2.9% and 2.7%) against the 1% limit of their list lines. These
+  counts were taken after the join and ACT fixes, on a bench build that also carried
+  a temporary print of each dropped pick. In 208 and 183 of the drops the
+  bank and bus codes allowed the command, and the picked command was an RMW
+  read whose write entry no longer showed ``que_wq_rmw``. pv_que lowers
+  ``que_wq_rmw`` once PV_FILL_DEPTH-1 RMW reads are in flight, so that the
+  one more picked from the previous view can still issue, but the bundle
+  stage rechecks ``que_wq_rmw`` and drops it. The unit bench drives no RMW
+  reads, which is why ``unit_sch_timing_random`` drops nothing. A fix is to
+  let the bundle stage issue a picked RMW read while its entry is valid, not
+  ready and shows the same RMW mask. It was not made for want of time. The
+  other 6 and 4 were issue gates (``rdp_skip_rd``) and pv_pwr command
+  cycles. By reading, pv_sch_eff applies the same bus, turnaround, rank
+  switch, tCCD and tWTR rules as pv_bst, and no drop had a failing bus code.
+  The same runs drop 2 of 5,732 and none of 5,496 ACT picks. A join drop was
+  fixed without a change in these counts. The bundle stage dropped a picked
+  read whose entry pv_que held for a join tried in the same cycle, although
+  pv_que then gives the joining read an entry of its own.
+  ``unit_sch_timing_random`` now aims join tries at the picked read and
+  issues 974 of them in the try cycle with no drop of 15,492 column picks. By
+  reading, the old bundle stage would have dropped each of them, but the test
+  was not run on the old RTL.
 
 Surviving mutants
 -----------------
