@@ -100,6 +100,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
     parser.add_argument("--guard", help="k-induction with every register equal, the row's only under this register")
+    parser.add_argument("--extra", nargs="*", default=[], help="submodule sources both copies share")
     args = parser.parse_args()
 
     row = mutant_row(args.table, args.row)
@@ -133,7 +134,8 @@ def main():
         return 0 if "DONE (PASS" in proc.stdout else 1
 
     # Flip-flops start at zero in both copies, then reset and every input are free
-    script = f"""read_verilog -I {include} gold.v gate.v
+    shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
+    script = f"""read_verilog -I {include} gold.v gate.v {shared}
 prep
 async2sync
 miter -equiv -flatten -make_assert -ignore_gold_x {module}_gold {module}_gate miter
