@@ -694,8 +694,9 @@ refresh and then takes about one REF every tREFI. Independently of that
 credit, once 8 x tREFI have passed since a rank's last REF or SRX, the
 controller blocks the rank, precharges it and refreshes it ahead of every
 request. It has a whole tREFI left for that, provided tREFI is at least
-128 nCK and at least tRAS + tRP + 64 nCK. Device values are several
-thousand nCK.
+128 nCK and at least tRFC + tRAS + tRP + 64 nCK, which also leaves a rank
+under continuous traffic time to serve it between refreshes. Device values
+are several thousand nCK.
 
 The invariant the device model checks, per rank and from the rank's init ZQC
 on: the time from the last REF or SRX to the next REF or SRE never exceeds

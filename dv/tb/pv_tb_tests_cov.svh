@@ -39,10 +39,11 @@
   endtask
 
   // Refresh credit at both ends. Idle ranks pull refreshes in while one busy rank, whose tRFC
-  // takes most of tREFI, postpones them. Below about 100 nCK of tREFI the forced refresh cannot
-  // keep every gap within 9 x tREFI, so the set stays above that.
+  // takes a large share of tREFI, postpones them. The set keeps tREFI at the specification's
+  // lowest value for the reset tRAS and tRP and this tRFC, so every gap stays within 9 x tREFI
+  // and the busy rank still serves its traffic between refreshes.
   task test_cov_ref_credit();
-    tm.trefi = 128;
+    tm.trefi = 240;
     tm.trfc = 100;
     tm.txs = 108;
     watchdog_limit = 600000;
