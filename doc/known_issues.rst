@@ -16,30 +16,21 @@ Failing tests
   108, above the lowest tREFI (about 100 nCK at the reset timing) at which
   the forced refresh can hold that bound. It has not been run at this setting.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
-  four ranks reach 53.3% and 54.3% channel utilization, with every response
-  correct, but the bundle stage drops 214 of 7,297 and 187 of 6,927 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. These
-  counts were taken after the join and ACT fixes, on a bench build that also carried
-  a temporary print of each dropped pick. In 208 and 183 of the drops the
-  bank and bus codes allowed the command, and the picked command was an RMW
-  read whose write entry no longer showed ``que_wq_rmw``. pv_que lowers
-  ``que_wq_rmw`` once PV_FILL_DEPTH-1 RMW reads are in flight, so that the
-  one more picked from the previous view can still issue, but the bundle
-  stage rechecks ``que_wq_rmw`` and drops it. The unit bench drives no RMW
-  reads, which is why ``unit_sch_timing_random`` drops nothing. A fix is to
-  let the bundle stage issue a picked RMW read while its entry is valid, not
-  ready and shows the same RMW mask. It was not made for want of time. The
-  other 6 and 4 were issue gates (``rdp_skip_rd``) and pv_pwr command
-  cycles. By reading, pv_sch_eff applies the same bus, turnaround, rank
-  switch, tCCD and tWTR rules as pv_bst, and no drop had a failing bus code.
-  The same runs drop 2 of 5,732 and none of 5,496 ACT picks. A join drop was
-  fixed without a change in these counts. The bundle stage dropped a picked
-  read whose entry pv_que held for a join tried in the same cycle, although
-  pv_que then gives the joining read an entry of its own.
-  ``unit_sch_timing_random`` now aims join tries at the picked read and
-  issues 974 of them in the try cycle with no drop of 15,492 column picks. By
-  reading, the old bundle stage would have dropped each of them, but the test
-  was not run on the old RTL.
+  four ranks reach 53.4% and 53.7% channel utilization with every response
+  correct, but the bundle stage drops 206 of 7,032 and 191 of 7,025 column
+  picks (2.9% and 2.7%) against the 1% limit of their list lines. In a run
+  with a print of each drop, nearly all were RMW reads whose write entry no
+  longer showed ``que_wq_rmw`` in the bundle cycle. pv_que lowers
+  ``que_wq_rmw`` for every entry once PV_FILL_DEPTH-1 RMW reads are in
+  flight, which is meant to leave room for the one already picked, but the
+  bundle stage checks ``que_wq_rmw`` again and drops that pick. The rest were
+  cycles gated by ``rdp_skip_rd`` or taken by pv_pwr. The fix we intend is a
+  second room signal from pv_que, so that the pick stops at PV_FILL_DEPTH-1
+  RMW reads in flight and the bundle stage only at PV_FILL_DEPTH. It was not
+  made in the time. This is the second attempt at the 1% limit, after the
+  readiness rework, the ACT placement feedback and the join hold, so the miss
+  stays listed with these figures. The unit bench drives no RMW reads, which
+  is why ``unit_sch_timing_random`` drops none of 15,492 column picks.
 
 Surviving mutants
 -----------------
