@@ -189,11 +189,11 @@ def run_one(row, args, waived):
         # so an unchanged generated file hits whatever folder its copy was built in.
         env = dict(os.environ, CCACHE_DIR=args.cache, CCACHE_BASEDIR=work, CCACHE_NOHASHDIR="true")
 
-        # A top-level copy compiles its whole C++ at -O0, about a third of the processor time of -O1.
+        # A copy compiles its whole C++ at -O0, about half to a third of the processor time of -O1.
         # Its one test runs about ten times slower, which costs minutes only when the hang watchdog kills.
         proc = subprocess.run(
             ["make", "-C", work, "BUILD=build", "RESULTS=build/results", f"JOBS={args.build_jobs}",
-             "TB_OPT_FAST=-O0", f"mutant-test-{row['test']}"],
+             "TB_OPT_FAST=-O0", "UNIT_OPT_FAST=-O0", f"mutant-test-{row['test']}"],
             capture_output=True, text=True, env=env,
         )
         output = proc.stdout + proc.stderr

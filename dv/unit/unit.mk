@@ -51,10 +51,11 @@ UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIG
                 -Wno-CASEINCOMPLETE -Wno-PINCONNECTEMPTY
 
 # Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly.
-# The benches share the object cache of the top-level build, which the mutant copies reuse.
+# The mutant copies compile the fast path at -O0 (UNIT_OPT_FAST), as the top-level copies do.
 UNIT_OBJCACHE := $(shell command -v ccache 2>/dev/null)
+UNIT_OPT_FAST ?= -O1
 UNIT_FLAGS = --binary --timing --assert --timescale 1ns/1ps -j 2 --unroll-count 8 --x-assign unique \
-             --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OBJCACHE=$(UNIT_OBJCACHE)" \
+             --output-split 20000 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=$(UNIT_OPT_FAST) OBJCACHE=$(UNIT_OBJCACHE)" \
              --x-initial unique $(UNIT_WAIVERS) +incdir+rtl/include +incdir+dv/checkers
 
 unit_bin = $(UNIT_BUILD)/$(1)/Vtb_$(1)
