@@ -43,6 +43,9 @@ class pv_dev_model;
   longint    t_pde[4];
   bit        ref_armed[4];
   longint    last_ref[4];
+  bit        credit_armed[4];
+  longint    credit_from[4];     // start of the refresh credit count, in nCK
+  int        credit_refs[4];     // REFs since credit_from
   bit        check_refresh = 1;
   bit        init_done[4];
   longint    cke_rise[4];
@@ -104,6 +107,7 @@ class pv_dev_model;
       power_down[r] = 0;
       self_refresh[r] = 0;
       ref_armed[r] = 0;
+      credit_armed[r] = 0;
       init_done[r] = 0;
       cke_seen[r] = 0;
       cke_rise[r] = 64'h7FFF_FFFF_FFFF;
@@ -242,6 +246,11 @@ class pv_dev_model;
         ref_armed[rank] = 1;
         ref_count[rank]++;
         ref_times[rank].push_back(t);
+        if (credit_armed[rank]) begin
+          credit_refs[rank]++;
+          if (check_refresh && -refs_owed(rank, t) > 9)
+            violation("REF_PULL_IN", $sformatf("rank %0d has %0d refreshes pulled in at %0d", rank, -refs_owed(rank, t), t));
+        end
       end
       PV_OP_MRW: begin
         int index = address[PV_DA_MRA_LSB+:PV_DA_MRA_W];
@@ -261,6 +270,9 @@ class pv_dev_model;
         if (!ref_armed[rank]) begin
           ref_armed[rank] = 1;
           last_ref[rank] = t;
+          credit_armed[rank] = tm.ref_en;
+          credit_from[rank] = t;
+          credit_refs[rank] = 0;
         end
       end
       PV_OP_PDE, PV_OP_SRE: begin
@@ -298,10 +310,17 @@ class pv_dev_model;
         rank_ready[rank] = t + tm.txs;
         rank_ready_rule[rank] = "tXS";
         last_ref[rank] = t;
+        credit_from[rank] = t;
+        credit_refs[rank] = 0;
         for (int i = rank * 16; i < rank * 16 + 16; i++) bank_latch_valid[i] = 0;
       end
       default: violation("OPCODE", $sformatf("unknown opcode %0d", op));
     endcase
+  endfunction
+
+  // Elapsed tREFI intervals minus REFs since the credit start, negative when pulled in
+  function int refs_owed(int rank, longint t);
+    return int'((t - credit_from[rank]) / tm.trefi) - credit_refs[rank];
   endfunction
 
   function void check_gap(int rank, longint t);
@@ -467,6 +486,13 @@ class pv_dev_model;
           4 * cycle - last_ref[r] > 9 * tm.trefi) begin
         violation("tREFI_GAP", $sformatf("rank %0d not refreshed since %0d", r, last_ref[r]));
         last_ref[r] = 4 * cycle;
+      end
+
+      // Refresh credit. The count restarts after a violation to report it once.
+      if (!tm.ref_en) credit_armed[r] = 0;
+      if (credit_armed[r] && !self_refresh[r] && check_refresh && refs_owed(r, 4 * cycle) > 9) begin
+        violation("REF_OWED", $sformatf("rank %0d owes %0d refreshes in cycle %0d", r, refs_owed(r, 4 * cycle), cycle));
+        credit_refs[r] += refs_owed(r, 4 * cycle);
       end
     end
   endfunction

@@ -197,16 +197,32 @@
     return count;
   endfunction
 
-  // Row hits stream to rank 0 at a short tREFI, so the forced refresh lands among picked RDs.
-  // In the first part the rank idles between bursts of traffic and pulls refreshes in, so each burst
-  // runs into the forced refresh whatever the postponement does. In the second part the traffic is
-  // continuous, and a rank with queued requests must postpone until the forced refresh.
+  // Refreshes owed by rank 0 just before nCK t, by the device model's credit count
+  function int owed_before(longint t);
+    int refs = 0;
+    foreach (dev.ref_times[0][i])
+      if (dev.ref_times[0][i] >= dev.credit_from[0] && dev.ref_times[0][i] < t) refs++;
+    return int'((t - dev.credit_from[0]) / tm.trefi) - refs;
+  endfunction
+
+  // Most refreshes owed by rank 0 just before a REF in [from, to) or at to, in cycles
+  function int owed_peak(longint from, longint to);
+    int peak = owed_before(4 * to);
+    foreach (dev.ref_times[0][i])
+      if (dev.ref_times[0][i] >= 4 * from && dev.ref_times[0][i] < 4 * to && owed_before(dev.ref_times[0][i]) > peak)
+        peak = owed_before(dev.ref_times[0][i]);
+    return peak;
+  endfunction
+
+  // Row hits stream to rank 0 at a short tREFI, so the forced refresh lands among picked RDs
   task test_ref_force_hit();
     int slverr_before;
     int poison_before;
     int forced;
     int intervals;
     int rounds_forced = 0;
+    int owed_start;
+    int owed_max;
     longint longest;
     longint t_start;
     tm.trefi = 160;
@@ -220,7 +236,9 @@
     slverr_before = sb.slverr_beats;
     poison_before = dev.poison_reads;
 
-    // Idle long enough to pull in 8 refreshes but short of 8 x tREFI (320 cycles), then traffic
+    // Idle then traffic
+    // A round that starts with refreshes pulled in cannot owe 8 within 700 cycles, so we count a round as
+    // forced when its traffic holds a REF after 8 x tREFI without one, or a REF with 8 or more owed.
     for (int round = 0; round < 12; round++) begin
       longint t_round;
       repeat (120 + 7 * round) @(posedge vif.clk);
@@ -234,30 +252,37 @@
       wait_idle();
       foreach (dev.ref_times[0][i])
         if (i > 0 && dev.ref_times[0][i] >= 4 * t_round && dev.ref_times[0][i] < 4 * now_cycle &&
-            dev.ref_times[0][i] - dev.ref_times[0][i-1] >= 8 * tm.trefi) begin
+            (dev.ref_times[0][i] - dev.ref_times[0][i-1] >= 8 * tm.trefi || owed_before(dev.ref_times[0][i]) >= 8)) begin
           rounds_forced++;
           break;
         end
     end
     $display("MEASURE ref_force_hit idle then traffic: %0d of 12 rounds reached a forced refresh under row hits", rounds_forced);
-    if (rounds_forced == 0) tb_fail("test", "no round reached 8 x tREFI, so the forced refresh under row hits was not exercised");
+    if (rounds_forced == 0) tb_fail("test", "no round reached a forced refresh, so the forced refresh under row hits was not exercised");
+
+    // Idle to pay and pull in
+    settle(20 * tm.trefi / 4);
+    t_start = now_cycle;
+    owed_start = owed_before(4 * t_start);
 
     // Continuous traffic
-    t_start = now_cycle;
     feed_on = 1;
     fork
       hit_stream(0, 300);
     join_none
     repeat (12000) @(posedge vif.clk);
     feed_on = 0;
-    intervals = ref_intervals(0, t_start + 500, now_cycle, forced, longest);
+    intervals = ref_intervals(0, t_start, now_cycle, forced, longest);
+    owed_max = owed_peak(t_start, now_cycle);
     wait_idle();
-    $display("MEASURE ref_force_hit continuous row hits: %0d REF intervals, %0d of them at least 8 x tREFI, longest %0.2f x tREFI (limit 9), %0d SLVERR beats",
-             intervals, forced, real'(longest) / real'(tm.trefi), sb.slverr_beats - slverr_before);
+    $display("MEASURE ref_force_hit continuous row hits: %0d owed at the start, at most %0d owed (expected 8 or 9), %0d REF intervals, %0d of them at least 8 x tREFI, longest %0.2f x tREFI (limit 9), %0d SLVERR beats",
+             owed_start, owed_max, intervals, forced, real'(longest) / real'(tm.trefi), sb.slverr_beats - slverr_before);
+    if (owed_start > 1) tb_fail("test", $sformatf("rank 0 still owed %0d refreshes after %0d idle cycles", owed_start, 20 * tm.trefi / 4));
     if (intervals == 0) tb_fail("test", "no REF to rank 0 under continuous traffic");
-    if (forced == 0)
-      tb_fail("test", $sformatf("%0d REF intervals under continuous traffic and none reached 8 x tREFI, so refreshes were not postponed",
-                                intervals));
+    if (owed_max < 8 && forced == 0)
+      tb_fail("test", $sformatf("rank 0 owed at most %0d refreshes under continuous traffic and no interval reached 8 x tREFI, so refreshes were not postponed",
+                                owed_max));
+    if (owed_max > 9) tb_fail("test", $sformatf("rank 0 owed %0d refreshes under continuous traffic (limit 8, one of slack)", owed_max));
     if (sb.slverr_beats != slverr_before) tb_fail("test", $sformatf("%0d SLVERR beats under row hits", sb.slverr_beats - slverr_before));
     if (dev.poison_reads != poison_before) tb_fail("test", "a RD reached a closed sector");
     settle();
