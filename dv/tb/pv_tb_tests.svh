@@ -503,6 +503,29 @@ class pv_tests;
     expect_rules(model, "interval restarts at SRX", '{});
     model.end_cycle((7000 + 9 * 100) / 4 + 2, 4'hF, 1, 0, none);
     expect_rules(model, "refresh gap after SRX", '{"tREFI_GAP"});
+
+    // Refresh credit from the init ZQC
+    model = new(timing, phy_local);
+    model.collect = 1;
+    for (int r = 0; r < 4; r++) begin
+      model.init_done[r] = 1;
+      model.cke_rise[r] = -100000;
+    end
+    timing.trefi = 1000;
+    timing.trfc = 24;
+    model.command(1000, 0, cmd_word(PV_OP_ZQC));
+    model.command(1004, 1, cmd_word(PV_OP_ZQC));
+    for (int k = 0; k < 9; k++) model.command(1000 + timing.tzq + k * timing.trfc, 0, cmd_word(PV_OP_REF));
+    expect_rules(model, "nine refreshes pulled in", '{});
+    model.command(1000 + timing.tzq + 9 * timing.trfc, 0, cmd_word(PV_OP_REF));
+    expect_rules(model, "ten refreshes pulled in", '{"REF_PULL_IN"});
+    model.command(9000, 0, cmd_word(PV_OP_REF));
+    model.command(9004, 1, cmd_word(PV_OP_REF));
+    model.end_cycle(11004 / 4, 4'hF, 1, 0, none);
+    expect_rules(model, "nine refreshes owed", '{});
+    model.end_cycle(12004 / 4, 4'hF, 1, 0, none);
+    expect_rules(model, "ten refreshes owed", '{"REF_OWED"});
+    timing.trfc = 560;
     timing.trefi = 6240;
   endtask
 
