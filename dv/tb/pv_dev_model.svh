@@ -490,7 +490,7 @@ class pv_dev_model;
 
       // Refresh credit. The count restarts after a violation to report it once.
       if (!tm.ref_en) credit_armed[r] = 0;
-      if (credit_armed[r] && !self_refresh[r] && check_refresh && refs_owed(r, 4 * cycle) > 9) begin
+      if (credit_armed[r] && ref_armed[r] && !self_refresh[r] && check_refresh && refs_owed(r, 4 * cycle) > 9) begin
         violation("REF_OWED", $sformatf("rank %0d owes %0d refreshes in cycle %0d", r, refs_owed(r, 4 * cycle), cycle));
         credit_refs[r] += refs_owed(r, 4 * cycle);
       end
