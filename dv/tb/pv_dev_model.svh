@@ -46,6 +46,7 @@ class pv_dev_model;
   bit        credit_armed[4];
   longint    credit_from[4];     // start of the refresh credit count, in nCK
   int        credit_refs[4];     // REFs since credit_from
+  bit        credit_reported[4];
   bit        check_refresh = 1;
   bit        init_done[4];
   longint    cke_rise[4];
@@ -108,6 +109,7 @@ class pv_dev_model;
       self_refresh[r] = 0;
       ref_armed[r] = 0;
       credit_armed[r] = 0;
+      credit_reported[r] = 0;
       init_done[r] = 0;
       cke_seen[r] = 0;
       cke_rise[r] = 64'h7FFF_FFFF_FFFF;
@@ -248,8 +250,10 @@ class pv_dev_model;
         ref_times[rank].push_back(t);
         if (credit_armed[rank]) begin
           credit_refs[rank]++;
-          if (check_refresh && -refs_owed(rank, t) > 9)
+          if (check_refresh && !credit_reported[rank] && -refs_owed(rank, t) > 9) begin
+            credit_reported[rank] = 1;
             violation("REF_PULL_IN", $sformatf("rank %0d has %0d refreshes pulled in at %0d", rank, -refs_owed(rank, t), t));
+          end
         end
       end
       PV_OP_MRW: begin
@@ -488,11 +492,12 @@ class pv_dev_model;
         last_ref[r] = 4 * cycle;
       end
 
-      // Refresh credit. The count restarts after a violation to report it once.
+      // Refresh credit, reported once per rank so the count stays true
       if (!tm.ref_en) credit_armed[r] = 0;
-      if (credit_armed[r] && ref_armed[r] && !self_refresh[r] && check_refresh && refs_owed(r, 4 * cycle) > 9) begin
+      if (credit_armed[r] && ref_armed[r] && !self_refresh[r] && check_refresh && !credit_reported[r] &&
+          refs_owed(r, 4 * cycle) > 9) begin
+        credit_reported[r] = 1;
         violation("REF_OWED", $sformatf("rank %0d owes %0d refreshes in cycle %0d", r, refs_owed(r, 4 * cycle), cycle));
-        credit_refs[r] += refs_owed(r, 4 * cycle);
       end
     end
   endfunction
