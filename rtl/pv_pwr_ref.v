@@ -48,9 +48,10 @@ module pv_pwr_ref (
 
   localparam TIMER_W = 13;
   localparam SINCE_W = 20;  // nCK since the last REF or SRX, up to 8 x 65535
-  localparam DEBT_W = 5;  // signed, owed refreshes, -8 to +9
+  localparam DEBT_W = 6;  // signed, owed refreshes
   localparam signed [DEBT_W-1:0] DEBT_POSTPONE = PV_REF_POSTPONE;
   localparam signed [DEBT_W-1:0] DEBT_PULLIN = -PV_REF_PULLIN;
+  localparam signed [DEBT_W-1:0] DEBT_LIMIT = (1 << (DEBT_W - 1)) - 1;
   localparam [PV_T16_W-1:0] REF_IDLE_CYCLES = PV_REF_IDLE_CYCLES;
   localparam [1:0] SETTLE_CYCLES = PV_CLAIM_CYCLES;
 
@@ -506,8 +507,9 @@ module pv_pwr_ref (
   // PER-RANK TIMERS AND CREDIT
   // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
   // the credit is cleared on SRX.
-  // The credit counts up to a ninth owed refresh, which is forced like a gap past the limit, so a
-  // rank that stays busy is refreshed once per tREFI after its first eight are postponed.
+  // A ninth owed refresh is forced like a gap past the limit, so a rank that stays busy is
+  // refreshed once per tREFI after its first eight are postponed. The credit counts on past nine
+  // while the forced refresh waits, so that no tick is lost.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
@@ -544,7 +546,7 @@ module pv_pwr_ref (
             if (!since_q[rank][SINCE_W-1]) begin
               since_q[rank] <= since_q[rank] + 20'd4;
             end
-            if (refi_tick && (debt_q[rank] <= DEBT_POSTPONE)) begin
+            if (refi_tick && (debt_q[rank] != DEBT_LIMIT)) begin
               debt_q[rank] <= debt_q[rank] + 1'b1;
             end
           end
