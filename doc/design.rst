@@ -460,8 +460,18 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 pv_port is instantiated four times, so the units add up to about 640,000
-cells. pv_top has not been mapped as a whole, so the paths between units are
-not timed. pv_wdp and pv_rdp include eight
+cells. pv_top has been mapped only with pv_sch as a black box
+(``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
+``SYNTH_MINIMUM_KEEP_SIZE`` empty, because the flow's keep-hierarchy step
+needs a cost for every module). The netlist then needs the parameters of the
+black-box instance removed before OpenSTA reads it. It has 673,499 cells and
+93,099 um2 without pv_sch. In the clk group it has +478 ps of setup slack at
+SS, no negative TNS, and -2 ps of hold at FF on the write-stage flops of
+pv_rdp that drive the read-buffer macros (see below), and the pclk group has
++6,809 ps and +33 ps. The five worst paths between units all run from
+``que_ri_prev_match_s3`` in pv_que to ``rdp_free_slot`` in pv_rdp, with
++478 to +498 ps. Paths into and out of pv_sch are not timed. Before placement
+the reset nets are unbuffered, so the asynchronous group is left out. pv_wdp and pv_rdp include eight
 fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
@@ -528,17 +538,16 @@ unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    r
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
 pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      93
+pv_bst    3,344     3,103     0.42   0       69        0       40       0      56
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 
-The pv_pwr layout predates the early PREA and the idle run of the refresh
-sequencer, which took the mapped unit from 3,113 to 3,485 cells. The run time
-was taken on a machine shared with simulation builds. The other
-units have no layout figure yet. pv_reg reached detailed routing and was
-stopped there when the machine ran out of memory, and pv_bst was stopped in
-global placement to free the machine. pv_phy, pv_act, pv_msk, pv_wdp,
-pv_port, pv_bnk, pv_que, pv_rdp and pv_sch were not started. The synthesized
-netlist has not been run through a top-level test or the Icarus check from
-unknown values.
+The pv_pwr layout predates the early PREA, the idle run and the credit of
+the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
+Run times were taken on a machine shared with simulation builds and other
+syntheses. pv_act was in detailed routing when these figures were taken.
+pv_phy, pv_bnk, pv_msk, pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not
+started. The synthesized netlist has not been run through a top-level test or
+the Icarus check from unknown values.
 
 Clocks and resets
 -----------------

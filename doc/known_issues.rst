@@ -122,12 +122,13 @@ logic outside the unit on every input and output.
 - pv_port maps to 58,788 cells, above its first figure of 53,493, because the
   R path keeps a second line per ID, a third line buffer entry and an AR skid
   register, which one read ID needs to send a line every cycle.
-- pv_top has not been mapped whole, so the top-level slack and the paths
-  between units are not measured. ``make synth-top`` was not run, because it
-  maps pv_sch_pick with the same ABC script, which did not finish on that
-  module alone.
-- Layout: only pv_pwr has been laid out (``make pnr``). See the layout table
-  in ``design.rst``.
+- pv_top has not been mapped whole, because pv_sch does not map. With pv_sch
+  as a black box it maps to 673,499 cells with +478 ps of setup slack at SS
+  and -2 ps of hold at FF before placement (see the Synthesis section of
+  ``design.rst``), so the paths into and out of pv_sch are not timed.
+- Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
+  no negative slack (``make pnr``). The other units have no layout yet, see
+  the layout table in ``design.rst``.
 
 Verification not closed
 -----------------------

@@ -1,4 +1,5 @@
-# Five worst setup paths that leave one unit and end in a unit, one per endpoint
+# Five worst clk setup paths that leave one unit and end in a unit, one per endpoint. The reset
+# nets are not buffered before placement, so the asynchronous group is left out.
 set unit_pins {}
 foreach cell [get_cells *] {
   if {[string match pv_* [get_property $cell ref_name]]} {
@@ -16,7 +17,7 @@ proc unit_of {name} {
   return $first
 }
 
-set ends [find_timing_paths -path_delay max -through $unit_pins -group_path_count 500 \
+set ends [find_timing_paths -path_delay max -path_group clk -through $unit_pins -group_path_count 500 \
   -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
 set listed 0
 foreach path_end $ends {
