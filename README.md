@@ -72,17 +72,17 @@ ordering models. `.ci/run` checks for the first three and runs `make ci`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential full-mask reads, four ports, one rank | at least 90% of 25.6 GB/s | 99.9% | `make test` (top_perf_seq_s1) |
-| single-sector activation rate against full-row mode | at least 2x | 2.23x | `make test` (top_perf_act_s1) |
+| single-sector activation rate against full-row mode | at least 2x | 2.29x | `make test` (top_perf_act_s1) |
 | one port alone, one-beat reads of a full line | at least 90% of 25.6 GB/s on the channel | 99.9% | `make test` (top_perf_one_port_s1) |
 | one port alone, single-ID one-beat reads (ARLEN 0) to sequential lines | at least 0.9 R beats per cycle | 0.999 | `make test` (top_port_rate_beat_s1) |
 | one port alone, single-ID full-line reads (ARLEN 1) to sequential lines | at least 0.9 R beats per cycle | 1.000 | `make test` (top_port_rate_line_s1) |
-| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | 2.9% and 2.7% at the top level (channel utilization 53.3% and 54.3%), none in the unit bench | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
+| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | 2.9% and 2.7% at the top level (channel utilization 53.4% and 53.7%), none in the unit bench | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 91.1 against 151.9 cycles, maximum 181 against 223 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner, each unit on its own | 400 MHz | 11 of 12 units meet it. pv_sch has no figure, and pv_top was not mapped whole | `make synth` |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr only: +1,037 ps setup, +30 ps hold, no DRC violation. No other unit finished | `make pnr` |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch has no figure. pv_top with pv_sch as a black box has +478 ps of setup slack | `make synth` |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
 
 ## Continuous integration
 
@@ -121,8 +121,8 @@ Their last results, all from 2026-12-21:
 | `make formal` | all 10 proofs pass, in 282 s with two jobs (`make -C dv/formal JOBS=2`): pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable |
 | `make coverage` | run in parts, not as one target: 99.4% of lines and 99.2% of branches over the RTL, every unit at 99.7% of lines or more except pv_reg at 92.5%, 356 of 364 cover bins hit, 3 waived and 5 missed. The five newest coverage tests were not in that run |
 | `make model` | `pv_order.m` passes (3,091,672 states in 240 s) and `pv_insert.m` passes (264,552 states in 213 s), each on two threads |
-| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_rdp is 88,500 cells against its budget of 80,000. pv_sch has no mapped figure (487,745 generic cells, and ABC did not finish pv_sch_pick in 61 minutes), so pv_top was not mapped whole |
-| `make pnr` | pv_pwr and pv_reg routed with no DRC violation and no negative slack at SS or FF. The other units had not finished |
+| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_rdp is 88,500 cells against its budget of 80,000. pv_sch has no mapped figure (487,745 generic cells, and ABC did not finish pv_sch_pick in 61 minutes). pv_top with pv_sch as a black box is 673,499 cells with +478 ps of setup at SS and -2 ps of hold at FF before placement |
+| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. The other units were not laid out |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
@@ -140,47 +140,46 @@ testbench's own cycle watchdog is a kill.
 ### CI time
 
 The requirements aim CI at half an hour. We hold `.ci/run` to 90 minutes on
-two cores and 45 minutes on eight, inside the CI limit of 120 minutes. Neither
-holds yet.
+two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
-The last measurement was `HOME=$(mktemp -d) CI=true bash .ci/run` on a clean
-clone with eight cores, with up to three other mutant jobs on the machine for
-part of the run. It ended with 286 passed and 1 failed: mutant row 37 survived
-its top-level test then, and now runs a unit test of pv_bst that kills it. The figures come from `build/ci_times.txt`. Processor time
-is user plus system time, and divided by two it bounds the wall time on two
-cores from below.
+The two-core figure was measured with
+`HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
+the tree as it was before the last merges of 2026-12-21, while other builds
+ran on the machine's other six cores. It took 73.3 minutes and ended with
+288 passed and 0 failed. The figures come from `build/ci_times.txt`.
+Processor time is user plus system time. Lint, elab and the two bench builds
+run side by side, so their wall times overlap.
 
-| stage | wall time | processor time |
+| stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 4.3 min | 4.1 min |
-| elab | 1.6 min | 1.6 min |
-| unit benches, build | 13.0 min | 19.4 min |
-| top-level bench, build | 11.6 min | 18.0 min |
-| unit tests | 2.9 min | 6.4 min |
-| top-level tests | 4.1 min | 15.0 min |
-| mutants (13 CI rows) | 28.7 min | 170.5 min |
-| mutants (the 14 CI rows of now, `make mutants-ci` alone on a clean clone) | 24.4 min | 132.6 min |
-| whole run | 44.7 min | |
+| lint | 15.8 min | 4.7 min |
+| elab | 7.7 min | 1.6 min |
+| unit benches, build | 28.5 min | 21.0 min |
+| top-level bench, build | 31.2 min | 19.6 min |
+| unit tests | 4.1 min | 5.8 min |
+| top-level tests | 7.4 min | 13.1 min |
+| mutants (14 CI rows) | 34.7 min | 66.6 min |
+| whole run | 73.3 min | |
 
-Every top-level mutant row verilates the whole bench again (about 4 minutes
-of one core) and, because Verilator inlines the units into one class, then
-compiles nearly all of the generated C++ again (about 13 minutes of processor
-time), so the object cache saves little for them. On two cores the checks
-before the mutants take about 32 minutes and each top-level row about 8, so
-CI does not fit 90 minutes on two cores with the six top-level rows it has. Building the mutant copies without module inlining, so that a
-fault recompiles only its own unit, is the next step and has not been tried.
+Since then the unit-bench mutant copies compile at -O0 as well. The nine
+unit-bench CI rows then took 16.2 processor-minutes together, all killed.
+The last merges added 20 top-level list lines and one CI mutant row. The
+whole run on two cores has not been measured again after these changes.
 
 ### Mutant table
 
-CI runs 14 rows of the table, one killed row for each of the 14 units. Eight
-of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39 and 52) and six a
-top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that survive are listed
-in `doc/known_issues.rst` and do not run in CI. The other rows run only in
-`make mutants`.
+CI runs 15 rows of the table, at least one killed row for each of the 14
+units. Nine of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39, 52 and
+61) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that survive
+are listed in `doc/known_issues.rst` and do not run in CI. The other rows run
+only in `make mutants`, among them the killed rows 46 and 58 to 65 drawn for
+the new readiness stage and read return, which the two-core CI time has no
+room for.
 
 The whole table has not been run on the current tree in one `make mutants`
-run. On 2026-12-21 every row drawn for the reworked units (46 to 57) and rows
-32, 33, 37 and 39 with their unit tests were run one by one through
-`scripts/mutants.py run` on tables of those rows, and the CI rows through
-`.ci/run`. The results are in the table's note column and in the known
-issues.
+run. On 2026-12-21 the rows drawn for the reworked units (46 to 65), rows 2,
+42, 47 and 55 (killed or proved equivalent) and the unit-bench CI rows were
+run one by one or in small tables through `scripts/mutants.py run`, the
+proofs through `make -C dv/formal/miter` and `make -C dv/formal/mutant16`,
+and the CI rows through `.ci/run`. The results are in the table's note column
+and in the known issues.
