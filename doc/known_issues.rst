@@ -9,12 +9,30 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_cov_ref_credit_s1``: at tREFI 64 nCK with tRFC 40 the device model
-  reported refresh gaps past 9 x tREFI, because the forced refresh needs tRAS,
-  PREA, tRP and the rank claim after it starts at 8 x tREFI, more than one
-  tREFI of 64 nCK. The test now runs at tREFI 128 nCK with tRFC 100 and tXS
-  108, above the lowest tREFI (about 100 nCK at the reset timing) at which
-  the forced refresh can hold that bound. It has not been run at this setting.
+- ``top_ref_force_hit_s1``: the device model now checks the refresh credit
+  of every rank (at most 9 refreshes owed and 9 pulled in, counted from the
+  rank's init ZQC), and this test stops on ``REF_OWED`` at cycle 1,926, as do
+  the seven below between cycles 1,100 and 3,800. pv_pwr starts its credit
+  at zero when init completes, so the time from a rank's ZQC to the end of
+  init is never owed. At the test tREFI of 128 to 240 nCK that time is
+  several tREFI, and here the two counts differ by 4 all through the run (4
+  owed after 800 idle cycles, at most 12 under continuous traffic against 8
+  or 9). The specification does not say where the credit starts. Either
+  pv_pwr counts each rank's ticks from its ZQC, or the specification starts
+  the credit at the end of init and the model follows. The same check found
+  that pv_pwr dropped the ticks that fell while a rank owed 9, which is
+  fixed. Before the check was added all eight runs passed.
+- ``top_rev2_refgap_s1``: ``REF_OWED`` after init, as above.
+- ``top_pwr_ref_rotation_s1``: ``REF_OWED`` after init, as above.
+- ``top_inv_ref_power_s1``: ``REF_OWED`` after init, as above.
+- ``top_inv_ref_power_s2``: ``REF_OWED`` after init, as above.
+- ``top_race_ref_dense_s1``: ``REF_OWED`` after init, as above.
+- ``top_race_ref_dense_s2``: ``REF_OWED`` after init, as above.
+- ``top_cov_ref_credit_s1``: ``REF_OWED`` after init, as above. The test now
+  runs at tREFI 240 nCK with tRFC 100, the lowest tREFI that "Refresh" allows
+  for that tRFC at the reset tRAS and tRP. At tREFI 128 it ended on the hang
+  watchdog, because a refresh every tREFI then leaves the busy rank no time
+  for its traffic.
 - ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
   four ranks reach 53.4% and 53.7% channel utilization with every response
   correct, but the bundle stage drops 206 of 7,032 and 191 of 7,025 column
