@@ -544,9 +544,11 @@ pv_bst    3,344     3,103     0.42   0       69        0       40       0      5
 The pv_pwr layout predates the early PREA, the idle run and the credit of
 the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
 Run times were taken on a machine shared with simulation builds and other
-syntheses. pv_act was in detailed routing when these figures were taken.
-pv_phy, pv_bnk, pv_msk, pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not
-started. The synthesized netlist has not been run through a top-level test or
+syntheses. pv_act was stopped during the timing repair after global
+routing, at -145 ps of setup slack and -290 ns of TNS in the flow's own
+report, against +261 ps after synthesis, to free the machine for CI. That is
+its first attempt. pv_phy, pv_bnk, pv_msk, pv_wdp, pv_port, pv_que, pv_rdp
+and pv_sch were not started. The synthesized netlist has not been run through a top-level test or
 the Icarus check from unknown values.
 
 Clocks and resets

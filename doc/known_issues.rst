@@ -145,8 +145,9 @@ logic outside the unit on every input and output.
   and -2 ps of hold at FF before placement (see the Synthesis section of
   ``design.rst``), so the paths into and out of pv_sch are not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
-  no negative slack (``make pnr``). The other units have no layout yet, see
-  the layout table in ``design.rst``.
+  no negative slack (``make pnr``). pv_act was stopped in its timing repair
+  after global routing at -145 ps of setup slack, and the other units have no
+  layout yet, see the layout table in ``design.rst``.
 
 Verification not closed
 -----------------------
