@@ -177,7 +177,8 @@ Verification not closed
   274 s earlier, but in a run on a loaded machine it did not finish within
   the five minutes of wall-clock time that were the limit then. The limit is
   now five minutes of processor time per thread.
-- The CI time on two cores has not been measured end to end (see the README).
+- The CI time on two cores was measured end to end before the last merges
+  (73.3 minutes), not on the final tree (see the README).
 
 Coverage
 --------

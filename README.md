@@ -163,8 +163,28 @@ run side by side, so their wall times overlap.
 
 Since then the unit-bench mutant copies compile at -O0 as well. The nine
 unit-bench CI rows then took 16.2 processor-minutes together, all killed.
-The last merges added 20 top-level list lines and one CI mutant row. The
-whole run on two cores has not been measured again after these changes.
+The last merges added 20 top-level list lines and one CI mutant row.
+
+The final tree was measured on eight cores with
+`HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, with nothing else
+running. It took 27.8 minutes and ended with 311 passed and 0 failed (10
+known failures).
+
+| stage | wall time, eight cores | processor time |
+|---|---|---|
+| lint | 3.9 min | 3.9 min |
+| elab | 1.2 min | 1.5 min |
+| unit benches, build | 10.0 min | 18.9 min |
+| top-level bench, build | 9.3 min | 19.0 min |
+| unit tests | 2.3 min | 5.8 min |
+| top-level tests | 3.1 min | 17.4 min |
+| mutants (15 CI rows) | 15.3 min | 90.4 min |
+| whole run | 27.8 min | |
+
+The whole run on two cores was not repeated on the final tree. Its
+processor time in the eight-core run adds up to 157 minutes, so two cores
+need at least 79 minutes, within the 90. The mutant stage took more
+processor time with six copies at once than with two.
 
 ### Mutant table
 
