@@ -48,23 +48,28 @@ and its tests are in `doc/design_review.rst`.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur for the
-ordering models. `.ci/run` checks for the first three and runs `make ci`.
-`make model` installs rumur through apt when it is missing.
+The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
+`make formal` also needs SymbiYosys, and `make model` needs rumur, which it
+installs through apt when it is missing. `make synth` and `make pnr` run the
+OpenROAD flow scripts found through `FLOW_HOME`.
+
+Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
+of the top-level bench and the number of top-level tests run at once. The unit
+benches build two at a time with two compile jobs each, whatever `JOBS` is.
 
 | command | what it does |
 |---|---|
 | `make ci` | lint, elab and tests side by side, then the CI rows of the mutant table, with one summary line |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make test` | unit and top-level tests under Verilator |
+| `make lint` | Verilator `-Wall` and slang, with warnings as errors, over `rtl/pv_top.f` |
+| `make test` | every unit test and every top-level test of `dv/tests/top.list`, then the summary line |
 | `make tb-run TEST=smoke SEED=1` | one top-level test, after building the bench when needed. The plusargs of the test's line in `dv/tests/top.list` are not added |
-| `make unit-build.bst unit-run.bst.random_stream` | one unit test with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
+| `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
 | `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
 | `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
-| `make synth` | ASAP7 synthesis of each unit in the OpenROAD flow and timing at both corners, outside CI |
+| `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | layout of each unit on its own in the OpenROAD flow, timed from its parasitics at both corners, outside CI |
 
 ## Measured results
@@ -86,14 +91,15 @@ ordering models. `.ci/run` checks for the first three and runs `make ci`.
 
 ## Continuous integration
 
-`.ci/run` installs the Debian packages that the checks use (make, g++,
-python3, git, ccache and time), checks that Verilator, slang and Yosys are on
-the path, and runs `make ci`. Every check leaves a log in `build/results` that
-ends in PASS or FAIL, and the run ends with the line `N passed, N failed`. A
-check that cannot run is counted as failed, whether a tool or file is
-missing, a table row does not parse, or a step crashes or times out. Failures
-named at the head of a bullet in `doc/known_issues.rst` are reported as known
-and do not fail the run.
+`.ci/run` installs those of the Debian packages that the checks use (make,
+g++, python3, git, ccache and time) that are missing, checks that Verilator,
+slang and Yosys are on the path, and runs `make ci` with `JOBS` set to the
+number of cores. Every check leaves a log in `build/results` that ends in PASS
+or FAIL, and the run ends with the line `N passed, N failed`. A check that
+cannot run is counted as failed, whether a tool or file is missing, a table
+row does not parse, or a step crashes or times out. Failures named at the head
+of a bullet in `doc/known_issues.rst` are reported as known and do not fail
+the run.
 
 These checks run in CI:
 
@@ -188,13 +194,14 @@ processor time with six copies at once than with two.
 
 ### Mutant table
 
-CI runs 15 rows of the table, at least one killed row for each of the 14
-units. Nine of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39, 52 and
-61) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that survive
-are listed in `doc/known_issues.rst` and do not run in CI. The other rows run
-only in `make mutants`, among them the killed rows 46 and 58 to 65 drawn for
-the new readiness stage and read return, which the two-core CI time has no
-room for.
+CI runs 15 rows of the table, at least one killed row for each of the 14 units
+that the table names (the 12 units of `doc/design.rst`, `pv_fifo` and
+`pv_arb_rr`). Nine of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39, 52
+and 61) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
+survive are listed in `doc/known_issues.rst` and do not run in CI. The other
+rows run only in `make mutants`, among them the killed rows 46, 58 to 60 and
+62 to 65 drawn for the new readiness stage and read return, which the two-core
+CI time has no room for.
 
 The whole table has not been run on the current tree in one `make mutants`
 run. On 2026-12-21 the rows drawn for the reworked units (46 to 65), rows 2,
