@@ -42,9 +42,10 @@ Ports of pv_top
 ---------------
 
 Every AXI and DFI signal, ``pwr_sr_ack`` and ``irq`` are synchronous to
-``clk`` (400 MHz) and reset by ``rst_n``. ``pwr_sr_req`` is asynchronous. The APB signals are synchronous to ``pclk`` and reset by
-``presetn``. Both resets are active low, asserted asynchronously and released
-through a two-flop synchronizer in their own clock domain.
+``clk`` (400 MHz) and reset by ``rst_n``. ``pwr_sr_req`` is asynchronous. The
+APB signals are synchronous to ``pclk`` and reset by ``presetn``. Both resets
+are active low, asserted asynchronously and released through a two-flop
+synchronizer in their own clock domain.
 
 Clocks and resets
 ~~~~~~~~~~~~~~~~~
@@ -74,7 +75,7 @@ axi_awid        in   8
 axi_awaddr      in   35
 axi_awlen       in   8
 axi_awsize      in   3      0 to 5
-axi_awburst     in   2      INCR and WRAP, FIXED is refused
+axi_awburst     in   2      INCR and WRAP, FIXED is answered with SLVERR
 axi_awlock      in   1      exclusive is performed as a normal write
 axi_awcache     in   4      ignored
 axi_awprot      in   3      ignored
@@ -95,7 +96,7 @@ axi_arid        in   8
 axi_araddr      in   35
 axi_arlen       in   8
 axi_arsize      in   3      0 to 5
-axi_arburst     in   2
+axi_arburst     in   2      INCR and WRAP, FIXED is answered with SLVERR
 axi_arlock      in   1      exclusive is performed as a normal read
 axi_arcache     in   4      ignored
 axi_arprot      in   3      ignored
@@ -676,10 +677,10 @@ then sets ``CTRL.INIT``. The sequence is:
    in that order, tMRD apart.
 #. Each rank gets a ZQC, and after tZQ ``STATUS.INIT_DONE`` is set.
 
-The order across ranks is free. ``CTRL.INIT`` is ignored once init has started.
-MRW and ZQC are issued only in this sequence.
-CL and CWL reach the device only through init, so software must not change
-them afterwards without a core reset and a new init.
+The order across ranks is free. ``CTRL.INIT`` is ignored once init has
+started. MRW and ZQC are issued only in this sequence. CL and CWL reach the
+device only through init, so software must not change them afterwards without
+a core reset and a new init.
 
 Refresh
 ~~~~~~~
@@ -722,12 +723,12 @@ Self-refresh
 ``pwr_sr_req`` and holds it until ``pwr_sr_ack`` rises, and it keeps it low
 until ``pwr_sr_ack`` falls. On a request the controller finishes the commands
 in flight, issues every refresh it owes, exits power-down, precharges every
-rank, enters self-refresh on every rank with SRE and raises ``pwr_sr_ack``. When
-the request falls it issues SRX to every rank, waits tXS and lowers the
-acknowledge. ``STATUS.SR`` is set meanwhile. Requests that arrive in self-refresh
-are accepted, queued and served after the exit. After SRX a rank owes no
-refresh and has none pulled in, and its latched masks are clear. A request
-before ``STATUS.INIT_DONE`` is held until init is done.
+rank, enters self-refresh on every rank with SRE and raises ``pwr_sr_ack``.
+When the request falls it issues SRX to every rank, waits tXS and lowers the
+acknowledge. ``STATUS.SR`` is set meanwhile. Requests that arrive in
+self-refresh are accepted, queued and served after the exit. After SRX a rank
+owes no refresh and has none pulled in, and its latched masks are clear. A
+request before ``STATUS.INIT_DONE`` is held until init is done.
 
 Errors
 ------
@@ -751,9 +752,8 @@ sector not open, timing violation          never issued, the device model fails 
 ECC events are logged for every decoded DRAM burst, whether it serves an AXI
 read, an RMW read or a scrub, once per burst, whether or not its words are
 demanded. A poisoned word forwarded from the write queue is bad but is not
-logged. Only a corrected error on a burst that serves an
-AXI read asks for a scrub. A burst lost to a PHY read error logs no ECC
-event.
+logged. Only a corrected error on a burst that serves an AXI read asks for a
+scrub. A burst lost to a PHY read error logs no ECC event.
 
 On a PHY read error, every read burst that has not received its last beat
 completes with all its words bad, and an AXI read answers them as under
@@ -768,10 +768,9 @@ Register map
 
 Registers are 32 bits on APB. A write changes only the bytes whose PSTRB bit
 is set, and an address with bits 1:0 nonzero is unmapped. Reserved bits read
-as zero and ignore writes.
-Access is RW (read and write), RO (read only, a write gives PSLVERR), W1C
-(write 1 to clear) or WC (any write clears, whatever its strobes). Timing fields count nCK unless
-noted.
+as zero and ignore writes. Access is RW (read and write), RO (read only, a
+write gives PSLVERR), W1C (write 1 to clear) or WC (any write clears, whatever
+its strobes). Timing fields count nCK unless noted.
 
 =====  ==========  ======  ===========  =========================================================
 addr   name        access  reset        fields
@@ -907,6 +906,6 @@ per cycle                                      full-line reads (ARLEN 1)
 RVALID within 4 cycles of the last PHY beat    idle controller, ECC correction included. With
                                                the last beat on ``dfi_rddata`` in cycle T,
                                                RVALID is high by cycle T+4. This holds for
-                                               each burst that ends in one DFI cycle when
-                                               its port's R channel is free.
+                                               each of several bursts that end in one DFI
+                                               cycle when its port's R channel is free.
 =============================================  ==============================================
