@@ -121,7 +121,9 @@ Plan review
      - Arbitration moves to cycle 1 on registered port valids, cycle 2 holds
        the predictor read and the CAMs, and the coverage check moves to
        cycle 3.
-     - ``top_latency_s1`` (6 cycles) and ``make synth``: pv_msk with the predictor read in cycle 2 has 441 ps of setup slack at the slow corner. pv_que misses by 52 ps on its entry-write stage, listed in ``known_issues.rst``.
+     - ``top_latency_s1`` (6 cycles) and ``make synth``, where pv_msk with
+       the predictor read in cycle 2 has 441 ps of setup slack at the slow
+       corner and pv_que, which holds cycle 3, has 269 ps
    * - 13
      - The pick loop resolved age cap, QoS class, hit and age after the
        feedback in about 16 gate levels, 2.8 ns.
@@ -138,7 +140,8 @@ Plan review
      - medium
      - The data sits in eight 1R1W fakeregfile_64x64 lanes with bit write
        masks, and only byte valid and poison bits are flops.
-     - ``make synth``: pv_wdp maps to eight fakeregfile_64x64 macros and 52,117 cells, with 704 ps of setup slack at the slow corner.
+     - ``make synth``, where pv_wdp maps to eight fakeregfile_64x64 macros
+       and 52,117 cells with 704 ps of setup slack at the slow corner
    * - 15
      - With a cap of 64 of 128 slots per port, two stalled ports hold every
        slot and the reads of a third port wait on them.
@@ -169,7 +172,8 @@ cases. Each held for the plan and was settled as shown.
      - A per-rank timer restarts at every REF and SRX and forces a refresh at
        8 x tREFI whatever the credit, so no gap exceeds 9 x tREFI. The device
        model checks the gap.
-     - ``top_rev2_refgap_s1``, ``top_pwr_pd_refresh_s1`` and ``_s2``
+     - ``top_rev2_refgap_s1`` (fails on the refresh credit check, see
+       ``known_issues.rst``), ``top_pwr_pd_refresh_s1`` and ``_s2``
    * - 2
      - In write mode, write bursts use the write buffer's only read port every
        cycle. A forwarded read that waits for it may copy after its write
@@ -245,8 +249,8 @@ Items are numbered on from the plan review.
      - high
      - Readiness computed in N+1 applies the bundle issued in N+1, and only
        issued commands update the entry status.
-     - ``unit_sch_act_applied_once`` (fails, see ``known_issues.rst``),
-       ``unit_sch_bank_status_races``, ``top_perf_act_s1``, ``top_act_once_s1``
+     - ``unit_sch_act_applied_once``, ``unit_sch_bank_status_races``,
+       ``top_perf_act_s1``, ``top_act_once_s1``
    * - 17
      - A row-hit RD is picked for a rank, and in the next cycle pv_pwr reaches
        the postponement limit and puts PREA in phase 0 of the same bundle. The
@@ -258,7 +262,9 @@ Items are numbered on from the plan review.
      - the claim assertions ``a_claim_held`` and ``a_claimed_rank_idle``
        in every top-level test, ``top_ref_force_hit_s1``,
        ``top_sr_under_hits_s1``, ``top_race_ref_dense_s1`` and ``_s2``,
-       ``top_race_sr_queued_s1`` and ``_s2``
+       ``top_race_sr_queued_s1`` and ``_s2``. ``top_ref_force_hit_s1`` and
+       both ``top_race_ref_dense`` runs fail on the refresh credit check (see
+       ``known_issues.rst``)
    * - 18
      - A read demands word 0 and the predicted word 3 is uncorrectable. The
        beat returns OKAY with word 3 in RUSER, and the master keeps corrupt
@@ -288,3 +294,70 @@ Items are numbered on from the plan review.
        when no queued request of the current mode is to the latched row, or
        at the age cap.
      - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``
+
+Review of the scheduler pick by queue
+-------------------------------------
+
+The pick was split by queue, so that the read queue and the write queue each
+pick their own column command, ACT and PRE, and a two-way choice takes one
+winner of each kind. The review of that split, with the starvation guard, the
+age cap and the pick feedback, found five cases. Items are numbered on from
+the rework review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 21
+     - In read mode a capped read R to rank 0 is refused for window budget and
+       becomes the guard, so the other ACTs of rank 0 are held. The write
+       queue reaches the high watermark, and its capped write W, also to rank
+       0, wins every two-way ACT choice in write mode and is refused every
+       cycle. R fits later but never wins, and the controller can hang.
+     - high
+     - While a guard is held on a rank, every other ACT candidate of that
+       rank is left out of the picks of both queues. The guarded request wins
+       the ACT choice in either mode once its window bit sets.
+     - ``top_pick_guard_write_mode_s1``, ``unit_sch_guard_either_mode``
+   * - 22
+     - Three ports stream writes faster than they drain, so write mode never
+       ends and every winner of the write queue is capped. A capped row-hit
+       read loses the two-way choice every cycle.
+     - high
+     - When the winners of both queues are capped, the queues take turns.
+     - ``top_pick_capped_turns_s1``, ``unit_sch_capped_turns``
+   * - 23
+     - The guard shares the ACT pick. If the window bit of a capped wide ACT is
+       part of the pick, the ACT is never picked, never refused and never
+       guarded. If the pick skips the bit, the ACT wins and is refused every
+       cycle, and the other ranks get no ACT.
+     - high
+     - A capped request that fails only its window bit is admitted while no
+       guard is held, and becomes the guard when it wins. The guarded request
+       stays out of the pick until its window bit sets, and the other ranks
+       keep issuing.
+     - ``top_pick_wide_act_guard_s1``
+   * - 24
+     - With the phase formed after the pick from the winner's bank, the loop
+       holds an age pick, the queue choice, a 112-to-1 select and a 64-way
+       lookup. If the phase is assumed instead, a rank-1 read after a phase-3
+       rank-0 read is either dropped or blocked when it is legal.
+     - high
+     - Rules whose phase the feedback of the next pick needs exactly keep a
+       2-bit phase per candidate, and the winner's phase comes from the same
+       one-hot select as its bank. The other rules shrink to one legal bit.
+     - ``unit_sch_rank_switch_phases``
+   * - 25
+     - A read and an ACT C are both legal only at phase 3. Both win, the read
+       takes phase 3 and C is dropped, but the next pick was fed C as issued,
+       so C waits two more cycles.
+     - medium
+     - An ACT or PRE whose only legal phase is that of the column winner is
+       neither picked nor fed back. The check is made ahead of the pick
+       register.
+     - ``unit_sch_act_behind_col_phase3``, ``top_perf_act_s1``
