@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show. Every finding below was accepted
 and the plan was changed. The last column names the test or run that covers
-the case, and a row stays open until that test exists.
+the case, and a row stays open until that test exists. A covering test that
+fails is marked so in the row and is listed in ``known_issues.rst``.
 
 Plan review
 -----------
