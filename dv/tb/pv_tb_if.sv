@@ -9,6 +9,7 @@ interface pv_tb_if (
   logic        apb_pwrite;
   logic [11:0] apb_paddr;
   logic [31:0] apb_pwdata;
+  logic [3:0]  apb_pstrb;
   logic        apb_pready;
   logic [31:0] apb_prdata;
   logic        apb_pslverr;

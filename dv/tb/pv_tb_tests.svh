@@ -2373,6 +2373,7 @@ class pv_tests;
 `include "pv_tb_tests_cov.svh"
 `include "pv_tb_tests_sched.svh"
 `include "pv_tb_tests_gap.svh"
+`include "pv_tb_tests_close.svh"
 
   task run_test(input string name);
     case (name)
@@ -2473,6 +2474,9 @@ class pv_tests;
       "coal_pred_join":        test_coal_pred_join();
       "race_ref_dense":        test_race_ref_dense();
       "race_sr_queued":        test_race_sr_queued();
+      "reg_strobes":           test_reg_strobes();
+      "pwr_idle_sat":          test_pwr_idle_sat();
+      "scrub_storm":           test_scrub_storm();
       default: run_cov_test(name);
     endcase
   endtask
