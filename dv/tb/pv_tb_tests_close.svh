@@ -90,6 +90,7 @@
     bit [11:0] offsets[$];
     bit [34:0] ce_line = addr_of(2, 3, 1, 760, 17);
     bit [31:0] value, expected;
+    longint rd_start, wr_start;
     tm.pred_en = 0;
     core_reset_only();
 
@@ -196,10 +197,16 @@
     end
     reg_expect(PV_REG_CE_ADDR, {3'd0, ce_line[34:6]});
 
-    // Traffic after the strobe writes
+    // Beat counters against the beats on the DFI, cleared and read with the bus idle
+    reg_write(PV_REG_RD_BEATS, 32'h0);
+    reg_write(PV_REG_WR_BEATS, 32'h0);
+    rd_start = rd_beat_total;
+    wr_start = wr_beat_total;
     rand_traffic(80, 40);
     wait_idle();
     settle();
+    reg_expect(PV_REG_RD_BEATS, 32'(rd_beat_total - rd_start));
+    reg_expect(PV_REG_WR_BEATS, 32'(wr_beat_total - wr_start));
   endtask
 
   // IDLE COUNTER SATURATION
