@@ -522,6 +522,36 @@ rather than a measured split: the four picks over 112 candidates (about
 (about 60,000 multiplexers) and the 112 x 112 priority matrix (about 50,000
 cells).
 
+Scheduler budget
+~~~~~~~~~~~~~~~~
+
+pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
+of the per-queue pick from their structure, counting a 2:1 multiplexer, a
+two-input gate and a flop as one cell each:
+
+===================  ========  ============================================================
+submodule            budget    estimate from
+===================  ========  ============================================================
+pv_sch_pick, reads   36,000    three age picks of 64 x 64 AND-OR (24,600), per-candidate
+                               tRRD and window-fit selects and feedback compares (9,000),
+                               winner fields (2,400)
+pv_sch_pick, writes  25,000    three age picks of 48 x 48 (13,800), per-candidate logic
+                               (6,800), winner fields and the class select of RMW reads
+                               (4,400)
+pv_sch_sel           6,000     two-way choices, turn bits, guard, pick register, window-fit
+                               shift per rank and the phase checks
+pv_sch_eff           4,000     168 table entries of 3 bits in flops, one evaluator filled
+                               in sequence, eight 32:1 relation selects
+pv_sch_age, two      9,500     2,016 and 1,128 age flops with their set and clear
+pv_sch_rdy           60,000    per-entry bank code, PRE and guard selects (35,000), bank
+                               decode and the shared bank summary (23,000 before sharing
+                               with the lookups), per-entry classification
+pv_sch_st            31,000    unchanged
+pv_sch_out           21,000    unchanged
+pv_sch itself        7,500     candidate muxes, mode, class and the gate inputs
+total                200,000
+===================  ========  ============================================================
+
 Layout
 ------
 
