@@ -28,12 +28,16 @@ module pv_sch (
     que_wq_rmw_mask,
     que_wq_qos,
     que_wq_count,
+    que_wq_rmw_room,
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_addr,
     pwr_rank_block,
     pwr_init_done,
+    pwr_cmd_next,
+    pwr_block_next,
     rdp_skip_rd,
+    rdp_skip_next,
     phy_rd_pause,
     bnk_open,
     bnk_row,
@@ -110,6 +114,7 @@ module pv_sch (
   input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
   input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
   input wire [PV_WQ_W:0] que_wq_count;
+  input wire que_wq_rmw_room;  // another RMW or scrub read may be picked
   input wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   input wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
 
@@ -119,7 +124,10 @@ module pv_sch (
   input wire [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
   input wire [PV_RANKS-1:0] pwr_rank_block;
   input wire pwr_init_done;
+  input wire pwr_cmd_next;  // pv_pwr takes the next cycle
+  input wire [PV_RANKS-1:0] pwr_block_next;  // rank claims of the next cycle
   input wire rdp_skip_rd;
+  input wire rdp_skip_next;  // read skip of the next cycle
   input wire phy_rd_pause;
 
   // BANK, WINDOW AND BUS STATE
@@ -194,7 +202,6 @@ module pv_sch (
   reg [PV_CANDS-1:0] cand_urgent;  // read that may hold writes off its rank
   reg [PV_CANDS-1:0] cand_write;
   reg [PV_CANDS-1:0] cand_alloc;
-  reg [PV_CANDS-1:0] read_open;
   reg [PV_CANDS*PV_BANK_W-1:0] cand_bank;
   reg [PV_CANDS*PV_ROW_W-1:0] cand_row;
   reg [PV_CANDS*PV_COL_W-1:0] cand_col;
@@ -213,9 +220,8 @@ module pv_sch (
       cand_capped[rq_entry] = que_rq_capped[rq_entry];
       cand_write[rq_entry] = 1'b0;
       cand_alloc[rq_entry] = que_rq_alloc[rq_entry];
-      read_open[rq_entry] = !rdp_skip_rd && !phy_rd_pause;
       cand_urgent[rq_entry] = (que_rq_capped[rq_entry] || que_rq_both[rq_entry]) &&
-          read_open[rq_entry];
+          !rdp_skip_rd && !phy_rd_pause;
       cand_bank[rq_entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[rq_entry*PV_BANK_W+:PV_BANK_W];
       cand_row[rq_entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[rq_entry*PV_ROW_W+:PV_ROW_W];
       cand_col[rq_entry*PV_COL_W+:PV_COL_W] = que_rq_col[rq_entry*PV_COL_W+:PV_COL_W];
@@ -232,15 +238,12 @@ module pv_sch (
       cand_capped[PV_WQ_FIRST+wq_entry] = que_wq_capped[wq_entry];
       cand_write[PV_WQ_FIRST+wq_entry] = !que_wq_rmw[wq_entry];
       cand_alloc[PV_WQ_FIRST+wq_entry] = que_wq_alloc[wq_entry];
-      read_open[PV_WQ_FIRST+wq_entry] = 1'b1;
       cand_urgent[PV_WQ_FIRST+wq_entry] = que_wq_rmw[wq_entry] && que_wq_capped[wq_entry] &&
           !phy_rd_pause;
       cand_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
           que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W];
-      cand_row[(PV_WQ_FIRST+wq_entry)*PV_ROW_W+:PV_ROW_W] =
-          que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W];
-      cand_col[(PV_WQ_FIRST+wq_entry)*PV_COL_W+:PV_COL_W] =
-          que_wq_col[wq_entry*PV_COL_W+:PV_COL_W];
+      cand_row[(PV_WQ_FIRST+wq_entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[(PV_WQ_FIRST+wq_entry)*PV_COL_W+:PV_COL_W] = que_wq_col[wq_entry*PV_COL_W+:PV_COL_W];
       cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[wq_entry] ?
           que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] :
           que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
@@ -321,6 +324,39 @@ module pv_sch (
       .st_lat_own   (st_lat_own)
   );
 
+  // COLUMN EFFECT TABLES
+  // One set of tables serves the column winner of the pick and the column command of the bundle.
+  wire eff_ready;
+  wire table_fill;
+  wire [2:0] table_step;
+  wire win_col_valid;
+  wire win_col_write;
+  wire [PV_PHASE_W-1:0] win_col_phase;
+  wire [1:0] win_col_clocks;
+  wire [8*PV_CODE_W-1:0] win_col_effect;
+  wire [1:0] out_col_clocks;
+  wire [8*PV_CODE_W-1:0] out_col_effect;
+
+  pv_sch_eff u_eff (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_cfg     (reg_cfg),
+      .reg_upd_stop(reg_upd_stop),
+      .eff_ready   (eff_ready),
+      .table_fill  (table_fill),
+      .table_step  (table_step),
+      .pick_valid  (win_col_valid),
+      .pick_write  (win_col_write),
+      .pick_phase  (win_col_phase),
+      .pick_clocks (win_col_clocks),
+      .pick_effect (win_col_effect),
+      .out_valid   (out_col_valid),
+      .out_write   (out_col_write),
+      .out_phase   (out_col_phase),
+      .out_clocks  (out_col_clocks),
+      .out_effect  (out_col_effect)
+  );
+
   // READINESS STAGE
   wire [PV_CANDS-1:0] rdy_col;
   wire [PV_CANDS-1:0] rdy_act;
@@ -333,61 +369,67 @@ module pv_sch (
   wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
   wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
   wire [PV_BANKS-1:0] rdy_bank_pre_ok;
+  wire [PV_BANKS-1:0] rdy_bank_pre_late;
   wire [PV_BANKS-1:0] rdy_bank_guard;
   wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
 
   pv_sch_rdy u_rdy (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_cfg        (reg_cfg),
-      .cand_elig      (cand_elig),
-      .cand_capped    (cand_capped),
-      .cand_urgent    (cand_urgent),
-      .cand_write     (cand_write),
-      .cand_bank      (cand_bank),
-      .cand_mask      (cand_mask),
-      .cand_pred      (cand_pred),
-      .bank_q         (bank_q),
-      .st_known       (st_known),
-      .st_open        (st_open),
-      .st_row_open    (st_row_open),
-      .st_open_mask   (st_open_mask),
-      .st_lat_valid   (st_lat_valid),
-      .st_lat_mask    (st_lat_mask),
-      .st_lat_own     (st_lat_own),
-      .bnk_open       (bnk_open),
-      .bnk_col_ahead  (bnk_col_ahead),
-      .bnk_act_ahead  (bnk_act_ahead),
-      .bnk_pre_ahead  (bnk_pre_ahead),
-      .bst_col_ahead  (bst_col_ahead),
-      .out_col_valid  (out_col_valid),
-      .out_col_index  (out_col_index),
-      .out_col_bank   (out_col_bank),
-      .out_col_phase  (out_col_phase),
-      .out_col_write  (out_col_write),
-      .out_col_mask   (out_col_mask),
-      .out_act_valid  (out_act_valid),
-      .out_act_bank   (out_act_bank),
-      .out_act_phase  (out_act_phase),
-      .out_pre_valid  (out_pre_valid),
-      .out_pre_bank   (out_pre_bank),
-      .out_pre_phase  (out_pre_phase),
-      .pwr_cmd_valid  (pwr_cmd_valid),
-      .pwr_cmd_rank   (pwr_cmd_rank),
-      .pwr_cmd_op     (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
-      .rdy_col        (rdy_col),
-      .rdy_act        (rdy_act),
-      .rdy_pre        (rdy_pre),
-      .rdy_pre_closed (rdy_pre_closed),
-      .rdy_pre_free   (rdy_pre_free),
-      .rdy_pre_pred   (rdy_pre_pred),
-      .rdy_cost       (rdy_cost),
-      .rdy_clocks     (rdy_clocks),
-      .rdy_mask       (rdy_mask),
-      .rdy_bank_code  (rdy_bank_code),
-      .rdy_bank_pre_ok(rdy_bank_pre_ok),
-      .rdy_bank_guard (rdy_bank_guard),
-      .rdy_class_code (rdy_class_code)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_cfg          (reg_cfg),
+      .cand_elig        (cand_elig),
+      .cand_capped      (cand_capped),
+      .cand_urgent      (cand_urgent),
+      .cand_write       (cand_write),
+      .cand_bank        (cand_bank),
+      .cand_mask        (cand_mask),
+      .cand_pred        (cand_pred),
+      .bank_q           (bank_q),
+      .st_known         (st_known),
+      .st_open          (st_open),
+      .st_row_open      (st_row_open),
+      .st_open_mask     (st_open_mask),
+      .st_lat_valid     (st_lat_valid),
+      .st_lat_mask      (st_lat_mask),
+      .st_lat_own       (st_lat_own),
+      .bnk_open         (bnk_open),
+      .bnk_col_ahead    (bnk_col_ahead),
+      .bnk_act_ahead    (bnk_act_ahead),
+      .bnk_pre_ahead    (bnk_pre_ahead),
+      .bst_col_ahead    (bst_col_ahead),
+      .out_col_valid    (out_col_valid),
+      .out_col_index    (out_col_index),
+      .out_col_bank     (out_col_bank),
+      .out_col_phase    (out_col_phase),
+      .out_col_write    (out_col_write),
+      .out_col_mask     (out_col_mask),
+      .out_act_valid    (out_act_valid),
+      .out_act_bank     (out_act_bank),
+      .out_act_phase    (out_act_phase),
+      .out_pre_valid    (out_pre_valid),
+      .out_pre_bank     (out_pre_bank),
+      .out_pre_phase    (out_pre_phase),
+      .pwr_cmd_valid    (pwr_cmd_valid),
+      .pwr_cmd_rank     (pwr_cmd_rank),
+      .pwr_cmd_op       (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
+      .table_fill       (table_fill),
+      .table_step       (table_step),
+      .col_effect       (out_col_effect),
+      .out_col_clocks   (out_col_clocks),
+      .rdy_col          (rdy_col),
+      .rdy_act          (rdy_act),
+      .rdy_pre          (rdy_pre),
+      .rdy_pre_closed   (rdy_pre_closed),
+      .rdy_pre_free     (rdy_pre_free),
+      .rdy_pre_pred     (rdy_pre_pred),
+      .rdy_cost         (rdy_cost),
+      .rdy_clocks       (rdy_clocks),
+      .rdy_mask         (rdy_mask),
+      .rdy_bank_code    (rdy_bank_code),
+      .rdy_bank_pre_ok  (rdy_bank_pre_ok),
+      .rdy_bank_pre_late(rdy_bank_pre_late),
+      .rdy_bank_guard   (rdy_bank_guard),
+      .rdy_class_code   (rdy_class_code)
   );
 
   // The pick drops a request whose kind or mask changed after its readiness was computed,
@@ -442,24 +484,43 @@ module pv_sch (
     end
   end
 
-  // AGE ORDER
-  wire [PV_CANDS*PV_CANDS-1:0] age_older;
+  // AGE ORDER PER QUEUE
+  wire [PV_RQ_DEPTH*PV_RQ_DEPTH-1:0] rq_older;
+  wire [PV_WQ_DEPTH*PV_WQ_DEPTH-1:0] wq_older;
 
-  pv_sch_age u_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cand_alloc(cand_alloc),
-      .age_older (age_older)
+  pv_sch_age #(
+      .DEPTH(PV_RQ_DEPTH)
+  ) u_rq_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(que_rq_alloc),
+      .older(rq_older)
+  );
+
+  pv_sch_age #(
+      .DEPTH(PV_WQ_DEPTH)
+  ) u_wq_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(que_wq_alloc),
+      .older(wq_older)
   );
 
   // PICK STAGE
-  wire issue_open = pwr_init_done && !reg_upd_stop;
+  // The gates of the next cycle reach the pick, so that a pick never meets a gate in its
+  // bundle cycle.
+  wire issue_open = pwr_init_done && !reg_upd_stop && eff_ready;
+  wire pick_open = issue_open && !pwr_cmd_next;
+  wire rq_read_open = !rdp_skip_next && !phy_rd_pause;
+  wire wq_read_open = que_wq_rmw_room && !phy_rd_pause;
+
   wire pick_col_valid;
   wire [PV_CAND_W-1:0] pick_col_index;
   wire [PV_PHASE_W-1:0] pick_col_phase;
   wire [PV_BANK_W-1:0] pick_col_bank;
   wire [PV_MASK_W-1:0] pick_col_mask;
   wire pick_col_write;
+  wire [8*PV_CODE_W-1:0] pick_col_effect;
   wire pick_act_valid;
   wire [PV_CAND_W-1:0] pick_act_index;
   wire [PV_PHASE_W-1:0] pick_act_phase;
@@ -468,52 +529,278 @@ module pv_sch (
   wire [PV_CAND_W-1:0] pick_pre_index;
   wire [PV_BANK_W-1:0] pick_pre_bank;
   wire pick_pre_closed;
+  wire [PV_CODE_W-1:0] rrd_s_code;
+  wire [PV_CODE_W-1:0] rrd_l_code;
+  wire [PV_RANKS*PV_MASK_W-1:0] fit_rank;
+  wire guard_valid;
+  wire guard_write;
+  wire [PV_RQ_W-1:0] guard_index;
+  wire [PV_RANKS-1:0] rank_held;
 
-  pv_sch_pick u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_cfg        (reg_cfg),
-      .cand_live      (cand_live),
-      .cand_capped    (prio_capped_q),
-      .cand_class     (prio_class_q),
-      .cand_write     (cand_write),
-      .bank_q         (bank_q),
-      .age_older      (age_older),
-      .rdy_col        (rdy_col),
-      .rdy_act        (rdy_act),
-      .rdy_pre        (rdy_pre),
-      .rdy_pre_closed (rdy_pre_closed),
-      .rdy_pre_free   (rdy_pre_free),
-      .rdy_pre_pred   (rdy_pre_pred),
-      .rdy_cost       (rdy_cost),
-      .rdy_clocks     (rdy_clocks),
-      .rdy_mask       (rdy_mask),
-      .rdy_bank_code  (rdy_bank_code),
-      .rdy_bank_pre_ok(rdy_bank_pre_ok),
-      .rdy_bank_guard (rdy_bank_guard),
-      .rdy_class_code (rdy_class_code),
-      .act_rrd_ahead  (act_rrd_ahead),
-      .act_fit_ahead  (act_fit_ahead),
-      .act_hold       (act_hold),
-      .issue_open     (issue_open),
-      .rank_open      (~pwr_rank_block),
-      .read_open      (read_open),
-      .rmw_open       (!phy_rd_pause),
-      .pick_col_valid (pick_col_valid),
-      .pick_col_index (pick_col_index),
-      .pick_col_phase (pick_col_phase),
-      .pick_col_bank  (pick_col_bank),
-      .pick_col_mask  (pick_col_mask),
-      .pick_col_write (pick_col_write),
-      .pick_act_valid (pick_act_valid),
-      .pick_act_index (pick_act_index),
-      .pick_act_phase (pick_act_phase),
-      .pick_act_bank  (pick_act_bank),
-      .pick_pre_valid (pick_pre_valid),
-      .pick_pre_index (pick_pre_index),
-      .pick_pre_bank  (pick_pre_bank),
-      .pick_pre_closed(pick_pre_closed),
-      .sch_starve     (sch_starve)
+  // Read-queue winners
+  wire rq_col_valid;
+  wire [PV_TIER_W-1:0] rq_col_tier;
+  wire [PV_RQ_W-1:0] rq_col_index;
+  wire [PV_PHASE_W-1:0] rq_col_phase;
+  wire [PV_BANK_W-1:0] rq_col_bank;
+  wire [PV_MASK_W-1:0] rq_col_mask;
+  wire [1:0] rq_col_clocks;
+  wire rq_col_write;
+  wire rq_act_valid;
+  wire [PV_TIER_W-1:0] rq_act_tier;
+  wire [PV_RQ_W-1:0] rq_act_index;
+  wire [PV_PHASE_W-1:0] rq_act_phase;
+  wire [PV_BANK_W-1:0] rq_act_bank;
+  wire [PV_COST_W-1:0] rq_act_cost;
+  wire rq_act_fits;
+  wire rq_pre_valid;
+  wire [PV_TIER_W-1:0] rq_pre_tier;
+  wire [PV_RQ_W-1:0] rq_pre_index;
+  wire [PV_BANK_W-1:0] rq_pre_bank;
+  wire rq_pre_closed;
+  wire rq_pre_late;
+  wire rq_guard_present;
+
+  // Write-queue winners
+  wire wq_col_valid;
+  wire [PV_TIER_W-1:0] wq_col_tier;
+  wire [PV_RQ_W-1:0] wq_col_index;
+  wire [PV_PHASE_W-1:0] wq_col_phase;
+  wire [PV_BANK_W-1:0] wq_col_bank;
+  wire [PV_MASK_W-1:0] wq_col_mask;
+  wire [1:0] wq_col_clocks;
+  wire wq_col_write;
+  wire wq_act_valid;
+  wire [PV_TIER_W-1:0] wq_act_tier;
+  wire [PV_RQ_W-1:0] wq_act_index;
+  wire [PV_PHASE_W-1:0] wq_act_phase;
+  wire [PV_BANK_W-1:0] wq_act_bank;
+  wire [PV_COST_W-1:0] wq_act_cost;
+  wire wq_act_fits;
+  wire wq_pre_valid;
+  wire [PV_TIER_W-1:0] wq_pre_tier;
+  wire [PV_RQ_W-1:0] wq_pre_index;
+  wire [PV_BANK_W-1:0] wq_pre_bank;
+  wire wq_pre_closed;
+  wire wq_pre_late;
+  wire wq_guard_present;
+
+  pv_sch_pick #(
+      .DEPTH(PV_RQ_DEPTH)
+  ) u_rq_pick (
+      .cand_live        (cand_live[0+:PV_RQ_DEPTH]),
+      .cand_valid       (cand_valid[0+:PV_RQ_DEPTH]),
+      .cand_alloc       (cand_alloc[0+:PV_RQ_DEPTH]),
+      .cand_capped      (prio_capped_q[0+:PV_RQ_DEPTH]),
+      .cand_class       (prio_class_q[0+:PV_RQ_DEPTH]),
+      .cand_write       (rdy_write_q[0+:PV_RQ_DEPTH]),
+      .bank_q           (bank_q[0+:PV_RQ_DEPTH*PV_BANK_W]),
+      .age_older        (rq_older),
+      .rdy_col          (rdy_col[0+:PV_RQ_DEPTH]),
+      .rdy_act          (rdy_act[0+:PV_RQ_DEPTH]),
+      .rdy_pre          (rdy_pre[0+:PV_RQ_DEPTH]),
+      .rdy_pre_closed   (rdy_pre_closed[0+:PV_RQ_DEPTH]),
+      .rdy_pre_free     (rdy_pre_free[0+:PV_RQ_DEPTH]),
+      .rdy_pre_pred     (rdy_pre_pred[0+:PV_RQ_DEPTH]),
+      .rdy_cost         (rdy_cost[0+:PV_RQ_DEPTH*PV_COST_W]),
+      .rdy_clocks       (rdy_clocks[0+:PV_RQ_DEPTH*2]),
+      .rdy_mask         (rdy_mask[0+:PV_RQ_DEPTH*PV_MASK_W]),
+      .rdy_bank_code    (rdy_bank_code),
+      .rdy_bank_pre_ok  (rdy_bank_pre_ok),
+      .rdy_bank_pre_late(rdy_bank_pre_late),
+      .rdy_bank_guard   (rdy_bank_guard),
+      .rdy_class_code   (rdy_class_code),
+      .act_rrd_ahead    (act_rrd_ahead),
+      .fit_rank         (fit_rank),
+      .pick_col_valid   (pick_col_valid),
+      .pick_col_bank    (pick_col_bank),
+      .pick_col_effect  (pick_col_effect),
+      .pick_act_valid   (pick_act_valid),
+      .pick_act_bank    (pick_act_bank),
+      .rrd_s_code       (rrd_s_code),
+      .rrd_l_code       (rrd_l_code),
+      .pick_pre_valid   (pick_pre_valid),
+      .pick_pre_bank    (pick_pre_bank),
+      .guard_valid      (guard_valid),
+      .guard_here       (guard_valid && !guard_write),
+      .guard_index      (guard_index),
+      .rank_held        (rank_held),
+      .issue_open       (pick_open),
+      .rank_open        (~pwr_block_next),
+      .read_open        (rq_read_open),
+      .col_valid        (rq_col_valid),
+      .col_tier         (rq_col_tier),
+      .col_index        (rq_col_index),
+      .col_phase        (rq_col_phase),
+      .col_bank         (rq_col_bank),
+      .col_mask         (rq_col_mask),
+      .col_clocks       (rq_col_clocks),
+      .col_write        (rq_col_write),
+      .act_valid        (rq_act_valid),
+      .act_tier         (rq_act_tier),
+      .act_index        (rq_act_index),
+      .act_phase        (rq_act_phase),
+      .act_bank         (rq_act_bank),
+      .act_cost         (rq_act_cost),
+      .act_fits         (rq_act_fits),
+      .pre_valid        (rq_pre_valid),
+      .pre_tier         (rq_pre_tier),
+      .pre_index        (rq_pre_index),
+      .pre_bank         (rq_pre_bank),
+      .pre_closed       (rq_pre_closed),
+      .pre_late         (rq_pre_late),
+      .guard_present    (rq_guard_present)
+  );
+
+  pv_sch_pick #(
+      .DEPTH(PV_WQ_DEPTH)
+  ) u_wq_pick (
+      .cand_live        (cand_live[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .cand_valid       (cand_valid[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .cand_alloc       (cand_alloc[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .cand_capped      (prio_capped_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .cand_class       (prio_class_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .cand_write       (rdy_write_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .bank_q           (bank_q[PV_WQ_FIRST*PV_BANK_W+:PV_WQ_DEPTH*PV_BANK_W]),
+      .age_older        (wq_older),
+      .rdy_col          (rdy_col[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_act          (rdy_act[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_pre          (rdy_pre[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_pre_closed   (rdy_pre_closed[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_pre_free     (rdy_pre_free[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_pre_pred     (rdy_pre_pred[PV_WQ_FIRST+:PV_WQ_DEPTH]),
+      .rdy_cost         (rdy_cost[PV_WQ_FIRST*PV_COST_W+:PV_WQ_DEPTH*PV_COST_W]),
+      .rdy_clocks       (rdy_clocks[PV_WQ_FIRST*2+:PV_WQ_DEPTH*2]),
+      .rdy_mask         (rdy_mask[PV_WQ_FIRST*PV_MASK_W+:PV_WQ_DEPTH*PV_MASK_W]),
+      .rdy_bank_code    (rdy_bank_code),
+      .rdy_bank_pre_ok  (rdy_bank_pre_ok),
+      .rdy_bank_pre_late(rdy_bank_pre_late),
+      .rdy_bank_guard   (rdy_bank_guard),
+      .rdy_class_code   (rdy_class_code),
+      .act_rrd_ahead    (act_rrd_ahead),
+      .fit_rank         (fit_rank),
+      .pick_col_valid   (pick_col_valid),
+      .pick_col_bank    (pick_col_bank),
+      .pick_col_effect  (pick_col_effect),
+      .pick_act_valid   (pick_act_valid),
+      .pick_act_bank    (pick_act_bank),
+      .rrd_s_code       (rrd_s_code),
+      .rrd_l_code       (rrd_l_code),
+      .pick_pre_valid   (pick_pre_valid),
+      .pick_pre_bank    (pick_pre_bank),
+      .guard_valid      (guard_valid),
+      .guard_here       (guard_valid && guard_write),
+      .guard_index      (guard_index),
+      .rank_held        (rank_held),
+      .issue_open       (pick_open),
+      .rank_open        (~pwr_block_next),
+      .read_open        (wq_read_open),
+      .col_valid        (wq_col_valid),
+      .col_tier         (wq_col_tier),
+      .col_index        (wq_col_index),
+      .col_phase        (wq_col_phase),
+      .col_bank         (wq_col_bank),
+      .col_mask         (wq_col_mask),
+      .col_clocks       (wq_col_clocks),
+      .col_write        (wq_col_write),
+      .act_valid        (wq_act_valid),
+      .act_tier         (wq_act_tier),
+      .act_index        (wq_act_index),
+      .act_phase        (wq_act_phase),
+      .act_bank         (wq_act_bank),
+      .act_cost         (wq_act_cost),
+      .act_fits         (wq_act_fits),
+      .pre_valid        (wq_pre_valid),
+      .pre_tier         (wq_pre_tier),
+      .pre_index        (wq_pre_index),
+      .pre_bank         (wq_pre_bank),
+      .pre_closed       (wq_pre_closed),
+      .pre_late         (wq_pre_late),
+      .guard_present    (wq_guard_present)
+  );
+
+  // CHOICE AND PICK REGISTER
+  pv_sch_sel u_sel (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_cfg         (reg_cfg),
+      .write_mode      (write_mode_q),
+      .act_fit_ahead   (act_fit_ahead),
+      .act_hold        (act_hold),
+      .table_fill      (table_fill),
+      .table_phase     (table_step[1:0]),
+      .rq_col_valid    (rq_col_valid),
+      .rq_col_tier     (rq_col_tier),
+      .rq_col_index    (rq_col_index),
+      .rq_col_phase    (rq_col_phase),
+      .rq_col_bank     (rq_col_bank),
+      .rq_col_mask     (rq_col_mask),
+      .rq_col_clocks   (rq_col_clocks),
+      .rq_col_write    (rq_col_write),
+      .wq_col_valid    (wq_col_valid),
+      .wq_col_tier     (wq_col_tier),
+      .wq_col_index    (wq_col_index),
+      .wq_col_phase    (wq_col_phase),
+      .wq_col_bank     (wq_col_bank),
+      .wq_col_mask     (wq_col_mask),
+      .wq_col_clocks   (wq_col_clocks),
+      .wq_col_write    (wq_col_write),
+      .rq_act_valid    (rq_act_valid),
+      .rq_act_tier     (rq_act_tier),
+      .rq_act_index    (rq_act_index),
+      .rq_act_phase    (rq_act_phase),
+      .rq_act_bank     (rq_act_bank),
+      .rq_act_cost     (rq_act_cost),
+      .rq_act_fits     (rq_act_fits),
+      .wq_act_valid    (wq_act_valid),
+      .wq_act_tier     (wq_act_tier),
+      .wq_act_index    (wq_act_index),
+      .wq_act_phase    (wq_act_phase),
+      .wq_act_bank     (wq_act_bank),
+      .wq_act_cost     (wq_act_cost),
+      .wq_act_fits     (wq_act_fits),
+      .rq_pre_valid    (rq_pre_valid),
+      .rq_pre_tier     (rq_pre_tier),
+      .rq_pre_index    (rq_pre_index),
+      .rq_pre_bank     (rq_pre_bank),
+      .rq_pre_closed   (rq_pre_closed),
+      .rq_pre_late     (rq_pre_late),
+      .wq_pre_valid    (wq_pre_valid),
+      .wq_pre_tier     (wq_pre_tier),
+      .wq_pre_index    (wq_pre_index),
+      .wq_pre_bank     (wq_pre_bank),
+      .wq_pre_closed   (wq_pre_closed),
+      .wq_pre_late     (wq_pre_late),
+      .rq_guard_present(rq_guard_present),
+      .wq_guard_present(wq_guard_present),
+      .pick_col_valid  (pick_col_valid),
+      .pick_col_index  (pick_col_index),
+      .pick_col_phase  (pick_col_phase),
+      .pick_col_bank   (pick_col_bank),
+      .pick_col_mask   (pick_col_mask),
+      .pick_col_write  (pick_col_write),
+      .pick_col_effect (pick_col_effect),
+      .pick_act_valid  (pick_act_valid),
+      .pick_act_index  (pick_act_index),
+      .pick_act_phase  (pick_act_phase),
+      .pick_act_bank   (pick_act_bank),
+      .pick_pre_valid  (pick_pre_valid),
+      .pick_pre_index  (pick_pre_index),
+      .pick_pre_bank   (pick_pre_bank),
+      .pick_pre_closed (pick_pre_closed),
+      .win_col_valid   (win_col_valid),
+      .win_col_write   (win_col_write),
+      .win_col_phase   (win_col_phase),
+      .win_col_clocks  (win_col_clocks),
+      .win_col_effect  (win_col_effect),
+      .rrd_s_code      (rrd_s_code),
+      .rrd_l_code      (rrd_l_code),
+      .fit_rank        (fit_rank),
+      .guard_valid     (guard_valid),
+      .guard_write     (guard_write),
+      .guard_index     (guard_index),
+      .rank_held       (rank_held),
+      .sch_starve      (sch_starve)
   );
 
   // BUNDLE STAGE

@@ -38,6 +38,10 @@ module pv_sch_rdy (
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_op,
+    table_fill,
+    table_step,
+    col_effect,
+    out_col_clocks,
     rdy_col,
     rdy_act,
     rdy_pre,
@@ -49,6 +53,7 @@ module pv_sch_rdy (
     rdy_mask,
     rdy_bank_code,
     rdy_bank_pre_ok,
+    rdy_bank_pre_late,
     rdy_bank_guard,
     rdy_class_code
 );
@@ -61,7 +66,7 @@ module pv_sch_rdy (
 
   localparam CLOCKS_W = 2;  // burst clocks minus one
   localparam PRE_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
-  localparam KEY_W = CLOCKS_W + PV_PHASE_W;
+  localparam STEP_W = 3;
   localparam RELATIONS = 8;  // {same rank, same bg, next write}
 
   input wire clk;
@@ -116,6 +121,14 @@ module pv_sch_rdy (
   input wire [PV_RANK_W-1:0] pwr_cmd_rank;
   input wire [PV_OP_W-1:0] pwr_cmd_op;
 
+  // TABLE FILL
+  input wire table_fill;
+  input wire [STEP_W-1:0] table_step;
+
+  // CODES THE COLUMN COMMAND OF THIS CYCLE LEAVES EACH RELATION TWO CYCLES ON
+  input wire [RELATIONS*PV_CODE_W-1:0] col_effect;
+  output wire [CLOCKS_W-1:0] out_col_clocks;
+
   // READINESS FOR THE PICK OF THE NEXT CYCLE
   output reg [PV_CANDS-1:0] rdy_col;  // hit, bank and bus timing left to the pick
   output reg [PV_CANDS-1:0] rdy_act;
@@ -130,6 +143,7 @@ module pv_sch_rdy (
   // PER BANK AND CLASS, FOR THE BUNDLE OF THE NEXT CYCLE
   output reg [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;  // column code when open, ACT code when closed
   output reg [PV_BANKS-1:0] rdy_bank_pre_ok;
+  output reg [PV_BANKS-1:0] rdy_bank_pre_late;  // PRE legal in the last phase only
   output reg [PV_BANKS-1:0] rdy_bank_guard;  // the open or latched row is wanted in this mode
   output reg [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
 
@@ -143,40 +157,26 @@ module pv_sch_rdy (
 
   // CODE TABLES
   // A command of this cycle at phase p moves its bank's codes two cycles on to
-  // code_ahead(p + t). Tabled a cycle early, and timing registers change only while issue is
-  // stopped.
+  // code_ahead(p + t). The tables are filled with pv_sch_eff's, one key of each phase table
+  // and two WR keys a step.
   reg [PV_CODE_W-1:0] rcd_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] ras_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] rp_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] rtp_table_q[PV_PHASES];
   reg [PV_CODE_W-1:0] wr_table_q[PRE_KEYS];  // WR to PRE, by {phase, clocks}
-  reg [PV_CODE_W-1:0] rcd_table_d[PV_PHASES];
-  reg [PV_CODE_W-1:0] ras_table_d[PV_PHASES];
-  reg [PV_CODE_W-1:0] rp_table_d[PV_PHASES];
-  reg [PV_CODE_W-1:0] rtp_table_d[PV_PHASES];
-  reg [PV_CODE_W-1:0] wr_table_d[PRE_KEYS];
-  reg [KEY_W-1:0] key_bits;
-  reg [PV_TIMER_W-1:0] key_phase;
-  reg [PV_TIMER_W-1:0] key_clocks;
-  integer key;
 
-  always @(*) begin
-    for (key = 0; key < PV_PHASES; key = key + 1) begin
-      key_bits = key[KEY_W-1:0];
-      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[0+:PV_PHASE_W]};
-      rcd_table_d[key] = code_ahead(key_phase + cfg_trcd);
-      ras_table_d[key] = code_ahead(key_phase + cfg_tras);
-      rp_table_d[key] = code_ahead(key_phase + cfg_trp);
-      rtp_table_d[key] = code_ahead(key_phase + cfg_trtp);
-    end
-    for (key = 0; key < PRE_KEYS; key = key + 1) begin
-      key_bits = key[KEY_W-1:0];
-      key_phase = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, key_bits[CLOCKS_W+:PV_PHASE_W]};
-      key_clocks = {{(PV_TIMER_W - CLOCKS_W) {1'b0}}, key_bits[0+:CLOCKS_W]} + 1'b1;
-      wr_table_d[key] = code_ahead(key_phase + cfg_cwl + key_clocks + cfg_twr);
-    end
-  end
-
+  wire [PV_TIMER_W-1:0] fill_phase = {
+    {(PV_TIMER_W - PV_PHASE_W) {1'b0}}, table_step[0+:PV_PHASE_W]
+  };
+  wire [PV_TIMER_W-1:0] fill_wr_phase = {
+    {(PV_TIMER_W - PV_PHASE_W) {1'b0}}, table_step[STEP_W-1-:PV_PHASE_W]
+  };
+  wire [PV_TIMER_W-1:0] fill_wr_clocks = {
+    {(PV_TIMER_W - CLOCKS_W) {1'b0}}, table_step[0], 1'b0
+  } + 1'b1;
+  wire [PV_TIMER_W-1:0] fill_wr_base = fill_wr_phase + cfg_cwl + cfg_twr + fill_wr_clocks;
+  wire [PV_CODE_W-1:0] fill_wr_even = code_ahead(fill_wr_base);
+  wire [PV_CODE_W-1:0] fill_wr_odd = code_ahead(fill_wr_base + 1'b1);
   integer row;
 
   always @(posedge clk or negedge rst_n) begin
@@ -190,16 +190,13 @@ module pv_sch_rdy (
       for (row = 0; row < PRE_KEYS; row = row + 1) begin
         wr_table_q[row] <= {PV_CODE_W{1'b0}};
       end
-    end else begin
-      for (row = 0; row < PV_PHASES; row = row + 1) begin
-        rcd_table_q[row] <= rcd_table_d[row];
-        ras_table_q[row] <= ras_table_d[row];
-        rp_table_q[row]  <= rp_table_d[row];
-        rtp_table_q[row] <= rtp_table_d[row];
-      end
-      for (row = 0; row < PRE_KEYS; row = row + 1) begin
-        wr_table_q[row] <= wr_table_d[row];
-      end
+    end else if (table_fill) begin
+      rcd_table_q[table_step[0+:PV_PHASE_W]] <= code_ahead(fill_phase + cfg_trcd);
+      ras_table_q[table_step[0+:PV_PHASE_W]] <= code_ahead(fill_phase + cfg_tras);
+      rp_table_q[table_step[0+:PV_PHASE_W]]  <= code_ahead(fill_phase + cfg_trp);
+      rtp_table_q[table_step[0+:PV_PHASE_W]] <= code_ahead(fill_phase + cfg_trtp);
+      wr_table_q[{table_step, 1'b0}]         <= fill_wr_even;
+      wr_table_q[{table_step, 1'b1}]         <= fill_wr_odd;
     end
   end
 
@@ -210,20 +207,7 @@ module pv_sch_rdy (
   wire [CLOCKS_W-1:0] col_clocks = col_clocks_full[CLOCKS_W-1:0] - 1'b1;
   wire [PV_CODE_W-1:0] col_pre_code = out_col_write ? wr_table_q[{out_col_phase, col_clocks}] :
       rtp_table_q[out_col_phase];
-  wire [RELATIONS*PV_CODE_W-1:0] col_effect;
-
-  pv_sch_eff #(
-      .CYCLES_ON(2)
-  ) u_eff (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .reg_cfg   (reg_cfg),
-      .col_valid (out_col_valid),
-      .col_write (out_col_write),
-      .col_phase (out_col_phase),
-      .col_clocks(col_clocks),
-      .col_effect(col_effect)
-  );
+  assign out_col_clocks = col_clocks;
 
   // RANK COMMAND OF THIS CYCLE
   wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
@@ -241,34 +225,59 @@ module pv_sch_rdy (
       class_same_rank = (class_bits[PV_BG_W+:PV_RANK_W] == out_col_bank[PV_BANK_W-1-:PV_RANK_W]);
       class_same_bg = (class_bits[0+:PV_BG_W] == out_col_bank[PV_BA_W+:PV_BG_W]);
       class_code_d[class_idx*PV_CODE_W+:PV_CODE_W] = code_join(
-          bst_col_ahead[class_idx*PV_CODE_W+:PV_CODE_W],
-          col_effect[{class_same_rank, class_same_bg, class_bits[PV_RANK_W+PV_BG_W]}*PV_CODE_W+:
+        bst_col_ahead[class_idx*PV_CODE_W+:PV_CODE_W],
+        col_effect[{class_same_rank, class_same_bg, class_bits[PV_RANK_W+PV_BG_W]}*PV_CODE_W+:
                      PV_CODE_W]
       );
     end
   end
 
-  // PER-BANK AGGREGATES
-  // Each bank bit is one wide OR over the requests of the previous cycle to that bank.
-  reg [PV_CANDS-1:0] hit_q;  // request in the current mode hits its open row
-  reg [PV_CANDS-1:0] own_latch_q;  // request in the current mode is to the latched row
-  reg [PV_BANKS*PV_CANDS-1:0] bank_hit_cand;  // bit b*PV_CANDS+c: request c hits in bank b
-  reg [PV_BANKS*PV_CANDS-1:0] bank_lat_cand;
-  reg [PV_BANKS-1:0] bank_hit;
-  reg [PV_BANKS-1:0] bank_lat_wanted;
+  // BANK DECODE
+  // One decode of each entry's bank, shared by the bank and rank summaries. A request in the
+  // current mode that hits its open row or is to the latched row of its closed bank is folded
+  // into the rank and bank group part, so each bank bit is one AND-OR over the entries. The two
+  // cases cannot hold for one request at once, so one OR per bank serves both.
+  reg [PV_CANDS-1:0] wanted_q;
+  reg [PV_RANKS*PV_CANDS-1:0] rank_hot;  // bit r*PV_CANDS+c: request c is to rank r
+  reg [PV_RRD_GROUPS*PV_CANDS-1:0] group_wanted;  // by {rank, bg}, the request is wanted
+  reg [PV_BANKS_PER_BG*PV_CANDS-1:0] ba_hot;
+  reg [PV_RANKS-1:0] rank_bits;
+  reg [PV_BGS-1:0] group_bits;
+  reg [PV_BANKS_PER_BG-1:0] ba_bits;
+  reg [PV_BANK_W-1:0] hot_bank;
+  integer hot_cand;
+  integer hot_idx;
+
+  always @(*) begin
+    for (hot_cand = 0; hot_cand < PV_CANDS; hot_cand = hot_cand + 1) begin
+      hot_bank = bank_q[hot_cand*PV_BANK_W+:PV_BANK_W];
+      rank_bits = {PV_RANKS{1'b0}};
+      group_bits = {PV_BGS{1'b0}};
+      ba_bits = {PV_BANKS_PER_BG{1'b0}};
+      rank_bits[hot_bank[PV_BANK_W-1-:PV_RANK_W]] = 1'b1;
+      group_bits[hot_bank[PV_BA_W+:PV_BG_W]] = 1'b1;
+      ba_bits[hot_bank[0+:PV_BA_W]] = 1'b1;
+      for (hot_idx = 0; hot_idx < PV_RANKS; hot_idx = hot_idx + 1) begin
+        rank_hot[hot_idx*PV_CANDS+hot_cand] = rank_bits[hot_idx];
+      end
+      for (hot_idx = 0; hot_idx < PV_RRD_GROUPS; hot_idx = hot_idx + 1) begin
+        group_wanted[hot_idx*PV_CANDS+hot_cand] = wanted_q[hot_cand] &&
+            rank_bits[hot_idx/PV_BGS] && group_bits[hot_idx%PV_BGS];
+      end
+      for (hot_idx = 0; hot_idx < PV_BANKS_PER_BG; hot_idx = hot_idx + 1) begin
+        ba_hot[hot_idx*PV_CANDS+hot_cand] = ba_bits[hot_idx];
+      end
+    end
+  end
+
+  // BANK SUMMARY
+  reg [PV_BANKS-1:0] bank_wanted;
   integer agg_bank;
-  integer agg_cand;
 
   always @(*) begin
     for (agg_bank = 0; agg_bank < PV_BANKS; agg_bank = agg_bank + 1) begin
-      for (agg_cand = 0; agg_cand < PV_CANDS; agg_cand = agg_cand + 1) begin
-        bank_hit_cand[agg_bank*PV_CANDS+agg_cand] = hit_q[agg_cand] &&
-            (bank_q[agg_cand*PV_BANK_W+:PV_BANK_W] == agg_bank[PV_BANK_W-1:0]);
-        bank_lat_cand[agg_bank*PV_CANDS+agg_cand] = own_latch_q[agg_cand] &&
-            (bank_q[agg_cand*PV_BANK_W+:PV_BANK_W] == agg_bank[PV_BANK_W-1:0]);
-      end
-      bank_hit[agg_bank] = |bank_hit_cand[agg_bank*PV_CANDS+:PV_CANDS];
-      bank_lat_wanted[agg_bank] = |bank_lat_cand[agg_bank*PV_CANDS+:PV_CANDS];
+      bank_wanted[agg_bank] = |(group_wanted[(agg_bank/PV_BANKS_PER_BG)*PV_CANDS+:PV_CANDS] &
+                                ba_hot[(agg_bank%PV_BANKS_PER_BG)*PV_CANDS+:PV_CANDS]);
     end
   end
 
@@ -277,6 +286,7 @@ module pv_sch_rdy (
   // in the bundle in between excludes its bank from that pick, so nothing else is needed.
   reg [PV_BANKS*PV_CODE_W-1:0] bank_code_d;
   reg [PV_BANKS-1:0] bank_pre_ok_d;
+  reg [PV_BANKS-1:0] bank_pre_late_d;
   reg [PV_BANKS-1:0] bank_guard_d;
   reg bank_open_now;
   reg bank_act_here;
@@ -289,13 +299,13 @@ module pv_sch_rdy (
 
   always @(*) begin
     for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
-      bank_act_here = out_act_valid && (out_act_bank == bank[PV_BANK_W-1:0]);
-      bank_pre_here = out_pre_valid && (out_pre_bank == bank[PV_BANK_W-1:0]);
+      bank_act_here  = out_act_valid && (out_act_bank == bank[PV_BANK_W-1:0]);
+      bank_pre_here  = out_pre_valid && (out_pre_bank == bank[PV_BANK_W-1:0]);
       bank_prea_here = pwr_prea && (pwr_cmd_rank == bank[PV_BANK_W-1-:PV_RANK_W]);
-      bank_col_code = bnk_col_ahead[bank*PV_CODE_W+:PV_CODE_W];
-      bank_act_code = bnk_act_ahead[bank*PV_CODE_W+:PV_CODE_W];
-      bank_pre_code = bnk_pre_ahead[bank*PV_CODE_W+:PV_CODE_W];
-      bank_open_now = bnk_open[bank];
+      bank_col_code  = bnk_col_ahead[bank*PV_CODE_W+:PV_CODE_W];
+      bank_act_code  = bnk_act_ahead[bank*PV_CODE_W+:PV_CODE_W];
+      bank_pre_code  = bnk_pre_ahead[bank*PV_CODE_W+:PV_CODE_W];
+      bank_open_now  = bnk_open[bank];
       if (bank_prea_here && bank_open_now) begin
         bank_act_code = code_join(bank_act_code, rp_table_q[0]);
         bank_open_now = 1'b0;
@@ -316,11 +326,11 @@ module pv_sch_rdy (
       end
       bank_code_d[bank*PV_CODE_W+:PV_CODE_W] = bank_open_now ? bank_col_code : bank_act_code;
       bank_pre_ok_d[bank] = bank_pre_code[PV_CODE_OK];
+      bank_pre_late_d[bank] = (bank_pre_code[PV_PHASE_W-1:0] == {PV_PHASE_W{1'b1}});
 
       // A bank opened in this cycle counts as hit, because its ACT was issued for a request
       // that hits, and a PRE of this cycle latched its mask for a request that wants the row.
-      bank_guard_d[bank] = bank_open_now ? (bank_hit[bank] || bank_act_here) :
-          (bank_lat_wanted[bank] || bank_pre_here);
+      bank_guard_d[bank] = bank_wanted[bank] || (bank_open_now ? bank_act_here : bank_pre_here);
     end
   end
 
@@ -331,17 +341,11 @@ module pv_sch_rdy (
   reg [PV_CANDS-1:0] urgent_q;
   reg [PV_RANKS-1:0] write_hold_q;
   reg [PV_RANKS-1:0] write_hold_d;
-  reg [PV_RANKS*PV_CANDS-1:0] urgent_rank;  // bit r*PV_CANDS+c: urgent read c is on rank r
   integer rank;
-  integer rank_cand;
 
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-      for (rank_cand = 0; rank_cand < PV_CANDS; rank_cand = rank_cand + 1) begin
-        urgent_rank[rank*PV_CANDS+rank_cand] = urgent_q[rank_cand] &&
-            (bank_q[rank_cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W] == rank[PV_RANK_W-1:0]);
-      end
-      write_hold_d[rank] = |urgent_rank[rank*PV_CANDS+:PV_CANDS];
+      write_hold_d[rank] = |(urgent_q & rank_hot[rank*PV_CANDS+:PV_CANDS]);
     end
   end
 
@@ -354,8 +358,7 @@ module pv_sch_rdy (
   reg [PV_CANDS-1:0] pre_pred_d;
   reg [PV_CANDS*PV_COST_W-1:0] cost_d;
   reg [PV_CANDS*CLOCKS_W-1:0] clocks_d;
-  reg [PV_CANDS-1:0] hit_d;
-  reg [PV_CANDS-1:0] own_latch_d;
+  reg [PV_CANDS-1:0] wanted_d;
   reg [PV_CANDS-1:0] urgent_d;
 
   reg [PV_MASK_W-1:0] mask;
@@ -409,9 +412,8 @@ module pv_sch_rdy (
           (st_open[cand] ? st_row_open[cand] : st_lat_own[cand]);
       pre_pred_d[cand] = fits_latched;
 
-      hit_d[cand] = cand_elig[cand] && st_known[cand] && hit;
-      own_latch_d[cand] = cand_elig[cand] && st_known[cand] && !st_open[cand] &&
-          st_lat_valid[cand] && st_lat_own[cand];
+      wanted_d[cand] = cand_elig[cand] && st_known[cand] &&
+          (hit || (!st_open[cand] && st_lat_valid[cand] && st_lat_own[cand]));
       urgent_d[cand] = ready && cand_urgent[cand] && hit;
 
       // ACT cost, eight sectors with no mask latched
@@ -431,41 +433,41 @@ module pv_sch_rdy (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdy_col         <= {PV_CANDS{1'b0}};
-      rdy_act         <= {PV_CANDS{1'b0}};
-      rdy_pre         <= {PV_CANDS{1'b0}};
-      rdy_pre_closed  <= {PV_CANDS{1'b0}};
-      rdy_pre_free    <= {PV_CANDS{1'b0}};
-      rdy_pre_pred    <= {PV_CANDS{1'b0}};
-      rdy_cost        <= {(PV_CANDS * PV_COST_W) {1'b0}};
-      rdy_clocks      <= {(PV_CANDS * CLOCKS_W) {1'b0}};
-      rdy_mask        <= {(PV_CANDS * PV_MASK_W) {1'b0}};
-      rdy_bank_code   <= {(PV_BANKS * PV_CODE_W) {1'b0}};
-      rdy_bank_pre_ok <= {PV_BANKS{1'b0}};
-      rdy_bank_guard  <= {PV_BANKS{1'b0}};
-      rdy_class_code  <= {(PV_COL_CLASSES * PV_CODE_W) {1'b0}};
-      hit_q           <= {PV_CANDS{1'b0}};
-      own_latch_q     <= {PV_CANDS{1'b0}};
-      urgent_q        <= {PV_CANDS{1'b0}};
-      write_hold_q    <= {PV_RANKS{1'b0}};
+      rdy_col           <= {PV_CANDS{1'b0}};
+      rdy_act           <= {PV_CANDS{1'b0}};
+      rdy_pre           <= {PV_CANDS{1'b0}};
+      rdy_pre_closed    <= {PV_CANDS{1'b0}};
+      rdy_pre_free      <= {PV_CANDS{1'b0}};
+      rdy_pre_pred      <= {PV_CANDS{1'b0}};
+      rdy_cost          <= {(PV_CANDS * PV_COST_W) {1'b0}};
+      rdy_clocks        <= {(PV_CANDS * CLOCKS_W) {1'b0}};
+      rdy_mask          <= {(PV_CANDS * PV_MASK_W) {1'b0}};
+      rdy_bank_code     <= {(PV_BANKS * PV_CODE_W) {1'b0}};
+      rdy_bank_pre_ok   <= {PV_BANKS{1'b0}};
+      rdy_bank_pre_late <= {PV_BANKS{1'b0}};
+      rdy_bank_guard    <= {PV_BANKS{1'b0}};
+      rdy_class_code    <= {(PV_COL_CLASSES * PV_CODE_W) {1'b0}};
+      wanted_q          <= {PV_CANDS{1'b0}};
+      urgent_q          <= {PV_CANDS{1'b0}};
+      write_hold_q      <= {PV_RANKS{1'b0}};
     end else begin
-      rdy_col         <= col_d;
-      rdy_act         <= act_d;
-      rdy_pre         <= pre_d;
-      rdy_pre_closed  <= pre_closed_d;
-      rdy_pre_free    <= pre_free_d;
-      rdy_pre_pred    <= pre_pred_d;
-      rdy_cost        <= cost_d;
-      rdy_clocks      <= clocks_d;
-      rdy_mask        <= cand_mask;
-      rdy_bank_code   <= bank_code_d;
-      rdy_bank_pre_ok <= bank_pre_ok_d;
-      rdy_bank_guard  <= bank_guard_d;
-      rdy_class_code  <= class_code_d;
-      hit_q           <= hit_d;
-      own_latch_q     <= own_latch_d;
-      urgent_q        <= urgent_d;
-      write_hold_q    <= write_hold_d;
+      rdy_col           <= col_d;
+      rdy_act           <= act_d;
+      rdy_pre           <= pre_d;
+      rdy_pre_closed    <= pre_closed_d;
+      rdy_pre_free      <= pre_free_d;
+      rdy_pre_pred      <= pre_pred_d;
+      rdy_cost          <= cost_d;
+      rdy_clocks        <= clocks_d;
+      rdy_mask          <= cand_mask;
+      rdy_bank_code     <= bank_code_d;
+      rdy_bank_pre_ok   <= bank_pre_ok_d;
+      rdy_bank_pre_late <= bank_pre_late_d;
+      rdy_bank_guard    <= bank_guard_d;
+      rdy_class_code    <= class_code_d;
+      wanted_q          <= wanted_d;
+      urgent_q          <= urgent_d;
+      write_hold_q      <= write_hold_d;
     end
   end
 

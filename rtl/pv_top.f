@@ -44,6 +44,8 @@ rtl/pv_sch_eff.v
 rtl/pv_sch_out.v
 rtl/pv_sch_pick.v
 rtl/pv_sch_rdy.v
+rtl/pv_sch_sel.v
 rtl/pv_sch_st.v
+rtl/pv_sch_win.v
 rtl/pv_wdp.v
 rtl/pv_top.v

@@ -6,3 +6,10 @@ localparam PV_WQ_FIRST = PV_RQ_DEPTH;
 localparam PV_COST_W   = 3;  // ACT cost minus one
 localparam PV_COL_CLASSES = 2 * PV_RANKS * PV_BGS;  // column class {write, rank, bg}
 localparam PV_RRD_GROUPS  = PV_RANKS * PV_BGS;
+
+// Pick tiers within a queue, higher first
+localparam PV_TIER_W = 2;
+localparam [PV_TIER_W-1:0] PV_TIER_REST   = 2'd0;
+localparam [PV_TIER_W-1:0] PV_TIER_CLASS  = 2'd1;
+localparam [PV_TIER_W-1:0] PV_TIER_CAPPED = 2'd2;
+localparam [PV_TIER_W-1:0] PV_TIER_GUARD  = 2'd3;  // the guarded ACT only
