@@ -21,7 +21,6 @@ module pv_sch_pick #(
     rdy_mask,
     rdy_bank_code,
     rdy_bank_pre_ok,
-    rdy_bank_pre_late,
     rdy_bank_guard,
     rdy_class_code,
     act_rrd_ahead,
@@ -62,7 +61,6 @@ module pv_sch_pick #(
     pre_index,
     pre_bank,
     pre_closed,
-    pre_late,
     guard_present
 );
 
@@ -96,7 +94,6 @@ module pv_sch_pick #(
   input wire [DEPTH*PV_MASK_W-1:0] rdy_mask;
   input wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
   input wire [PV_BANKS-1:0] rdy_bank_pre_ok;
-  input wire [PV_BANKS-1:0] rdy_bank_pre_late;  // PRE legal in the last phase only
   input wire [PV_BANKS-1:0] rdy_bank_guard;
   input wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
 
@@ -147,7 +144,6 @@ module pv_sch_pick #(
   output wire [INDEX_W-1:0] pre_index;
   output wire [PV_BANK_W-1:0] pre_bank;
   output wire pre_closed;
-  output wire pre_late;
   output wire guard_present;
 
   // CANDIDATE SETS
@@ -156,7 +152,6 @@ module pv_sch_pick #(
   reg [DEPTH-1:0] pre_set;
   reg [DEPTH-1:0] fits;
   reg [DEPTH-1:0] guard_hot;
-  reg [DEPTH-1:0] late;
   reg [DEPTH*PV_PHASE_W-1:0] col_phases;
   reg [DEPTH*PV_PHASE_W-1:0] act_phases;
   reg [PV_BANK_W-1:0] bank;
@@ -223,7 +218,6 @@ module pv_sch_pick #(
           rdy_bank_pre_ok[bank];
       pre_set[entry] = usable && rdy_pre[entry] && pre_timed &&
           (rdy_pre_free[entry] || !rdy_bank_guard[bank]);
-      late[entry] = !rdy_pre_closed[entry] && rdy_bank_pre_late[bank];
     end
   end
 
@@ -276,7 +270,7 @@ module pv_sch_pick #(
   // per bit so that the OR is a single reduction.
   localparam COL_FIELD_W = INDEX_W + PV_PHASE_W + PV_BANK_W + PV_MASK_W + CLOCKS_W + 1;
   localparam ACT_FIELD_W = INDEX_W + PV_PHASE_W + PV_BANK_W + PV_COST_W + 1;
-  localparam PRE_FIELD_W = INDEX_W + PV_BANK_W + 2;
+  localparam PRE_FIELD_W = INDEX_W + PV_BANK_W + 1;
 
   wire [COL_FIELD_W*DEPTH-1:0] col_field;  // bit f*DEPTH+e: field bit f of entry e
   wire [ACT_FIELD_W*DEPTH-1:0] act_field;
@@ -306,7 +300,7 @@ module pv_sch_pick #(
         INDEX
       };
       wire [PRE_FIELD_W-1:0] pre_value = {
-        late[ge], rdy_pre_closed[ge], bank_q[ge*PV_BANK_W+:PV_BANK_W], INDEX
+        rdy_pre_closed[ge], bank_q[ge*PV_BANK_W+:PV_BANK_W], INDEX
       };
       for (gf = 0; gf < COL_FIELD_W; gf = gf + 1) begin : g_col
         assign col_field[gf*DEPTH+ge] = col_win[ge] & col_value[gf];
@@ -332,7 +326,7 @@ module pv_sch_pick #(
 
   assign {col_write, col_clocks, col_mask, col_bank, col_phase, col_index} = col_field_win;
   assign {act_fits, act_cost, act_bank, act_phase, act_index} = act_field_win;
-  assign {pre_late, pre_closed, pre_bank, pre_index} = pre_field_win;
+  assign {pre_closed, pre_bank, pre_index} = pre_field_win;
 
   // The guard is released when its entry leaves the queue
   assign guard_present = |(guard_hot & cand_valid & ~cand_alloc);
