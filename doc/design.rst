@@ -263,8 +263,8 @@ every candidate from its bank status and registers the result. In cycle N+1
 the pick stage chooses one column command, one ACT and one PRE from those
 flops, and in cycle N+2 the bundle stage places them in phases and issues
 them. Readiness applies the bundle issued in its own cycle, and the pick
-applies the bundle issued in its own cycle, which is the pick register. No
-per-candidate lookup of wide bank state is left in any stage.
+applies the bundle issued in its own cycle, which is the pick register. The
+pick register is the one single-cycle loop of the command path.
 
 Each of the 112 candidates keeps the status of its bank in flops in
 pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
@@ -284,60 +284,50 @@ values. The readiness stage forms them a cycle ahead from pv_bnk's and pv_bst's
 ``_ahead`` codes with the bundle of its cycle applied:
 
 - per bank, one code that is the column code while the bank is open and the
-  ACT code while it is closed, a PRE-legal bit and a guard bit (the open row
-  has a hit, or the latched row is wanted, in the current mode),
+  ACT code while it is closed, a PRE-legal bit, a bit that the PRE is legal in
+  the last phase only, and a guard bit (the open row has a hit, or the latched
+  row is wanted, in the current mode),
 - per column class ``{write, rank, bg}``, the bus and spacing code.
 
-Each candidate selects its bank's five bits and its class's three. A command
-in the pick register excludes its bank from the pick, so the bank codes need
-nothing from it.
+The guard bits come from one bank decode of every entry, made from the
+registered bank copy and shared with the per-rank summary of urgent reads. A
+request that hits and a request to the latched row of a closed bank cannot be
+the same request, so one OR per bank over both covers the guard.
 
-The pick of cycle N+1 applies every rule that the column command, the ACT and
-the PRE in the pick register set for the next bundle:
+Queues and tiers
+~~~~~~~~~~~~~~~~
 
-- candidates of the same bank are left out,
-- for the column command, the bus occupancy of its actual burst, the
-  read-to-write and write-to-read turnarounds, the rank switch, tCCD_S and
-  tCCD_L, by the candidate's relation to it (same rank, same bank group,
-  read or write),
-- for the ACT, tRRD_S and tRRD_L from the phase the ACT takes in the bundle,
-  and its sector cost in the rank's window.
+Each queue has a pick of its own (pv_sch_pick, once for the 64 read-queue and
+once for the 48 write-queue entries) with its own age order (pv_sch_age, the
+triangles of 2,016 and 1,128 flops). No age relation is kept between the
+queues. In each queue the column, ACT and PRE picks form their candidate
+sets, cut each set to its highest non-empty tier and take the oldest entry
+left (pv_sch_win). The tiers, highest first:
 
-The loop starts from registers. The column winner carries the code it leaves
-each of the eight relations, looked up after the pick from tables of
-``{kind, phase, burst clocks}`` that are built a cycle early from the timing
-registers (pv_sch_eff). The ACT winner carries its phase and cost, and the
-cost shifts the window-fit codes of its rank once, ahead of the per-candidate
-select. The priority rows do not depend on the feedback, so the loop holds a
-2-bit compare and an 8:1 select of the relation code, a code join, the
-AND-NOR of the pick, the field select and the effect table.
+- the guarded request, in the ACT pick only,
+- age-capped requests,
+- requests of the high class,
+- the rest.
 
-The bundle stage places the ACT one phase later when the column command takes
-its earliest phase, so the ACT winner carries that placed phase for tRRD. A
-widening PRE picked for the ACT's closed bank can form a pair with it, which
-moves the ACT behind the PRE and opens the widened mask. The pair is decided
-only in the bundle stage, so with such a PRE the winner carries the last phase
-and a cost of eight sectors. The next ACT may then wait longer than it needs
-to, but it is never early.
+A request is of the high class when its QoS is at or above
+``QOS.CLASS_THR``. Class and age cap are taken from the queue view of the
+cycle before the pick, the one the readiness was computed from. A row hit
+goes ahead of a miss without a tier, because a hit is in the column pick and a
+miss in the ACT or PRE pick. No order between candidates is formed per cycle,
+and the age pick is the only logic repeated for each pair of candidates.
 
-The bundle stage still checks every command against the ``_now`` codes and
-the issue gates. It drops a pick only when an issue gate or a pv_pwr command
-cycle gets in the way, or when the entry changed after its readiness. A read
-held by pv_que for a join tried in the bundle cycle is not a change, because
-pv_que gives the joining read an entry of its own when the target issues in
-that cycle. The bundle stage therefore issues it, and checks only that the
-entry is still valid with the same kind and mask. pv_sch_chk counts picks and
-drops.
+pv_sch_sel then takes one winner of each pick from the two queues. The winner
+of the current mode's queue is taken, unless the other queue's winner is in a
+higher tier or the current mode's queue has none. When both winners are
+age-capped the queues take turns, by a registered turn bit per pick, so that a
+capped read cannot starve behind a stream of capped writes in write mode, nor
+a capped write behind reads. Requests eligible in both modes (age-capped
+requests, RMW and scrub reads, and reads that hold back an aged write) sit in
+their own queue's pick like any other.
 
 Pick rules
 ~~~~~~~~~~
 
-- Within a mode the order is age-capped first, then QoS class, then row hit,
-  then oldest. The column, ACT and PRE picks each take the first candidate of
-  their set in the order age cap, class, age.
-- A request is of the high class when its QoS is at or above
-  ``QOS.CLASS_THR``. Class and age cap are taken from the queue view of the
-  cycle before the pick, the one the readiness was computed from.
 - A row hit needs the bank open in the same row and the demand words inside
   the open sectors.
 - A sector or row miss gets a PRE with its mask, widened by the masks of other
@@ -351,12 +341,120 @@ Pick rules
   another row sends a PRE to it only when no request in the current mode is to
   the latched row, or at the age cap, so two rows never trade PREs on one
   bank.
-- pv_act refuses an ACT that would take the rank past 32 sector activations in
-  the window. Every rank has its own starvation guard. When the first
-  age-capped request of a rank in pick order has its ACT refused, no other ACT
-  goes to that rank until it fits, at most one tFAW later, because cheaper
-  ACTs would otherwise starve an 8-sector one. Any number of ranks can be held
-  at once.
+
+Starvation guard
+~~~~~~~~~~~~~~~~
+
+pv_act refuses an ACT that would take the rank past 32 sector activations in
+the window. Without a guard, cheaper ACTs could keep an 8-sector one waiting
+forever. The guard names at most one request at a time:
+
+- While no guard is held, an age-capped request whose ACT fails only for the
+  window budget is admitted to the ACT pick. If it wins the ACT choice, it
+  becomes the guard and no ACT is picked in that cycle.
+- While the guard is held, every other ACT candidate of its rank is out of
+  both picks, and the guard itself is out until its window bit is set. It then
+  wins the ACT choice in either mode. ACTs to the other ranks go on meanwhile.
+- The guard is released when its ACT is picked or when its entry leaves the
+  queue.
+
+sch_starve is high for the guard's rank while the guard does not fit in any
+phase, and pv_act returns it as act_hold a cycle later. The pick keeps the
+rank closed while either is high, which also covers the cycle after the
+guard's ACT.
+
+Feedback
+~~~~~~~~
+
+The pick of cycle N+1 applies every rule that the column command, the ACT and
+the PRE in the pick register set for the next bundle:
+
+- candidates of the same bank are left out,
+- for the column command, the bus occupancy of its actual burst, the
+  read-to-write and write-to-read turnarounds, the rank switch, tCCD_S and
+  tCCD_L, by the candidate's relation to it (same rank, same bank group,
+  read or write),
+- for the ACT, tRRD_S and tRRD_L from the phase the ACT takes in the bundle,
+  and its sector cost in the rank's window.
+
+Each candidate keeps a 2-bit phase for the two rules whose phase the next
+pick needs exactly: the column command's bank and class codes joined with the
+code the column in between leaves its relation, and the ACT's bank code
+joined with tRRD after the ACT in between. The winner's phase comes out of the
+same one-hot select as its bank and index. Every other rule is one legal bit.
+The window bit of a candidate is set when its cost fits from phase 0 with the
+ACT in between charged, so an ACT that would fit only later in the cycle waits
+a cycle and the ACT phase needs no window term.
+
+The column winner carries the code it leaves each of the eight relations,
+looked up after the choice in the tables of pv_sch_eff. The ACT winner
+carries its phase and its cost, and the cost shifts the window-fit bits of its
+rank once, ahead of the per-candidate select. The burst's bus clocks and the
+ACT's cost are registered per entry with the readiness and selected with the
+winner.
+
+The bundle stage places the ACT one phase later when the column command takes
+its earliest phase, so the ACT winner carries that placed phase for tRRD. A
+widening PRE picked for the ACT's closed bank can form a pair with it, which
+moves the ACT behind the PRE and opens the widened mask. The pair is decided
+only in the bundle stage, so with such a PRE the winner carries the last phase
+and a cost of eight sectors. The next ACT may then wait longer than it needs
+to, but it is never early.
+
+An ACT or PRE whose only legal phase is the last one is not picked when the
+column winner takes the last phase, because the bundle stage would drop it.
+The check is made on the winners ahead of the pick register, so the next pick
+is not fed a command that never issues.
+
+Gates of the next cycle
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A pick that the bundle stage drops is a lost command slot. The gates that used
+to drop picks reach the pick a cycle early:
+
+=================  ====  =============================================================
+input              bits  effect on the pick
+=================  ====  =============================================================
+que_wq_rmw_room    1     an RMW or scrub read is picked only while it is high
+rdp_skip_next      1     no read-queue read is picked while it is high
+pwr_cmd_next       1     nothing is picked while it is high
+pwr_block_next     4     no command to a rank whose bit is high is picked
+=================  ====  =============================================================
+
+The bundle stage keeps its own checks against the ``_now`` codes and the
+issue gates. A few of them can only be known in the bundle cycle, and a pick
+can still be dropped there:
+
+- phy_rd_pause rises in the cycle after pv_phy sees a missing or unexpected
+  beat, which nothing announces earlier, so a read picked in the cycle before
+  is dropped.
+- reg_upd_stop rises on an APB write, and the bundle of that cycle is dropped.
+  This happens once per update.
+- pv_que can change an entry in the bundle cycle by a merge or a coalesced
+  read, and the bundle stage drops a pick whose kind or mask no longer
+  matches. A read held for a join tried in the bundle cycle is not a change,
+  because pv_que gives the joining read an entry of its own when the target
+  issues in that cycle.
+
+pv_sch_chk counts picks and drops.
+
+Tables of the timing registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Timing registers change only while issue is stopped for a register update, so
+the codes that depend on them alone are kept in tables rather than formed by
+adders every cycle. pv_sch_eff holds the column tables by ``{kind, phase,
+burst clocks}`` for tCCD, tWTR and the data bus, 168 entries of 4 bits. Each
+entry holds the timer a cycle after the command's bundle, saturated at 8
+device clocks, from which both the code for the pick (one cycle on) and the
+code for the readiness stage (two cycles on) follow, so one set of tables
+serves both. The tables are filled in 8 cycles by 21 evaluators after reset
+and again after every update, because the new values are copied in as
+reg_upd_stop falls. The tRCD, tRAS, tRP, tRTP and tWR codes of pv_sch_rdy and
+the tRRD codes of pv_sch_sel are filled in the same steps, one key of each
+phase table and two tWR keys a step. Issue waits for the tables
+(eff_ready), which after reset costs nothing because pv_pwr's init takes far
+longer.
 
 pv_sch enters write mode at the high watermark or when a write reaches the age
 cap. It returns to read mode at the low watermark, or when no write can issue
@@ -499,58 +597,106 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 487,745
-cells, 13,783 of them flops, and takes about ten minutes. Each row below counts
-a module's own cells, without its submodules.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 254,202
+cells, 10,173 of them flops, and takes about five minutes on a loaded machine.
+Each row below counts a module's own cells, without its submodules, and a
+pick's row includes its three pv_sch_win instances. Before the per-queue pick
+the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
+with a 112 x 112 priority matrix, and 58,326 in two copies of the column tables
+built by adders every cycle.
 
-==================  =============  =======
-pv_sch submodule    generic cells  flops
-==================  =============  =======
-pv_sch_pick         269,385        331
-pv_sch_rdy          80,244         2,932
-pv_sch_st           31,873         2,350
-pv_sch_eff in pick  29,589         504
-pv_sch_eff in rdy   28,737         504
-pv_sch_out          21,578         0
-pv_sch_age          18,648         6,216
-pv_sch itself       7,691          946
-==================  =============  =======
+===================  =============  =======
+pv_sch submodule     generic cells  flops
+===================  =============  =======
+pv_sch_pick, reads   73,615         0
+pv_sch_pick, writes  50,590         0
+pv_sch_sel           1,637          125
+pv_sch_eff           6,411          676
+pv_sch_age, reads    6,048          2,016
+pv_sch_age, writes   3,384          1,128
+pv_sch_rdy           51,186         2,932
+pv_sch_st            31,873         2,350
+pv_sch_out           21,691         0
+pv_sch itself        7,767          946
+===================  =============  =======
 
-Most of pv_sch_pick is in three groups, going by its gate types and its RTL
-rather than a measured split: the four picks over 112 candidates (about
-100,000 cells), the bank-indexed code lookups that every candidate repeats
-(about 60,000 multiplexers) and the 112 x 112 priority matrix (about 50,000
-cells).
+Each pick row splits into its three age picks (3 x 8,895 and 3 x 5,135) and its
+per-candidate logic. Most of the latter is the selects of registered per-bank
+and per-class codes by the candidate's bank (about 530 multiplexers a
+candidate, 33,664 in the read-queue pick), which the budget below placed in
+pv_sch_rdy.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
 
 pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
 of the per-queue pick from their structure, counting a 2:1 multiplexer, a
-two-input gate and a flop as one cell each:
+two-input gate and a flop as one cell each. The generic count of each row is
+from ``make -C syn generic-pv_sch``. No mapping of the new pick has been run.
 
-===================  ========  ============================================================
-submodule            budget    estimate from
-===================  ========  ============================================================
-pv_sch_pick, reads   36,000    three age picks of 64 x 64 AND-OR (24,600), per-candidate
-                               tRRD and window-fit selects and feedback compares (9,000),
-                               winner fields (2,400)
-pv_sch_pick, writes  25,000    three age picks of 48 x 48 (13,800), per-candidate logic
-                               (6,800), winner fields and the class select of RMW reads
-                               (4,400)
-pv_sch_sel           6,000     two-way choices, turn bits, guard, pick register, window-fit
-                               shift per rank and the phase checks
-pv_sch_eff           4,000     168 table entries of 3 bits in flops, one evaluator filled
-                               in sequence, eight 32:1 relation selects
-pv_sch_age, two      9,500     2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    per-entry bank code, PRE and guard selects (35,000), bank
-                               decode and the shared bank summary (23,000 before sharing
-                               with the lookups), per-entry classification
-pv_sch_st            31,000    unchanged
-pv_sch_out           21,000    unchanged
-pv_sch itself        7,500     candidate muxes, mode, class and the gate inputs
-total                200,000
-===================  ========  ============================================================
+===================  ========  =======  ==================================================
+submodule            budget    generic  estimate from
+===================  ========  =======  ==================================================
+pv_sch_pick, reads   36,000    73,615   three age picks of 64 x 64 AND-OR (24,600),
+                                        per-candidate tRRD and window-fit selects and
+                                        feedback compares (9,000), winner fields (2,400)
+pv_sch_pick, writes  25,000    50,590   three age picks of 48 x 48 (13,800),
+                                        per-candidate logic (6,800), winner fields and
+                                        the class select of RMW reads (4,400)
+pv_sch_sel           6,000     1,637    two-way choices, turn bits, guard, pick register,
+                                        window-fit shift per rank and the phase checks
+pv_sch_eff           4,000     6,411    168 table entries in flops, filled in sequence,
+                                        eight relation selects for each of two users
+pv_sch_age, two      9,500     9,432    2,016 and 1,128 age flops with their set and clear
+pv_sch_rdy           60,000    51,186   per-entry bank code, PRE and guard selects
+                                        (35,000), bank decode and the shared bank summary
+                                        (23,000 before sharing with the lookups),
+                                        per-entry classification
+pv_sch_st            31,000    31,873   unchanged
+pv_sch_out           21,000    21,691   unchanged
+pv_sch itself        7,500     7,767    candidate muxes, mode, class and the gate inputs
+total                200,000   254,202
+===================  ========  =======  ==================================================
+
+The unit is 54,202 generic cells over its budget. The per-bank selects were
+planned as registered per-entry lookups in pv_sch_rdy, where they would cost
+the same number of multiplexers plus a register per entry. They stay in the
+picks, beside the feedback compares, because the unit testbench's pick model
+reads the per-bank codes (``rdy_bank_code`` and the others) by name. How much
+of the excess mapping recovers is not known until the integrator's mapping
+run, which can join the 2:1 multiplexers and AND-OR pairs into complex cells.
+
+Scheduler loop at SS
+~~~~~~~~~~~~~~~~~~~~
+
+The loop runs from the pick register back to it in one cycle. We estimate it
+in levels of simple ASAP7 cells at about 55 ps a level at SS, the rate at
+which a 32-bit add takes 1.1 ns. This is an estimate from the RTL, not a
+timing run.
+
+=============================================================  ======
+step of the column path                                        levels
+=============================================================  ======
+bank-code select (64:1) and join with the class code (32:1),   9
+from flops, beside the 5 levels of the feedback compare and
+the 8:1 relation select
+join with the code the column in between leaves                3
+candidate set (readiness, usable, gates)                       1
+tier mask: 64-wide OR of each tier and the select              5
+age pick: AND, 64-wide NOR, AND                                5
+winner fields, one-hot AND-OR over 64                          4
+two-way choice                                                 2
+effect tables selected by kind, phase and clocks, and joined   10
+total                                                          39
+=============================================================  ======
+
+That is about 2.1 ns, and with clock-to-Q and setup about 2.25 ns of the
+2.5 ns cycle. The ACT path is about as long: the window-fit shift by the ACT
+in between (4-bit add and 16:1 select, 8 levels) and the per-candidate fit
+select (5) reach the candidate set in 15 levels, and the winner's placed
+phase needs 2 levels after the choice instead of the effect tables. If the
+column path misses, the effect tables can be selected for each queue's winner
+before the choice, which takes 2 levels off.
 
 Layout
 ------

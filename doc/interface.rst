@@ -290,14 +290,19 @@ answered OKAY, never EXOKAY.
 
 The QoS of a request is ``max(AxQOS, QOS.PRIOp)`` for port ``p``. A higher
 QoS wins the 4:1 read and write arbitration. A request whose QoS is at or
-above ``QOS.CLASS_THR`` is of the high class in the scheduler, which picks
-age-capped requests first, then the high class, then row hits, then the
-oldest. QoS never changes a data result, and the order it gives is free.
+above ``QOS.CLASS_THR`` is of the high class in the scheduler. Within each of
+the read and write queues the scheduler picks age-capped requests first, then
+the high class, then the rest, and the oldest first within each of these.
+Between the two queues, the current mode's queue goes first within a tier,
+and when both queues offer an age-capped request they take turns. QoS never
+changes a data result, and the order it gives is free.
 
 A request that has waited ``SCHED.AGE_CAP`` cycles at its port's arbiter wins
-that arbitration whatever the QoS of the others, and a queued request that has
-waited ``SCHED.AGE_CAP`` cycles is picked ahead of every younger one. Neither
-class nor QoS can therefore starve a port. With no refresh or update due, a
+that arbitration whatever the QoS of the others. A queued request that has
+waited ``SCHED.AGE_CAP`` cycles is picked ahead of every request of its queue
+that has not, and ahead of the other queue's request unless that one is capped
+too, in which case the two queues take turns. Neither class nor QoS can
+therefore starve a port. With no refresh or update due, a
 master that keeps one single-line read outstanding and takes its R beats at
 once receives RLAST within ``4 x SCHED.AGE_CAP`` cycles of its AR handshake,
 whatever the other ports do.
