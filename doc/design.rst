@@ -289,10 +289,16 @@ values. The readiness stage forms them a cycle ahead from pv_bnk's and pv_bst's
   row is wanted, in the current mode),
 - per column class ``{write, rank, bg}``, the bus and spacing code.
 
+Each candidate selects its bank's bits and its class's code in the pick,
+beside the feedback compares. A command in the pick register excludes its
+bank from the pick, so the bank codes need nothing from it.
+
 The guard bits come from one bank decode of every entry, made from the
 registered bank copy and shared with the per-rank summary of urgent reads. A
 request that hits and a request to the latched row of a closed bank cannot be
-the same request, so one OR per bank over both covers the guard.
+the same request, so one OR per bank over both covers the guard. After a PREA
+from pv_pwr the guard of a bank with hits stays up for one more cycle, which
+only delays a PRE for another row.
 
 Queues and tiers
 ~~~~~~~~~~~~~~~~
