@@ -296,7 +296,6 @@ module pv_sch_sel (
       (act_index_win == guard_index);
   wire guard_present = guard_write ? wq_guard_present : rq_guard_present;
 
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_valid <= 1'b0;
