@@ -198,7 +198,14 @@ module pv_sch_sel (
   localparam [PV_PHASE_W-1:0] LAST_PHASE = {PV_PHASE_W{1'b1}};
 
   // Write-queue winner instead of the read-queue one: a higher tier, or the current mode on a
-  // tie, except that two capped winners take turns
+  // tie, except that two capped winners take turns whatever their class
+  function automatic capped_tier;
+    input [PV_TIER_W-1:0] tier;
+    begin
+      capped_tier = (tier == PV_TIER_CAPPED) || (tier == PV_TIER_CAPPED_CLASS);
+    end
+  endfunction
+
   function automatic take_write;
     input mode_write;
     input turn_write;
@@ -209,10 +216,10 @@ module pv_sch_sel (
     begin
       if (!write_valid || !read_valid) begin
         take_write = write_valid;
+      end else if (capped_tier(write_tier) && capped_tier(read_tier)) begin
+        take_write = turn_write;
       end else if (write_tier != read_tier) begin
         take_write = (write_tier > read_tier);
-      end else if (write_tier == PV_TIER_CAPPED) begin
-        take_write = turn_write;
       end else begin
         take_write = mode_write;
       end
@@ -233,12 +240,12 @@ module pv_sch_sel (
   wire pre_take_write = take_write(
       write_mode, pre_turn_q, rq_pre_valid, rq_pre_tier, wq_pre_valid, wq_pre_tier
   );
-  wire col_both_capped = rq_col_valid && wq_col_valid && (rq_col_tier == PV_TIER_CAPPED) &&
-      (wq_col_tier == PV_TIER_CAPPED);
-  wire act_both_capped = rq_act_valid && wq_act_valid && (rq_act_tier == PV_TIER_CAPPED) &&
-      (wq_act_tier == PV_TIER_CAPPED);
-  wire pre_both_capped = rq_pre_valid && wq_pre_valid && (rq_pre_tier == PV_TIER_CAPPED) &&
-      (wq_pre_tier == PV_TIER_CAPPED);
+  wire col_both_capped = rq_col_valid && wq_col_valid && capped_tier(rq_col_tier) &&
+      capped_tier(wq_col_tier);
+  wire act_both_capped = rq_act_valid && wq_act_valid && capped_tier(rq_act_tier) &&
+      capped_tier(wq_act_tier);
+  wire pre_both_capped = rq_pre_valid && wq_pre_valid && capped_tier(rq_pre_tier) &&
+      capped_tier(wq_pre_tier);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,12 +27,16 @@ module pv_sch_win #(
   // TIER MASK
   wire [DEPTH-1:0] guard_set = cand_set & cand_guard;
   wire [DEPTH-1:0] capped_set = cand_set & cand_capped;
+  wire [DEPTH-1:0] capped_class_set = capped_set & cand_class;
   wire [DEPTH-1:0] class_set = cand_set & cand_class;
   wire any_guard = |guard_set;
   wire any_capped = |capped_set;
+  wire any_capped_class = |capped_class_set;
   wire any_class = |class_set;
+  wire [DEPTH-1:0] capped_tier_set = any_capped_class ? capped_class_set : capped_set;
+  wire [DEPTH-1:0] open_tier_set = any_class ? class_set : cand_set;
   wire [DEPTH-1:0] tier_set = any_guard ? guard_set :
-      (any_capped ? capped_set : (any_class ? class_set : cand_set));
+      (any_capped ? capped_tier_set : open_tier_set);
 
   // AGE PICK
   integer cand;
@@ -45,6 +49,7 @@ module pv_sch_win #(
 
   assign win_valid = |cand_set;
   assign win_tier = any_guard ? PV_TIER_GUARD :
-      (any_capped ? PV_TIER_CAPPED : (any_class ? PV_TIER_CLASS : PV_TIER_REST));
+      (any_capped ? (any_capped_class ? PV_TIER_CAPPED_CLASS : PV_TIER_CAPPED) :
+       (any_class ? PV_TIER_CLASS : PV_TIER_REST));
 
 endmodule

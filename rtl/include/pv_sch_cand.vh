@@ -8,8 +8,9 @@ localparam PV_COL_CLASSES = 2 * PV_RANKS * PV_BGS;  // column class {write, rank
 localparam PV_RRD_GROUPS  = PV_RANKS * PV_BGS;
 
 // Pick tiers within a queue, higher first
-localparam PV_TIER_W = 2;
-localparam [PV_TIER_W-1:0] PV_TIER_REST   = 2'd0;
-localparam [PV_TIER_W-1:0] PV_TIER_CLASS  = 2'd1;
-localparam [PV_TIER_W-1:0] PV_TIER_CAPPED = 2'd2;
-localparam [PV_TIER_W-1:0] PV_TIER_GUARD  = 2'd3;  // the guarded ACT only
+localparam PV_TIER_W = 3;
+localparam [PV_TIER_W-1:0] PV_TIER_REST         = 3'd0;
+localparam [PV_TIER_W-1:0] PV_TIER_CLASS        = 3'd1;
+localparam [PV_TIER_W-1:0] PV_TIER_CAPPED       = 3'd2;
+localparam [PV_TIER_W-1:0] PV_TIER_CAPPED_CLASS = 3'd3;
+localparam [PV_TIER_W-1:0] PV_TIER_GUARD        = 3'd4;  // the guarded ACT only
