@@ -11,7 +11,7 @@ TOP_F  := rtl/pv_top.f
 RESULTS := $(BUILD)/results
 SUMMARY  = scripts/summary.sh $(RESULTS) doc/known_issues.rst
 
-.PHONY: all ci lint test elab formal model mutants mutants-ci synth pnr clean summary
+.PHONY: all ci lint test elab formal model mutants mutants-ci synth pnr gls clean summary
 
 all: lint test elab
 
@@ -126,6 +126,37 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+
+# GATE-LEVEL CHECKS, OUTSIDE CI
+# make gls NETLIST=<mapped netlist of pv_top>. With GLS_UNIT=<unit> the netlist holds that unit alone,
+# which then runs in the X check under its own harness and stands in for its RTL in the smoke test.
+NETLIST     ?=
+GLS_UNIT    ?= pv_top
+GLS_BUILD   ?= $(BUILD)/gls
+GLS_TIMEOUT ?= 7200
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS    = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*RVT*.v)
+GLS_CELLS_VL = $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS)) $(GLS_CELL_DIR)/dff.v dv/gls/pv_gls_flops.v
+GLS_HARNESS  = pv_gls_xcheck_$(GLS_UNIT:pv_%=%)
+GLS_RTL      = $(if $(filter pv_top,$(GLS_UNIT)),,$(filter-out rtl/$(GLS_UNIT).v rtl/$(GLS_UNIT)_%.v,$(TB_RTL)))
+GLS_NEEDS    = { test -f "$(NETLIST)" || { echo "no netlist at NETLIST=$(NETLIST)"; exit 1; }; \
+               test -n "$(firstword $(GLS_CELLS))" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }; }
+gls_step     = ( $(GLS_NEEDS) && $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log \
+               || echo FAIL >> $(RESULTS)/$(1).log
+
+# The bound checkers and pv_top_checker look inside RTL modules that a netlist does not keep
+gls:
+	mkdir -p $(GLS_BUILD) $(RESULTS) && rm -f $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log
+	$(call gls_step,gls_xcheck,iverilog -g2012 -o $(GLS_BUILD)/xcheck.vvp -s $(GLS_HARNESS) dv/gls/$(GLS_HARNESS).sv \
+	  dv/gls/pv_gls_regfile.v $(GLS_CELLS) $(NETLIST) && timeout $(GLS_TIMEOUT) vvp -n $(GLS_BUILD)/xcheck.vvp | tee $(GLS_BUILD)/xcheck.out \
+	  && grep -qx PASS $(GLS_BUILD)/xcheck.out)
+	$(call gls_step,gls_smoke,{ $(VERILATOR) $(TB_FLAGS) -Mdir $(GLS_BUILD)/obj -DPV_GLS -DPV_ASAP7_MACROS \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD +incdir+rtl/include $(GLS_RTL) dv/gls/pv_gls_regfile.v $(GLS_CELLS_VL) $(NETLIST) \
+	  $(filter-out dv/tb/pv_top_checker.sv,$(TB_SRC)) > $(GLS_BUILD)/build.log 2>&1 \
+	  || { echo "bench did not build (see $(GLS_BUILD)/build.log)"; exit 1; }; } \
+	  && timeout $(GLS_TIMEOUT) $(GLS_BUILD)/obj/Vtb_top +TEST=smoke +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  | tee $(GLS_BUILD)/smoke.out && grep -q '^PASS' $(GLS_BUILD)/smoke.out)
+	! tail -q -n 1 $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log | grep -x FAIL
 
 clean:
 	rm -rf $(BUILD)

@@ -210,6 +210,16 @@ module tb_top;
     axi_arlock = 0; axi_arcache = 0; axi_arprot = 0; axi_arqos = 0; axi_aruser = 0;
   endfunction
 
+  // A netlist keeps no reg_cfg to read, so a timing update is never applied in a gate-level run
+  function automatic bit latency_active(pv_timing next);
+`ifdef PV_GLS
+    return 0;
+`else
+    return u_dut.u_top_checker.reg_cfg[PV_CFG_RDLAT+:8] == 8'(next.rdlat) &&
+           u_dut.u_top_checker.reg_cfg[PV_CFG_WRLAT+:8] == 8'(next.wrlat);
+`endif
+  endfunction
+
   // CYCLE LOOP
   always @(posedge clk) begin
     bit [575:0] dev_data;
@@ -219,9 +229,7 @@ module tb_top;
     now_cycle = cycle;
 
     // Timing update, applied when the active latencies change
-    if (timing_next != null &&
-        u_dut.u_top_checker.reg_cfg[PV_CFG_RDLAT+:8] == 8'(timing_next.rdlat) &&
-        u_dut.u_top_checker.reg_cfg[PV_CFG_WRLAT+:8] == 8'(timing_next.wrlat)) begin
+    if (timing_next != null && latency_active(timing_next)) begin
       tm.copy(timing_next);
       phy.rd_delay = tm.phy_rd_delay;
       phy.wr_delay = tm.phy_wr_delay;

@@ -71,6 +71,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | layout of each unit on its own in the OpenROAD flow, timed from its parasitics at both corners, outside CI |
+| `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
 
 ## Measured results
 
