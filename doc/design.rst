@@ -548,8 +548,54 @@ syntheses. pv_act was stopped during the timing repair after global
 routing, at -145 ps of setup slack and -290 ns of TNS in the flow's own
 report, against +261 ps after synthesis, to free the machine for CI. That is
 its first attempt. pv_phy, pv_bnk, pv_msk, pv_wdp, pv_port, pv_que, pv_rdp
-and pv_sch were not started. The synthesized netlist has not been run through a top-level test or
-the Icarus check from unknown values.
+and pv_sch were not started.
+
+``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
+normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
+``FLOW_HOME`` and our models of the two register-file macros in ``dv/gls``.
+The check from unknown values runs in Icarus, where every flop and macro word
+starts at X. It holds both resets for eight cycles with every input known,
+then reads the ID register, starts the init sequence and answers
+``dfi_init_start``. From four cycles after the release it requires for 600
+cycles that every AXI valid and ready, ``apb_pready``, ``apb_pslverr``,
+``pwr_sr_ack``, ``irq`` and every DFI output except ``dfi_wrdata`` is 0 or 1.
+No AXI traffic is driven, and ``axi_rdata``, ``dfi_wrdata``, ``apb_prdata``
+and the ID, response, RLAST and RUSER outputs are not checked. The second
+check is the smoke test of the top-level bench with the netlist in place of the
+RTL. The bench does not compile in Icarus, and Verilator evaluates the library
+flops' UDP tables so that a flop sees the new state of the flop ahead of it on
+the same edge (the register file then read the ID as zero). The smoke test
+therefore runs in Verilator with the flow's ``dff.v`` and
+``dv/gls/pv_gls_flops.v`` in place of the library flops. The bound checkers and
+``pv_top_checker`` look inside RTL modules and are left out (``PV_GLS``), so
+only the bench's own checks at the pins run, and the bench never applies a
+timing update. Both runs are zero-delay and check no timing. Each leaves a log
+in ``build/results`` that ends in PASS or FAIL, and a missing netlist or cell
+library fails both.
+
+``GLS_UNIT=<unit>`` takes the netlist of one unit instead. The X check then
+uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
+the smoke test replaces that unit's RTL by the netlist and keeps the RTL of
+the others, built with ``PV_ASAP7_MACROS`` so that the macro models run there
+too. pv_top has no netlist yet, so ``make gls`` has run only on pv_reg. The
+times below are from the shared machine, the Verilator build with two jobs.
+
+==============================================  ======  ==============================  ===========
+run                                             result  wall time                       peak memory
+==============================================  ======  ==============================  ===========
+X check, pv_reg netlist (8,396 cells)           pass    3 s compile, 14 s run           135 MB
+smoke, pv_reg netlist with the RTL of the rest  pass    15 min build, 2 s run           1.7 GB
+X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run        580 MB
+X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run         1.6 GB
+==============================================  ======  ==============================  ===========
+
+The third row checked the pv_top harness itself and is not part of
+``make gls``. The fourth measured how Icarus scales. Compile memory and
+simulation time grew linearly with the copies, by about 12 KB of compile
+memory, 5 KB of simulation memory and 1 ms of processor time for the 600
+cycles per cell. For the million cells of pv_top this gives about 12 GB and 2
+minutes to compile and about 5 GB and 17 minutes of processor time to run, if
+the netlist is as quiet as pv_reg's.
 
 Clocks and resets
 -----------------

@@ -152,6 +152,11 @@ logic outside the unit on every input and output.
 Verification not closed
 -----------------------
 
+- The gate-level checks of ``make gls`` have not run on pv_top, which has no
+  netlist while pv_sch does not map. They pass on the netlist of pv_reg alone
+  (``GLS_UNIT=pv_reg``), see the Layout section of ``design.rst``. The X check
+  drives no AXI traffic, and the smoke test runs our flop models in place of
+  the library's UDP flops.
 - ``make formal`` passes all ten tasks, but stays outside CI. With two jobs
   (``make -C dv/formal JOBS=2``) it took 282 s on the shared machine, and the
   tasks took 499 s added up. The longest are ``bnk_state`` (126 s),
