@@ -558,7 +558,7 @@ starts at X. It holds both resets for eight cycles with every input known,
 then reads the ID register, starts the init sequence and answers
 ``dfi_init_start``. From four cycles after the release it requires for 600
 cycles that every AXI valid and ready, ``apb_pready``, ``apb_pslverr``,
-``pwr_sr_ack``, ``irq`` and every DFI output except ``dfi_wrdata`` is 0 or 1.
+``pwr_sr_ack``, ``irq`` and every DFI output but ``dfi_wrdata`` are 0 or 1.
 No AXI traffic is driven, and ``axi_rdata``, ``dfi_wrdata``, ``apb_prdata``
 and the ID, response, RLAST and RUSER outputs are not checked. The second
 check is the smoke test of the top-level bench with the netlist in place of the
@@ -567,11 +567,11 @@ flops' UDP tables so that a flop sees the new state of the flop ahead of it on
 the same edge (the register file then read the ID as zero). The smoke test
 therefore runs in Verilator with the flow's ``dff.v`` and
 ``dv/gls/pv_gls_flops.v`` in place of the library flops. The bound checkers and
-``pv_top_checker`` look inside RTL modules and are left out (``PV_GLS``), so
-only the bench's own checks at the pins run, and the bench never applies a
-timing update. Both runs are zero-delay and check no timing. Each leaves a log
-in ``build/results`` that ends in PASS or FAIL, and a missing netlist or cell
-library fails both.
+``pv_top_checker`` look inside RTL modules and are left out. ``PV_GLS`` removes
+the bench's one read of a DUT signal, so the bench never applies a timing
+update, and only its own checks at the pins run. Both runs are zero-delay and
+check no timing. Each leaves a log in ``build/results`` that ends in PASS or
+FAIL, and a missing netlist or cell library fails both.
 
 ``GLS_UNIT=<unit>`` takes the netlist of one unit instead. The X check then
 uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
@@ -595,7 +595,12 @@ simulation time grew linearly with the copies, by about 12 KB of compile
 memory, 5 KB of simulation memory and 1 ms of processor time for the 600
 cycles per cell. For the million cells of pv_top this gives about 12 GB and 2
 minutes to compile and about 5 GB and 17 minutes of processor time to run, if
-the netlist is as quiet as pv_reg's.
+the netlist is as quiet as pv_reg's. Built by Verilator with the flop models
+of the smoke test, the same 16 copies took 1.5 GB and 101 s to verilate and
+416 s of processor time to compile, 12 times the figures of one copy. Scaled
+to pv_top, the smoke test needs about 11 GB and 13 minutes to verilate and
+about an hour of processor time to compile, so either check of pv_top needs
+about half of the machine's memory and cannot run beside a layout.
 
 Clocks and resets
 -----------------
