@@ -311,7 +311,8 @@ sets, cut each set to its highest non-empty tier and take the oldest entry
 left (pv_sch_win). The tiers, highest first:
 
 - the guarded request, in the ACT pick only,
-- age-capped requests,
+- age-capped requests of the high class,
+- the other age-capped requests,
 - requests of the high class,
 - the rest.
 
@@ -325,7 +326,8 @@ and the age pick is the only logic repeated for each pair of candidates.
 pv_sch_sel then takes one winner of each pick from the two queues. The winner
 of the current mode's queue is taken, unless the other queue's winner is in a
 higher tier or the current mode's queue has none. When both winners are
-age-capped the queues take turns, by a registered turn bit per pick, so that a
+age-capped, of either class, the queues take turns, by a registered turn bit
+per pick, so that a
 capped read cannot starve behind a stream of capped writes in write mode, nor
 a capped write behind reads. Requests eligible in both modes (age-capped
 requests, RMW and scrub reads, and reads that hold back an aged write) sit in

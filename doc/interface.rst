@@ -292,10 +292,11 @@ answered OKAY, never EXOKAY.
 The QoS of a request is ``max(AxQOS, QOS.PRIOp)`` for port ``p``. A higher
 QoS wins the 4:1 read and write arbitration. A request whose QoS is at or
 above ``QOS.CLASS_THR`` is of the high class in the scheduler. Within each of
-the read and write queues the scheduler picks age-capped requests first, then
-the high class, then the rest, and the oldest first within each of these.
-Between the two queues, the current mode's queue goes first within a tier,
-and when both queues offer an age-capped request they take turns. QoS never
+the read and write queues the scheduler picks age-capped requests of the high
+class first, then the other age-capped requests, then the high class, then the
+rest, and the oldest first within each of these. Between the two queues, the
+current mode's queue goes first within a tier, and when both queues offer an
+age-capped request they take turns, whatever the class of either. QoS never
 changes a data result, and the order it gives is free.
 
 A request that has waited ``SCHED.AGE_CAP`` cycles at its port's arbiter wins
