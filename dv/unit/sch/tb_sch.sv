@@ -108,9 +108,17 @@ module tb_sch;
   logic [PV_WQ_DEPTH*PV_MASK_W-1:0]     que_wq_rmw_mask;
   logic [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0]  que_wq_qos;
   logic [PV_WQ_W:0]                     que_wq_count;
+  logic                                 que_wq_rmw_room;
 
   // POWER AND DATA PATH STAND-INS
+  // The tasks set the next values, and the registers below present them a cycle later, so
+  // pv_sch sees each gate one cycle ahead as it does from pv_pwr and pv_rdp.
   logic                   reg_upd_stop = 1'b0;
+  logic                   pwr_cmd_next = 1'b0;
+  logic [PV_RANK_W-1:0]   pwr_cmd_rank_next = '0;
+  logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr_next = '0;
+  logic [PV_RANKS-1:0]    pwr_block_next = '0;
+  logic                   rdp_skip_next = 1'b0;
   logic                   pwr_cmd_valid = 1'b0;
   logic [PV_RANK_W-1:0]   pwr_cmd_rank = '0;
   logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr = '0;
@@ -118,6 +126,14 @@ module tb_sch;
   logic                   pwr_init_done = 1'b0;
   logic                   rdp_skip_rd = 1'b0;
   logic                   phy_rd_pause = 1'b0;
+
+  always @(posedge clk) begin
+    pwr_cmd_valid <= pwr_cmd_next;
+    pwr_cmd_rank <= pwr_cmd_rank_next;
+    pwr_cmd_addr <= pwr_cmd_addr_next;
+    pwr_rank_block <= pwr_block_next;
+    rdp_skip_rd <= rdp_skip_next;
+  end
 
   // COMMAND GROUP WIRING
   // The four units are connected by port name, as at the top level.
@@ -203,6 +219,8 @@ module tb_sch;
     bit        ready;  // write only
     bit        both;   // read only
     bit        capped; // age cap reached early, as at a port arbiter
+    bit        rmw;    // write only: an RMW or scrub read of rmw_mask is wanted
+    bit [7:0]  rmw_mask;
     int        alloc_at;
     int        free_at;
   } entry_t;
@@ -251,7 +269,8 @@ module tb_sch;
     int e = free_rq();
     if (e < 0) return -1;
     rq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
-              ready: 1'b1, both: 1'b0, capped: 1'b0, alloc_at: cycle, free_at: 0};
+              ready: 1'b1, both: 1'b0, capped: 1'b0, rmw: 1'b0, rmw_mask: 8'd0, alloc_at: cycle,
+              free_at: 0};
     return e;
   endfunction
 
@@ -259,8 +278,41 @@ module tb_sch;
     int e = free_wq();
     if (e < 0) return -1;
     wq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
-              ready: 1'b1, both: 1'b0, capped: 1'b0, alloc_at: cycle, free_at: 0};
+              ready: 1'b1, both: 1'b0, capped: 1'b0, rmw: 1'b0, rmw_mask: 8'd0, alloc_at: cycle,
+              free_at: 0};
     return e;
+  endfunction
+
+  // RMW AND SCRUB READS
+  // A write entry with partial words, or a scrub entry, asks for a read of rmw_mask first. The
+  // read is in flight from its column command until the modeled fill return, and the write is
+  // ready after that. que_wq_rmw stays up below PV_FILL_DEPTH reads in flight and
+  // que_wq_rmw_room below PV_FILL_DEPTH-1, because one more can still be in the pick register.
+  int rmw_inflight, rmw_issued, rmw_peak;
+  int fill_at[PV_WQ_DEPTH];  // cycle of the entry's fill return, or -1
+  bit room_before;  // que_wq_rmw_room of the previous cycle, the pick's view
+
+  function automatic int add_rmw(bit [5:0] bank, bit [15:0] row, bit [6:0] col, bit [7:0] mask,
+                                 bit [7:0] rmw_mask);
+    int e = add_write(bank, row, col, mask | rmw_mask);
+    if (e < 0) return -1;
+    wq[e].rmw = 1'b1;
+    wq[e].rmw_mask = rmw_mask;
+    wq[e].ready = 1'b0;
+    return e;
+  endfunction
+
+  function automatic int fill_delay();
+    return (cl + 12) / 4 + 4 + $urandom_range(3, 0);
+  endfunction
+
+  function automatic void fill_update();
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      if (fill_at[e] != cycle) continue;
+      fill_at[e] = -1;
+      rmw_inflight--;
+      if (wq[e].valid && war_hold[e] < 0) wq[e].ready = 1'b1;
+    end
   endfunction
 
   function automatic void drive_view();
@@ -280,17 +332,18 @@ module tb_sch;
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
       que_wq_valid[e] = wq[e].valid;
       que_wq_ready[e] = wq[e].valid && wq[e].ready;
-      que_wq_rmw[e] = 1'b0;
+      que_wq_rmw[e] = wq[e].valid && wq[e].rmw && rmw_inflight < PV_FILL_DEPTH;
       que_wq_capped[e] = wq[e].valid && (wq[e].capped || cycle - wq[e].alloc_at >= age_cap);
       que_wq_alloc[e] = wq[e].valid && wq[e].alloc_at == cycle;
       que_wq_bank[6*e+:6] = wq[e].bank;
       que_wq_row[16*e+:16] = wq[e].row;
       que_wq_col[7*e+:7] = wq[e].col;
       que_wq_mask[8*e+:8] = wq[e].mask;
-      que_wq_rmw_mask[8*e+:8] = 8'd0;
+      que_wq_rmw_mask[8*e+:8] = wq[e].rmw ? wq[e].rmw_mask : 8'd0;
       que_wq_qos[4*e+:4] = wq[e].qos;
     end
     que_wq_count = wq_count();
+    que_wq_rmw_room = rmw_inflight < PV_FILL_DEPTH - 1;
   endfunction
 
   // DEVICE TIMING MODEL
@@ -490,6 +543,20 @@ module tb_sch;
             if (!read && entry.ready == 1'b0)
               fail($sformatf("WR of write entry %0d that is not ready", sch_col_entry));
           end
+        end else if (sch_col_valid && read && sch_col_kind == PV_KIND_RMW) begin
+          entry = wq[sch_col_entry];
+          if (!entry.valid || !entry.rmw)
+            fail($sformatf("RMW read of write entry %0d that wants none", sch_col_entry));
+          else if (entry.bank != bank || entry.col != col || mask != entry.rmw_mask ||
+                   sch_col_dest != 7'(sch_col_entry))
+            fail($sformatf("RMW entry %0d is bank %0d col %0d words %02h, command bank %0d col %0d mask %02h dest %0d",
+                           sch_col_entry, entry.bank, entry.col, entry.rmw_mask, bank, col, mask,
+                           sch_col_dest));
+          if (rmw_inflight >= PV_FILL_DEPTH)
+            violation("RMW reads in flight", $sformatf("%0d already in flight", rmw_inflight));
+          if (!room_before)
+            violation("RMW pick only with que_wq_rmw_room",
+                      $sformatf("entry %0d issued after a cycle without room", sch_col_entry));
         end else fail($sformatf("sch_col_kind %0d does not match the command", sch_col_kind));
 
         if (read) begin
@@ -544,7 +611,7 @@ module tb_sch;
       bit [3:0] opcode = sch_cmd_addr[24*p+:4];
       int rank = sch_cmd_rank[2*p+:2];
       if (!sch_cmd_valid[p]) continue;
-      if (rdp_skip_rd && opcode == PV_OP_RD)
+      if (rdp_skip_rd && opcode == PV_OP_RD && sch_col_kind == PV_KIND_RD)
         violation("no RD while rdp_skip_rd", $sformatf("RD to rank %0d", rank));
       if (phy_rd_pause && opcode == PV_OP_RD)
         violation("no read while phy_rd_pause", $sformatf("RD to rank %0d", rank));
@@ -567,9 +634,9 @@ module tb_sch;
 
   function automatic void drive_gates();
     if (gate_percent == 0) return;
-    if ($urandom_range(99, 0) < gate_percent) rdp_skip_rd = !rdp_skip_rd;
+    if ($urandom_range(99, 0) < gate_percent) rdp_skip_next = !rdp_skip_next;
     if ($urandom_range(99, 0) < gate_percent) phy_rd_pause = !phy_rd_pause;
-    if ($urandom_range(99, 0) < gate_percent / 4) pwr_rank_block[$urandom_range(1, 0)] ^= 1'b1;
+    if ($urandom_range(99, 0) < gate_percent / 4) pwr_block_next[$urandom_range(1, 0)] ^= 1'b1;
   endfunction
 
   // Queue model updates from the commands of this cycle
@@ -585,6 +652,14 @@ module tb_sch;
           wq[e].ready = 1'b1;
           war_hold[e] = -1;
         end
+    end
+    if (sch_col_valid && sch_col_kind == PV_KIND_RMW && wq[sch_col_entry].valid &&
+        wq[sch_col_entry].rmw) begin
+      wq[sch_col_entry].rmw = 1'b0;
+      fill_at[sch_col_entry] = cycle + fill_delay();
+      rmw_inflight++;
+      rmw_issued++;
+      if (rmw_inflight > rmw_peak) rmw_peak = rmw_inflight;
     end
     if (sch_col_valid && sch_col_kind == PV_KIND_WR && wq[sch_col_entry].valid) begin
       int latency = cycle - wq[sch_col_entry].alloc_at;
@@ -856,6 +931,8 @@ module tb_sch;
         check_bundle();
         edge_update();
       end
+      fill_update();
+      room_before = que_wq_rmw_room;
     end
   end
 
@@ -872,7 +949,15 @@ module tb_sch;
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
       wq[e] = '0;
       war_hold[e] = -1;
+      fill_at[e] = -1;
     end
+    rmw_inflight = 0;
+    rmw_issued = 0;
+    rmw_peak = 0;
+    room_before = 1'b1;
+    pwr_cmd_next = 1'b0;
+    pwr_block_next = '0;
+    rdp_skip_next = 1'b0;
     pack_cfg();
     drive_view();
     device_reset();
@@ -942,7 +1027,8 @@ module tb_sch;
 
   // TESTS
 
-  // Random reads and writes over four ranks under a random timing set, with join tries
+  // Random reads and writes over four ranks under a random timing set, with join tries. Without
+  // the sector focus, one write in four is an RMW entry or a scrub entry.
   task automatic test_timing_random(bit random_set, bit sector_focus);
     if (random_set) timing_random();
     wm_high = $urandom_range(40, 16);
@@ -960,7 +1046,16 @@ module tb_sch;
       if (sector_focus && $urandom_range(3, 0) == 0) mask = $urandom_range(1, 0) ? 8'h7E : 8'h81;
       if ($urandom_range(3, 0) != 0) begin
         if ($urandom_range(2, 0) != 0) void'(add_read(bank, row, $urandom_range(127, 0), mask));
-        else void'(add_write(bank, row, $urandom_range(127, 0), mask));
+        else if (sector_focus) void'(add_write(bank, row, $urandom_range(127, 0), mask));
+        else begin
+          bit [7:0] partial = mask & 8'($urandom_range(255, 1));
+          if (partial == 8'd0) partial = mask & -mask;
+          case ($urandom_range(7, 0))
+            0: void'(add_rmw(bank, row, $urandom_range(127, 0), mask, partial));
+            1: void'(add_rmw(bank, row, $urandom_range(127, 0), 8'd0, mask));
+            default: void'(add_write(bank, row, $urandom_range(127, 0), mask));
+          endcase
+        end
       end
       step();
       join_step();
@@ -971,6 +1066,9 @@ module tb_sch;
              rd_issued, wr_issued, act_count, pre_count, act_window_peak, rd_latency_max,
              wr_latency_max);
     $display("%0d join tries, %0d issued in the try cycle", join_tries, join_own);
+    $display("%0d RMW and scrub reads, at most %0d in flight; %0d column picks, %0d dropped",
+             rmw_issued, rmw_peak, u_sch.u_sch_chk.col_picks, u_sch.u_sch_chk.col_drops);
+    if (!sector_focus && rmw_issued == 0) fail("no RMW or scrub read issued");
   endtask
 
   // RD waits for rdp_skip_rd and phy_rd_pause, and a blocked rank gets nothing
@@ -986,9 +1084,9 @@ module tb_sch;
       step();
     end
     gate_percent = 0;
-    rdp_skip_rd = 1'b0;
+    rdp_skip_next = 1'b0;
     phy_rd_pause = 1'b0;
-    pwr_rank_block = '0;
+    pwr_block_next = '0;
     drain(ISSUE_BOUND);
     $display("%0d RD, %0d WR with the issue gates toggling", rd_issued, wr_issued);
   endtask
@@ -1217,7 +1315,7 @@ module tb_sch;
   task automatic class_round(string what, bit [3:0] opcode, int bank_old, int bank_high,
                              int bank_capped, bit [15:0] row, bit [6:0] col);
     int old_entry, high_entry, capped_entry;
-    pwr_rank_block[0] = 1'b1;
+    pwr_block_next[0] = 1'b1;
     repeat (4) step();
     old_entry = add_read(bank_old, row, col, 8'h0F);
     rq[old_entry].qos = 4'd2;
@@ -1230,7 +1328,7 @@ module tb_sch;
     rq[capped_entry].capped = 1'b1;
     repeat (3) step();
     issue_log.delete();
-    pwr_rank_block[0] = 1'b0;
+    pwr_block_next[0] = 1'b0;
     repeat (200) step();
     expect_order(what, opcode, bank_capped, opcode == PV_OP_RD ? capped_entry : -1, bank_high,
                  opcode == PV_OP_RD ? high_entry : -1, bank_old,
@@ -1320,9 +1418,9 @@ module tb_sch;
       step();
     end
     gate_percent = 0;
-    rdp_skip_rd = 1'b0;
+    rdp_skip_next = 1'b0;
     phy_rd_pause = 1'b0;
-    pwr_rank_block = '0;
+    pwr_block_next = '0;
     drain(ISSUE_BOUND);
     $display("%0d RD, %0d WR, %0d ACT, %0d PRE, %0d cycles checked against the pick model",
              rd_issued, wr_issued, act_count, pre_count, model_checks);
@@ -1630,20 +1728,23 @@ module tb_sch;
   // The bench stands in for pv_pwr: it claims the rank, waits out the pick-to-issue depth and
   // the bank timers, and issues its commands alone on phase 0.
   task automatic claim_rank(int rank);
-    pwr_rank_block[rank] = 1'b1;
+    pwr_block_next[rank] = 1'b1;
     repeat (24) step();
   endtask
 
+  // Returns in the command's cycle
   task automatic issue_rank_command(int rank, bit [3:0] opcode);
-    pwr_cmd_valid = 1'b1;
-    pwr_cmd_rank = 2'(rank);
-    pwr_cmd_addr = '0;
-    pwr_cmd_addr[3:0] = opcode;
+    pwr_cmd_next = 1'b1;
+    pwr_cmd_rank_next = 2'(rank);
+    pwr_cmd_addr_next = '0;
+    pwr_cmd_addr_next[3:0] = opcode;
+    step();
+    pwr_cmd_next = 1'b0;
   endtask
 
   task automatic end_rank_command();
-    pwr_cmd_valid = 1'b0;
-    pwr_cmd_addr = '0;
+    pwr_cmd_next = 1'b0;
+    pwr_cmd_addr_next = '0;
   endtask
 
   // Sectors the bench's device model has open in a bank, or none
@@ -1717,7 +1818,7 @@ module tb_sch;
     step();
     end_rank_command();
     repeat (12) step();
-    pwr_rank_block[rank] = 1'b0;
+    pwr_block_next[rank] = 1'b0;
     for (int n = 0; n < 4; n++) begin
       int pres = pre_seen[rank * 16 + n];
       wait_issued(late[n], "read written with the PREA");
@@ -1738,7 +1839,7 @@ module tb_sch;
     step();
     end_rank_command();
     repeat (12) step();
-    pwr_rank_block[rank] = 1'b0;
+    pwr_block_next[rank] = 1'b0;
     opener = add_predicted(bank, row, 7'd1, 8'h0F, 8'd0);
     wait_issued(opener, "opening read");
     repeat (4) step();
@@ -1747,7 +1848,7 @@ module tb_sch;
     start = cycle;
     while (pre_seen[bank] == pres && cycle - start < 400) step();
     // The PRE latched 0x01 for the waiting read, and the rank is claimed before its ACT
-    pwr_rank_block[rank] = 1'b1;
+    pwr_block_next[rank] = 1'b1;
     repeat (12) step();
     pres = pre_seen[bank];
     issue_rank_command(rank, PV_OP_REF);
@@ -1756,7 +1857,7 @@ module tb_sch;
     step();
     end_rank_command();
     repeat (12) step();
-    pwr_rank_block[rank] = 1'b0;
+    pwr_block_next[rank] = 1'b0;
     wait_issued(waiting, "read whose latch REF cleared");
     wait_issued(late, "read written with the REF");
     if (pre_seen[bank] != pres)
@@ -1819,7 +1920,7 @@ module tb_sch;
       step();
       end_rank_command();
       repeat (20) step();
-      pwr_rank_block[rank] = 1'b0;
+      pwr_block_next[rank] = 1'b0;
     end
     drain(ISSUE_BOUND);
     $display("%0d RD, %0d WR, %0d ACT around self-refresh", rd_issued, wr_issued, act_count);
@@ -1847,7 +1948,8 @@ module tb_sch;
     if (u_sch.u_sch_chk.act_drops != 0)
       fail($sformatf("%0d ACT picks dropped", u_sch.u_sch_chk.act_drops));
 
-    // Refused ACTs: the rank is blocked in the cycle the picked ACT would issue
+    // Blocked ACTs: the rank is blocked from the cycle after the ACT is seen in the pick
+    // register. With the block known a cycle ahead, the bundle has no reason to refuse it.
     for (int round = 0; round < 16; round++) begin
       int bank = 16 + round;
       int entry = add_predicted(bank, 16'h500 + 16'(round), 7'd4, 8'h01, 8'd0);
@@ -1855,10 +1957,10 @@ module tb_sch;
       while (rq[entry].valid && cycle - start < 400) begin
         step();
         if (u_sch.pick_act_valid && u_sch.pick_act_bank == bank && refused <= round) begin
-          pwr_rank_block[1] = 1'b1;
+          pwr_block_next[1] = 1'b1;
           refused++;
           step();
-          pwr_rank_block[1] = 1'b0;
+          pwr_block_next[1] = 1'b0;
         end
       end
       wait_issued(entry, "read whose first ACT was refused");
