@@ -36,7 +36,9 @@ UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates 
                   age_capped_read_under_writes wide_act_behind_narrow seq_read_bandwidth \
                   sector_act_rate pred_open_words pred_pre_union pred_fullrow pred_random \
                   widen_with_act act_after_pre class_order two_ranks_starving pick_model_random \
-                  bank_status_races self_refresh_queued act_applied_once latch_keeps_row
+                  bank_status_races self_refresh_queued act_applied_once latch_keeps_row \
+                  rank_switch_phases act_behind_col_phase3 rmw_and_capped_write_under_reads \
+                  update_stop_both_queues capped_turns guard_either_mode tier_masks
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy all_busy_gap pd_short_wait pd_long_wait
@@ -70,6 +72,9 @@ $(call unit_bin,$(1)): dv/unit/$(1)/tb_$(1).sv $$(UNIT_RTL_$(1)) $$(UNIT_CHK_$(1
 	  || { cat $(UNIT_BUILD)/$(1)/build.log; rm -f $$@; exit 1; }
 endef
 $(foreach tb,$(UNIT_TBS),$(eval $(call unit_build_rule,$(tb))))
+
+# The sch bench keeps its rule tests in an include file
+$(call unit_bin,sch): $(wildcard dv/unit/sch/*.svh)
 
 .PHONY: test-unit unit-build
 

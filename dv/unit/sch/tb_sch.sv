@@ -1427,6 +1427,8 @@ module tb_sch;
     if (model_checks < 20000) fail("the pick model ran in too few cycles");
   endtask
 
+  `include "dv/unit/sch/tb_sch_rules.svh"
+
   // MAIN
   initial begin
     automatic int max_cycles = 400000;
@@ -1460,6 +1462,13 @@ module tb_sch;
           "self_refresh_queued": test_self_refresh_queued();
           "act_applied_once": test_act_applied_once();
           "latch_keeps_row": test_latch_keeps_row();
+          "rank_switch_phases": test_rank_switch_phases();
+          "act_behind_col_phase3": test_act_behind_col_phase3();
+          "rmw_and_capped_write_under_reads": test_rmw_and_capped_write_under_reads();
+          "update_stop_both_queues": test_update_stop_both_queues();
+          "capped_turns": test_capped_turns();
+          "guard_either_mode": test_guard_either_mode();
+          "tier_masks": test_tier_masks();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
