@@ -317,10 +317,22 @@
 
   // STARVATION GUARD IN EITHER MODE
   // Narrow ACTs to new rows keep rank 0's window full, and a capped 8-sector read to a closed
-  // bank becomes the guard. Capped writes then push the write queue past the high watermark.
-  // A long tFAW keeps the guard up long enough for write mode to start under it.
+  // bank becomes the guard. Plain writes wait below the high watermark meanwhile, and once the
+  // guard is up, capped writes to rank 0 arrive one a cycle and start write mode. Ranks 1 to 3
+  // take single-sector ACTs, which their windows never refuse. A long tFAW keeps the guard up
+  // long enough for write mode to start under it.
   // Bound: one tFAW after the guard starts, every ACT older than the guard has left the window,
   // and 8 more cycles cover the pick pipeline, tRRD and a phase behind a column command.
+  function automatic int add_rank0_write(bit capped);
+    int bank = $urandom_range(11, 0);
+    int e;
+    if (bank_open[bank])
+      e = add_write(bank, bank_row[bank], $urandom_range(127, 0), bank_sectors[bank]);
+    else e = add_write(bank, next_row[bank] + 16'h800, $urandom_range(127, 0), 8'h0F);
+    if (e >= 0) wq[e].capped = capped;
+    return e;
+  endfunction
+
   task automatic test_guard_either_mode();
     int guarded = 0, writes_seen = 0, write_rounds = 0;
     int bound;
@@ -340,9 +352,18 @@
         while (rq_count() < 48) begin
           int rank = $urandom_range(1, 0) ? 0 : $urandom_range(3, 1);
           int bank = rank * 16 + (rank == 0 ? $urandom_range(11, 0) : $urandom_range(15, 0));
-          if (add_read(bank, next_row[bank], $urandom_range(127, 0),
-                       $urandom_range(1, 0) ? 8'h0F : 8'hF0) < 0) break;
+          bit [7:0] mask = (rank == 0) ? ($urandom_range(1, 0) ? 8'h0F : 8'hF0) :
+                                         8'd1 << $urandom_range(7, 0);
+          if (add_read(bank, next_row[bank], $urandom_range(127, 0), mask) < 0) break;
           next_row[bank]++;
+        end
+        if (n >= 200 && wq_count() < 28) begin
+          if (n % 2 == 0) void'(add_rank0_write(1'b0));
+          else begin
+            int bank = $urandom_range(3, 1) * 16 + $urandom_range(15, 0);
+            void'(add_write(bank, next_row[bank] + 16'h800, $urandom_range(127, 0),
+                            8'd1 << $urandom_range(7, 0)));
+          end
         end
         if (n == 300) begin
           wide = add_read(wide_bank, next_row[wide_bank], 7'd9, 8'hFF);
@@ -351,24 +372,12 @@
           wide_at = cycle;
           acts = act_seen[wide_bank];
         end
+        if (hold_at >= 0 && wq_count() < 44) void'(add_rank0_write(1'b1));
         step();
         if (wide < 0) continue;
         if (hold_at < 0 && act_hold[0] && act_seen[wide_bank] == acts) begin
           hold_at = cycle;
           trace.delete();
-          for (int w = 0; w < 44; w++) begin
-            int e;
-            if (w < 32) begin
-              int bank = $urandom_range(11, 0);
-              if (w % 2 == 0 && bank_open[bank])
-                e = add_write(bank, bank_row[bank], $urandom_range(127, 0), bank_sectors[bank]);
-              else e = add_write(bank, next_row[bank] + 16'h800, $urandom_range(127, 0), 8'h0F);
-            end else begin
-              int bank = $urandom_range(3, 1) * 16 + $urandom_range(15, 0);
-              e = add_write(bank, next_row[bank] + 16'h800, $urandom_range(127, 0), 8'hF0);
-            end
-            if (e >= 0) wq[e].capped = 1'b1;
-          end
         end
         if (act_seen[wide_bank] != acts) act_at = act_seen_at[wide_bank];
       end
@@ -399,7 +408,7 @@
       foreach (trace[i]) begin
         if (trace[i].cycle >= act_at) continue;
         if (trace[i].opcode == PV_OP_WR) wrs++;
-        if (trace[i].opcode != PV_OP_ACT || trace[i].cycle >= act_at) continue;
+        if (trace[i].opcode != PV_OP_ACT) continue;
         if (trace[i].bank / 16 != 0) other_acts++;
         else if (trace[i].bank != wide_bank && trace[i].cycle > hold_at) begin
           if (trace[i].held) begin
