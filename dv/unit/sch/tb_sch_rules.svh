@@ -323,6 +323,9 @@
   // long enough for write mode to start under it.
   // Bound: one tFAW after the guard starts, every ACT older than the guard has left the window,
   // and 8 more cycles cover the pick pipeline, tRRD and a phase behind a column command.
+  // Every ACT to ranks 1 to 3 needs a PRE and tRP first, and the mode switch holds back those of
+  // the other mode, so a short hold can pass without one. A round is judged from 16 held cycles,
+  // and the rounds together must show some.
   function automatic int add_rank0_write(bit capped);
     int bank = $urandom_range(11, 0);
     int e;
@@ -334,7 +337,7 @@
   endfunction
 
   task automatic test_guard_either_mode();
-    int guarded = 0, writes_seen = 0, write_rounds = 0;
+    int guarded = 0, writes_seen = 0, write_rounds = 0, others_seen = 0;
     int bound;
     rules_start();
     t_faw = 160;
@@ -423,6 +426,7 @@
         end
       end
       writes_seen += wrs;
+      others_seen += other_acts;
       if (wrs > 0) write_rounds++;
       $display("round %0d: guard from cycle %0d, 8-sector ACT %0d cycles later, %0d ACTs to ranks 1 to 3, %0d WR, %0d rank 0 ACTs picked with the guard down",
                round, hold_at - 1, act_at - (hold_at - 1), other_acts, wrs, unheld);
@@ -432,7 +436,7 @@
       if (rank0_acts != 0)
         fail($sformatf("round %0d: %0d other ACTs to rank 0 while the guard held", round,
                        rank0_acts));
-      if (act_at - hold_at >= 8 && other_acts == 0)
+      if (act_at - hold_at >= 16 && other_acts == 0)
         fail($sformatf("round %0d: no ACT to ranks 1 to 3 in the %0d cycles of the guard", round,
                        act_at - hold_at));
     end
@@ -440,6 +444,7 @@
     $display("%0d of 8 rounds reached the guard, %0d of them with %0d WR under it", guarded,
              write_rounds, writes_seen);
     if (guarded < 4) fail($sformatf("only %0d rounds reached the guard", guarded));
+    if (others_seen == 0) fail("no ACT to ranks 1 to 3 while the guard held");
     if (write_rounds < 2)
       fail($sformatf("WR issued under the guard in %0d rounds, so write mode was not shown",
                      write_rounds));
