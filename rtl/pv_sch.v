@@ -39,10 +39,6 @@ module pv_sch (
     rdp_skip_rd,
     rdp_skip_next,
     phy_rd_pause,
-    que_wq_rmw_room,
-    rdp_skip_next,
-    pwr_cmd_next,
-    pwr_block_next,
     bnk_open,
     bnk_row,
     bnk_open_mask,
@@ -133,12 +129,6 @@ module pv_sch (
   input wire rdp_skip_rd;
   input wire rdp_skip_next;  // read skip of the next cycle
   input wire phy_rd_pause;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire que_wq_rmw_room;
-  input wire rdp_skip_next;
-  input wire pwr_cmd_next;
-  input wire [PV_RANKS-1:0] pwr_block_next;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // BANK, WINDOW AND BUS STATE
   input wire [PV_BANKS-1:0] bnk_open;

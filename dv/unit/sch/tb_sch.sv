@@ -175,11 +175,6 @@ module tb_sch;
   wire [PV_RANKS-1:0]                      bnk_rank_prea_ok;
   wire [PV_RANKS-1:0]                      bst_rank_quiet;
 
-  // Gates of the next cycle, held to those of the current one
-  wire                    que_wq_rmw_room = 1'b1;
-  wire                    pwr_cmd_next = 1'b0;
-  wire [PV_RANKS-1:0]     pwr_block_next = pwr_rank_block;
-  wire                    rdp_skip_next = rdp_skip_rd;
   pv_sch u_sch (.*);
   pv_bnk u_bnk (.*);
   pv_act u_act (.*);
