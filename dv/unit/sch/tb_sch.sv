@@ -680,15 +680,16 @@ module tb_sch;
   endfunction
 
   // PICK REFERENCE MODEL
-  // Recomputes the pick register from the readiness and the rules of the pick stage, with the
-  // age order, age cap and class kept by the bench. The best candidate of a set is found by a
-  // scan with a pairwise compare.
+  // Recomputes the pick register from the readiness, with the age order, age cap and class kept
+  // by the bench. Each queue is searched on its own, and the two winners then meet in one choice.
   bit model_on = 1'b1;
   int model_checks = 0;
   bit [PV_CANDS-1:0] model_capped;  // as the pick stage registered them at the last edge
   bit [PV_CANDS-1:0] model_class;
-  bit [PV_CANDS-1:0] model_guard;
   int model_alloc[PV_CANDS];  // allocation cycle of each entry
+  bit model_guard_valid = 1'b0;
+  int model_guard = 0;
+  bit model_col_turn = 1'b0, model_act_turn = 1'b0, model_pre_turn = 1'b0;  // write queue's turn
   bit model_expect = 1'b0;
   bit exp_col_valid, exp_act_valid, exp_pre_valid;
   int exp_col, exp_act, exp_pre;
@@ -697,21 +698,45 @@ module tb_sch;
   int model_prev_cost = 0, model_next_cost = 0;  // sectors of the ACT in the pick register
   int model_prev_placed = 0, model_next_placed = 0;  // its phase in the bundle, or a later one
 
-  function automatic bit model_ahead(int first, int second);  // first goes ahead of second
-    if (model_capped[first] != model_capped[second]) return model_capped[first];
-    if (model_class[first] != model_class[second]) return model_class[first];
-    if (model_alloc[first] != model_alloc[second]) return model_alloc[first] < model_alloc[second];
-    return first < second;
+  localparam int MODEL_TIER_REST = 0, MODEL_TIER_CLASS = 1, MODEL_TIER_CAPPED = 2;
+  localparam int MODEL_TIER_GUARD = 3;
+
+  function automatic int model_tier(int c, bit act);
+    if (act && model_guard_valid && c == model_guard) return MODEL_TIER_GUARD;
+    if (model_capped[c]) return MODEL_TIER_CAPPED;
+    if (model_class[c]) return MODEL_TIER_CLASS;
+    return MODEL_TIER_REST;
   endfunction
 
-  function automatic int model_best(bit [PV_CANDS-1:0] set, int rank_only);
+  // Highest tier first, then the oldest entry of the queue
+  function automatic int model_best(bit [PV_CANDS-1:0] set, bit write_queue, bit act);
+    int first = write_queue ? PV_WQ_FIRST : 0;
+    int last = write_queue ? PV_CANDS : PV_WQ_FIRST;
     int best = -1;
-    for (int c = 0; c < PV_CANDS; c++) begin
+    for (int c = first; c < last; c++) begin
       if (!set[c]) continue;
-      if (rank_only >= 0 && int'(que_bank_of(c) / 16) != rank_only) continue;
-      if (best < 0 || model_ahead(c, best)) best = c;
+      if (best < 0 || model_tier(c, act) > model_tier(best, act) ||
+          (model_tier(c, act) == model_tier(best, act) &&
+           (model_alloc[c] < model_alloc[best] ||
+            (model_alloc[c] == model_alloc[best] && c < best))))
+        best = c;
     end
     return best;
+  endfunction
+
+  // Two capped winners take turns, and every such choice hands the turn to the other queue
+  function automatic int model_choose(int read_win, int write_win, bit act, ref bit turn);
+    int read_tier, write_tier;
+    bit take_write;
+    if (read_win < 0) return write_win;
+    if (write_win < 0) return read_win;
+    read_tier = model_tier(read_win, act);
+    write_tier = model_tier(write_win, act);
+    if (read_tier != write_tier) take_write = write_tier > read_tier;
+    else if (read_tier == MODEL_TIER_CAPPED) take_write = turn;
+    else take_write = u_sch.write_mode_q;
+    if (read_tier == MODEL_TIER_CAPPED && write_tier == MODEL_TIER_CAPPED) turn = !take_write;
+    return take_write ? write_win : read_win;
   endfunction
 
   function automatic int que_bank_of(int c);
@@ -753,26 +778,38 @@ module tb_sch;
 
   int model_prev_clocks = 0, model_next_clocks = 0;  // burst clocks of the column in the pick register
 
+  function automatic bit model_in_queue(int c);
+    if (c < PV_WQ_FIRST) return que_rq_valid[c] && !que_rq_alloc[c];
+    return que_wq_valid[c-PV_WQ_FIRST] && !que_wq_alloc[c-PV_WQ_FIRST];
+  endfunction
+
   function automatic void model_evaluate();
-    bit [PV_CANDS-1:0] col_set = '0, act_set = '0, pre_set = '0, guard_set = '0;
-    bit [PV_CANDS-1:0] fits = '0;
+    bit [PV_CANDS-1:0] col_set = '0, act_set = '0, pre_set = '0;
+    bit [PV_CANDS-1:0] window = '0, fits_late = '0;
+    bit [PV_RANKS-1:0] held = act_hold;
     bit [PV_RANKS-1:0] starve = '0;
-    bit [PV_CANDS-1:0] guard_next = '0;
     int col_phase[PV_CANDS], act_phase[PV_CANDS];
     int prev_col_bank = u_sch.pick_col_bank, prev_act_bank = u_sch.pick_act_bank;
     int prev_pre_bank = u_sch.pick_pre_bank;
     int prev_cost = model_prev_cost;
+    bit open = pwr_init_done && !reg_upd_stop && u_sch.eff_ready && !pwr_cmd_next;
+    bit new_guard = 1'b0;
 
+    if (model_guard_valid) held[que_bank_of(model_guard) / 16] = 1'b1;
+
+    // Candidate sets
     for (int c = 0; c < PV_CANDS; c++) begin
       int bank = que_bank_of(c);
       int rank = bank / 16;
       int bg = (bank / 4) % 4;
       bit write = u_sch.cand_write[c];
+      bit read_open;
       bit usable;
+      bit guarded = model_guard_valid && c == model_guard;
       bit pre_timed;
       bit [2:0] bank_code, col_code, act_code, rrd_code, fit_code;
       int fit_index;
-      usable = u_sch.cand_live[c] && pwr_init_done && !reg_upd_stop && !pwr_rank_block[rank] &&
+      usable = u_sch.cand_live[c] && open && !pwr_block_next[rank] &&
                !(u_sch.pick_col_valid && prev_col_bank == bank) &&
                !(u_sch.pick_act_valid && prev_act_bank == bank) &&
                !(u_sch.pick_pre_valid && prev_pre_bank == bank);
@@ -784,11 +821,12 @@ module tb_sch;
                                     model_prev_clocks, rank, bg, write);
         col_code = join_code(col_code, spacing_code(0, earliest));
       end
-      col_set[c] = usable && u_sch.rdy_col[c] && col_code[2] &&
-                   (c >= PV_WQ_FIRST || (!rdp_skip_rd && !phy_rd_pause)) &&
-                   (write || c < PV_WQ_FIRST || !phy_rd_pause);
+      if (c < PV_WQ_FIRST) read_open = !rdp_skip_next && !phy_rd_pause;
+      else read_open = que_wq_rmw_room && !phy_rd_pause;
+      col_set[c] = usable && u_sch.rdy_col[c] && col_code[2] && (write || read_open);
       col_phase[c] = col_code[1:0];
 
+      // The window bit asks for a fit from phase 0, so the ACT phase has no window term
       rrd_code = act_rrd_ahead[3*(rank * 4 + bg)+:3];
       fit_index = u_sch.rdy_cost[3*c+:3];
       if (u_sch.pick_act_valid && prev_act_bank / 16 == rank) begin
@@ -797,10 +835,11 @@ module tb_sch;
         fit_index += prev_cost;
       end
       fit_code = act_fit_ahead[3*(rank * 16 + fit_index)+:3];
-      act_code = join_code(join_code(bank_code, rrd_code), fit_code);
-      fits[c] = fit_code[2];
-      guard_set[c] = usable && u_sch.rdy_act[c] && model_capped[c];
-      act_set[c] = usable && u_sch.rdy_act[c] && act_code[2] && (!act_hold[rank] || model_guard[c]);
+      window[c] = fit_code[2] && fit_code[1:0] == 0;
+      fits_late[c] = fit_code[2];
+      act_code = join_code(bank_code, rrd_code);
+      act_set[c] = usable && u_sch.rdy_act[c] && act_code[2] && (!held[rank] || guarded) &&
+                   (window[c] || (model_capped[c] && !model_guard_valid));
       act_phase[c] = act_code[1:0];
 
       pre_timed = u_sch.rdy_pre_closed[c] ? (!u_sch.rdy_pre_pred[c] || !bank_code[2]) :
@@ -809,31 +848,48 @@ module tb_sch;
                    (u_sch.rdy_pre_free[c] || !u_sch.rdy_bank_guard[bank]);
     end
 
-    exp_col = model_best(col_set, -1);
-    exp_act = model_best(act_set, -1);
-    exp_pre = model_best(pre_set, -1);
+    // Queue winners and the choice
+    exp_col = model_choose(model_best(col_set, 1'b0, 1'b0), model_best(col_set, 1'b1, 1'b0),
+                           1'b0, model_col_turn);
+    exp_act = model_choose(model_best(act_set, 1'b0, 1'b1), model_best(act_set, 1'b1, 1'b1),
+                           1'b1, model_act_turn);
+    exp_pre = model_choose(model_best(pre_set, 1'b0, 1'b0), model_best(pre_set, 1'b1, 1'b0),
+                           1'b0, model_pre_turn);
     exp_col_valid = (exp_col >= 0);
     exp_act_valid = (exp_act >= 0);
     exp_pre_valid = (exp_pre >= 0);
+
+    // A capped winner that does not fit becomes the guard and issues nothing
+    if (exp_act_valid && !window[exp_act]) begin
+      new_guard = 1'b1;
+      exp_act_valid = 1'b0;
+    end
+
+    // Last phase taken by the column command
     if (exp_col_valid) begin
       exp_col_phase = col_phase[exp_col];
       exp_col_bank = que_bank_of(exp_col);
       model_next_clocks = int'(u_sch.rdy_clocks[2*exp_col+:2]) + 1;
     end
-    // An ACT that could only share the last phase with the column command is not picked
-    if (exp_act_valid && exp_col_valid && act_phase[exp_act] == 3 && col_phase[exp_col] == 3)
-      exp_act_valid = 1'b0;
+    if (exp_col_valid && exp_col_phase == 3) begin
+      if (exp_act_valid && act_phase[exp_act] == 3) exp_act_valid = 1'b0;
+      if (exp_pre_valid && !u_sch.rdy_pre_closed[exp_pre] &&
+          u_sch.rdy_bank_pre_late[que_bank_of(exp_pre)])
+        exp_pre_valid = 1'b0;
+    end
+
     if (exp_act_valid) begin
       exp_act_phase = act_phase[exp_act];
       exp_act_bank = que_bank_of(exp_act);
       model_next_cost = int'(u_sch.rdy_cost[3*exp_act+:3]) + 1;
       model_next_placed = exp_act_phase;
-      if (exp_col_valid && col_phase[exp_col] == exp_act_phase) model_next_placed++;
+      if (exp_col_valid && exp_col_phase == exp_act_phase) model_next_placed++;
     end
     if (exp_pre_valid) begin
       exp_pre_phase = 0;
       exp_pre_bank = que_bank_of(exp_pre);
     end
+
     // A PRE to the ACT's closed bank may go with it as a widening pair, at a later phase and
     // for up to eight sectors, so the next pick counts the worst case
     if (exp_act_valid && exp_pre_valid && u_sch.rdy_pre_closed[exp_pre] &&
@@ -841,15 +897,18 @@ module tb_sch;
       model_next_placed = 3;
       model_next_cost = 8;
     end
-    for (int r = 0; r < PV_RANKS; r++) begin
-      int guard = model_best(guard_set, r);
-      if (guard < 0) continue;
-      guard_next[guard] = 1'b1;
-      if (!fits[guard]) starve[r] = 1'b1;
-    end
+
+    // Starvation guard
+    if (model_guard_valid && !fits_late[model_guard]) starve[que_bank_of(model_guard) / 16] = 1'b1;
     if (sch_starve != starve)
       fail($sformatf("sch_starve %b, model %b", sch_starve, starve));
-    model_guard = guard_next;
+    if (model_guard_valid) begin
+      if ((exp_act_valid && exp_act == model_guard) || !model_in_queue(model_guard))
+        model_guard_valid = 1'b0;
+    end else if (new_guard) begin
+      model_guard_valid = 1'b1;
+      model_guard = exp_act;
+    end
   endfunction
 
   function automatic void model_compare_one(string what, bit valid, int index, int phase, int bank,
@@ -894,7 +953,11 @@ module tb_sch;
   function automatic void model_reset();
     model_capped = '0;
     model_class = '0;
-    model_guard = '0;
+    model_guard_valid = 1'b0;
+    model_guard = 0;
+    model_col_turn = 1'b0;
+    model_act_turn = 1'b0;
+    model_pre_turn = 1'b0;
     model_expect = 1'b0;
     exp_col_valid = 1'b0;
     exp_act_valid = 1'b0;
