@@ -68,6 +68,8 @@ class pv_dev_model;
   int poison_reads;
   int     act_log_bank[$];
   bit [7:0] act_log_sectors[$];
+  longint act_log_time[$];      // nCK of each logged ACT
+  bit [15:0] act_log_row[$];
   int     bank_pre_count[64];   // PRE and PREA, whether or not the bank was open
   bit     act_unused[64];       // opened by an ACT that no column command has used yet
   int     act_repeat_count;     // ACTs to a bank whose previous ACT was never used
@@ -366,6 +368,8 @@ class pv_dev_model;
     act_sectors[cost]++;
     act_log_bank.push_back(b);
     act_log_sectors.push_back(bank_sectors[b]);
+    act_log_time.push_back(t);
+    act_log_row.push_back(row);
   endfunction
 
   function void do_pre(longint t, int b, bit [7:0] mask);
