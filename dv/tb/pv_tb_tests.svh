@@ -2373,6 +2373,7 @@ class pv_tests;
 `include "pv_tb_tests_cov.svh"
 `include "pv_tb_tests_sched.svh"
 `include "pv_tb_tests_gap.svh"
+`include "pv_tb_tests_pick.svh"
 
   task run_test(input string name);
     case (name)
@@ -2473,6 +2474,10 @@ class pv_tests;
       "coal_pred_join":        test_coal_pred_join();
       "race_ref_dense":        test_race_ref_dense();
       "race_sr_queued":        test_race_sr_queued();
+      "pick_guard_write_mode": test_pick_guard_write_mode();
+      "pick_capped_turns":     test_pick_capped_turns();
+      "pick_wide_act_guard":   test_pick_wide_act_guard();
+      "pick_rmw_under_reads":  test_pick_rmw_under_reads();
       default: run_cov_test(name);
     endcase
   endtask
