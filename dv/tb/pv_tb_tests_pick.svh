@@ -113,13 +113,16 @@
 
   // Ports 1 and 2 keep rank 0's window full with high-class 8-sector reads to new rows. Each probe
   // read on port 0 goes to a new row of bank 15 and waits for the window until it reaches the age
-  // cap. Writes to new rows of rank 0 on port 3 arrive up to one age cap ahead of the probe, so
-  // they reach the cap at or before it, and three more push the queue past WM_HIGH at the probe's
-  // cap. The bound is that of the specification for a single outstanding read.
+  // cap. Port 3 writes to new rows of rank 0, one below WM_HIGH, from 30 cycles after the probe to
+  // 60 cycles ahead of it, so they reach their own cap around the probe's. Three more writes push
+  // the queue past WM_HIGH just after the probe's cap. The bound is that of the specification for
+  // a single outstanding read. A probe counts as the case under test when a capped write to rank 0
+  // is queued while the probe, past its cap and refused by a full window, waits for its ACT.
   task test_pick_guard_write_mode();
-    int probes = 9;
+    int probes = 16;
     int bound;
     int held = 0;
+    int capped_meet = 0;
     int wr_during = 0;
     int write_row = 20000;
     longint worst = 0;
@@ -146,35 +149,41 @@
     repeat (400) @(posedge vif.clk);
 
     for (int k = 0; k < probes; k++) begin
-      int lead = k * tm.age_cap / (probes - 1);
+      int lead = 6 * k - 30;
       bit [34:0] addr = addr_of(0, 3, 3, 5000 + k, 9);
       pv_axi_txn probe = make_read(0, addr, 0, 5, PV_BURST_INCR, {16'd0, 8'hFF}, 8'h00);
       pv_axi_txn last_write;
+      pv_axi_txn batch[$];
       longint latency;
       longint t_cap;
       longint t_act;
       int sectors;
       int full_at_cap;
       int writes;
+      bit meet = 0;
 
-      // Writes below the watermark, then the probe
+      // Writes below the watermark and the probe, in either order
+      if (lead < 0) send(probe);
+      repeat (lead < 0 ? -lead : 0) @(posedge vif.clk);
       for (int i = 0; i < tm.wm_high - 1; i++) begin
         int bank = write_row % 15;
         last_write = make_write(3, addr_of(0, bank / 4, bank % 4, write_row, rand_range(0, 127)), 1, 5);
         send(last_write);
+        batch.push_back(last_write);
         write_row++;
       end
-      repeat (lead) @(posedge vif.clk);
-      send(probe);
+      repeat (lead > 0 ? lead : 0) @(posedge vif.clk);
+      if (lead >= 0) send(probe);
       wait_accepted(probe, 2000);
       if (probe.t_addr < 0) break;
 
-      // Past the watermark at the probe's age cap
-      while (now_cycle < probe.t_addr + tm.age_cap - 4) @(posedge vif.clk);
+      // Past the watermark once the probe has reached its cap
+      while (now_cycle < probe.t_addr + tm.age_cap + 4) @(posedge vif.clk);
       for (int i = 0; i < 3; i++) begin
         int bank = write_row % 15;
         last_write = make_write(3, addr_of(0, bank / 4, bank % 4, write_row, rand_range(0, 127)), 1, 5);
         send(last_write);
+        batch.push_back(last_write);
         write_row++;
       end
 
@@ -183,7 +192,7 @@
       latency = probe.t_done - probe.t_addr;
       if (latency > worst) worst = latency;
       if (latency > bound)
-        tb_fail("test", $sformatf("probe %0d (writes %0d cycles ahead) took %0d cycles from AR to RLAST, bound %0d",
+        tb_fail("test", $sformatf("probe %0d (write lead %0d cycles) took %0d cycles from AR to RLAST, bound %0d",
                                   k, lead, latency, bound));
 
       // Whether the window refused the probe at its cap, and what was written meanwhile
@@ -194,21 +203,33 @@
       if (t_act < 0) tb_fail("test", $sformatf("probe %0d has no ACT to its row on the DFI", k));
       else begin
         if (sectors != 8) tb_fail("test", $sformatf("probe %0d ACT opened %0d sectors, expected 8", k, sectors));
-        if (t_act / 4 > t_cap && full_at_cap) held++;
-        if (t_act / 4 > t_cap) wr_during += writes;
+        if (t_act / 4 > t_cap && full_at_cap) begin
+          held++;
+          wr_during += writes;
+
+          // A write past its cap and not yet written while the probe waited
+          foreach (batch[i]) begin
+            longint capped = batch[i].t_addr + tm.age_cap;
+            longint written = column_cycle_of(batch[i].addr, 0, batch[i].t_addr);
+            if (batch[i].t_addr >= 0 && (capped > t_cap ? capped : t_cap) < (written >= 0 && written < t_act / 4 ? written : t_act / 4))
+              meet = 1;
+          end
+          capped_meet += meet;
+        end
       end
-      $display("NOTE  probe %0d: writes %0d cycles ahead, ACT %0d and RLAST %0d cycles after AR, window %0d sectors at the cap, %0d WR meanwhile",
-               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, window_sectors(0, 4 * t_cap), writes);
+      $display("NOTE  probe %0d: write lead %0d cycles, ACT %0d and RLAST %0d cycles after AR, window %0d sectors at the cap, %0d WR meanwhile, capped write waiting %0d",
+               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, window_sectors(0, 4 * t_cap), writes, meet);
 
       wait_done(last_write, 10 * bound);
-      repeat (100) @(posedge vif.clk);
+      repeat (rand_range(50, 150)) @(posedge vif.clk);
     end
 
     pick_feed_on = 0;
     wait_idle();
-    $display("MEASURE pick_guard_write_mode %0d probes, worst AR to RLAST %0d cycles (bound %0d), %0d held by a full window past the cap, %0d WR issued while they were held",
-             probes, worst, bound, held, wr_during);
-    if (held == 0) tb_fail("test", "no probe was held by a full window at its age cap, so the guard was not reached");
+    $display("MEASURE pick_guard_write_mode %0d probes, worst AR to RLAST %0d cycles (bound %0d), %0d held by a full window past the cap, %0d of them with a capped write to rank 0 queued, %0d WR issued while they were held",
+             probes, worst, bound, held, capped_meet, wr_during);
+    if (capped_meet == 0)
+      tb_fail("test", "no probe met a capped write while held by a full window past its cap, so the case was not reached");
     settle(500);
   endtask
 
