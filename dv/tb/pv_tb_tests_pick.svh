@@ -31,18 +31,27 @@
     return -1;
   endfunction
 
-  // Longest stretch of [from, to] in nCK with no ACT to the rank
+  // Longest time between consecutive ACTs of a rank over the pairs that overlap [from, to], in nCK.
+  // A rank with no ACT since the last one counts up to now.
   function longint act_gap_max(int rank, longint from, longint to);
-    longint last = from;
+    longint last = -1;
     longint gap = 0;
     foreach (dev.act_log_time[i]) begin
       longint t = dev.act_log_time[i];
-      if (dev.act_log_bank[i] / 16 != rank || t < from || t > to) continue;
-      if (t - last > gap) gap = t - last;
+      if (dev.act_log_bank[i] / 16 != rank) continue;
+      if (last > to) return gap;
+      if (last >= 0 && t >= from && t - last > gap) gap = t - last;
       last = t;
     end
-    if (to - last > gap) gap = to - last;
+    if (last < 0) last = from;
+    if (last <= to && 4 * now_cycle - last > gap) gap = 4 * now_cycle - last;
     return gap;
+  endfunction
+
+  // Rank 0's window at a probe's cap, known only when the probe's ACT came after it
+  function string cap_note(longint t_cap, longint t_act);
+    if (t_act >= 0 && t_act / 4 <= t_cap) return "ACT before the cap";
+    return $sformatf("window %0d sectors at the cap", window_sectors(0, 4 * t_cap));
   endfunction
 
   // First column command to a line from cycle after on, or -1
@@ -217,8 +226,8 @@
           capped_meet += meet;
         end
       end
-      $display("NOTE  probe %0d: write lead %0d cycles, ACT %0d and RLAST %0d cycles after AR, window %0d sectors at the cap, %0d WR meanwhile, capped write waiting %0d",
-               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, window_sectors(0, 4 * t_cap), writes, meet);
+      $display("NOTE  probe %0d: write lead %0d cycles, ACT %0d and RLAST %0d cycles after AR, %s, %0d WR meanwhile, capped write waiting %0d",
+               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, cap_note(t_cap, t_act), writes, meet);
 
       wait_done(last_write, 10 * bound);
       repeat (rand_range(50, 150)) @(posedge vif.clk);
@@ -311,12 +320,12 @@
   // 8-SECTOR ACT BEHIND 4-SECTOR ACTS
 
   // Ports 1 and 2 keep twelve 4-sector reads to new rows of rank 0 in flight, which fills its
-  // window without any of them reaching the age cap. Port 3 keeps six full-mask reads in flight to
+  // window without any of them reaching the age cap. Port 3 keeps nine full-mask reads in flight to
   // ranks 1 to 3. Each probe on port 0 is an 8-sector read to a new row of bank group 3 of rank 0.
   // Its ACT must be on the DFI within AGE_CAP + ceil(tFAW / 4) + 8 cycles of its AR handshake. The
   // 8 cycles are the 6 of the idle AR-to-command path, one for the guard to follow the refusal
   // and one for an ACT admitted in that cycle. While a probe is held past its cap, ranks 1 to 3
-  // must each see an ACT at least every tFAW + 32 nCK.
+  // must each see an ACT in every tFAW, counted between consecutive ACTs of the rank.
   task test_pick_wide_act_guard();
     int probes = 10;
     int act_bound;
@@ -341,7 +350,7 @@
     fork
       miss_feeder(1, 0, 0, 5, 6, 8'h0F, 1000);
       miss_feeder(2, 0, 6, 11, 6, 8'h0F, 3000);
-      other_rank_feeder(3, 6, 1000);
+      other_rank_feeder(3, 9, 1000);
     join_none
     repeat (500) @(posedge vif.clk);
 
@@ -377,13 +386,13 @@
         for (int r = 1; r < 4; r++) begin
           longint gap = act_gap_max(r, 4 * t_cap, t_act);
           if (gap > worst_gap[r]) worst_gap[r] = gap;
-          if (gap > tm.tfaw + 32)
+          if (gap > tm.tfaw)
             tb_fail("test", $sformatf("probe %0d held rank 0 and rank %0d had no ACT for %0d nCK, limit %0d",
-                                      k, r, gap, tm.tfaw + 32));
+                                      k, r, gap, tm.tfaw));
         end
       end
-      $display("NOTE  probe %0d: ACT %0d and RLAST %0d cycles after AR, window %0d sectors at the cap",
-               k, wait_act, probe.t_done - probe.t_addr, window_sectors(0, 4 * t_cap));
+      $display("NOTE  probe %0d: ACT %0d and RLAST %0d cycles after AR, %s",
+               k, wait_act, probe.t_done - probe.t_addr, cap_note(t_cap, t_act));
       repeat (rand_range(50, 150)) @(posedge vif.clk);
     end
 
@@ -392,7 +401,7 @@
     $display("MEASURE pick_wide_act_guard %0d probes, worst AR to 8-sector ACT %0d cycles (bound %0d), worst AR to RLAST %0d (bound %0d), %0d held past the cap",
              probes, worst_act, act_bound, worst, bound, held);
     $display("MEASURE pick_wide_act_guard longest ACT gap while held, ranks 1 to 3: %0d %0d %0d nCK (limit %0d)",
-             worst_gap[1], worst_gap[2], worst_gap[3], tm.tfaw + 32);
+             worst_gap[1], worst_gap[2], worst_gap[3], tm.tfaw);
     if (held == 0) tb_fail("test", "no probe was held by a full window at its age cap, so the guard was not reached");
     settle(500);
   endtask
