@@ -2374,6 +2374,7 @@ class pv_tests;
 `include "pv_tb_tests_sched.svh"
 `include "pv_tb_tests_gap.svh"
 `include "pv_tb_tests_close.svh"
+`include "pv_tb_tests_pick.svh"
 
   task run_test(input string name);
     case (name)
@@ -2477,6 +2478,10 @@ class pv_tests;
       "reg_strobes":           test_reg_strobes();
       "pwr_idle_sat":          test_pwr_idle_sat();
       "scrub_storm":           test_scrub_storm();
+      "pick_guard_write_mode": test_pick_guard_write_mode();
+      "pick_capped_turns":     test_pick_capped_turns();
+      "pick_wide_act_guard":   test_pick_wide_act_guard();
+      "pick_rmw_under_reads":  test_pick_rmw_under_reads();
       default: run_cov_test(name);
     endcase
   endtask
