@@ -514,6 +514,10 @@ module pv_sch (
   wire rq_read_open = !rdp_skip_next && !phy_rd_pause;
   wire wq_read_open = que_wq_rmw_room && !phy_rd_pause;
 
+  // A released rank takes commands from the cycle after its claim falls, so the pick keeps the
+  // claim of this cycle as well as that of the next.
+  wire [PV_RANKS-1:0] pick_rank_open = ~(pwr_rank_block | pwr_block_next);
+
   wire pick_col_valid;
   wire [PV_CAND_W-1:0] pick_col_index;
   wire [PV_PHASE_W-1:0] pick_col_phase;
@@ -559,6 +563,7 @@ module pv_sch (
   wire [PV_BANK_W-1:0] rq_pre_bank;
   wire rq_pre_closed;
   wire rq_guard_present;
+  wire [PV_COST_W-1:0] rq_guard_cost;
 
   // Write-queue winners
   wire wq_col_valid;
@@ -582,6 +587,7 @@ module pv_sch (
   wire [PV_BANK_W-1:0] wq_pre_bank;
   wire wq_pre_closed;
   wire wq_guard_present;
+  wire [PV_COST_W-1:0] wq_guard_cost;
 
   pv_sch_pick #(
       .DEPTH(PV_RQ_DEPTH)
@@ -623,7 +629,7 @@ module pv_sch (
       .guard_index    (guard_index),
       .rank_held      (rank_held),
       .issue_open     (pick_open),
-      .rank_open      (~pwr_block_next),
+      .rank_open      (pick_rank_open),
       .read_open      (rq_read_open),
       .col_valid      (rq_col_valid),
       .col_tier       (rq_col_tier),
@@ -645,7 +651,8 @@ module pv_sch (
       .pre_index      (rq_pre_index),
       .pre_bank       (rq_pre_bank),
       .pre_closed     (rq_pre_closed),
-      .guard_present  (rq_guard_present)
+      .guard_present  (rq_guard_present),
+      .guard_cost     (rq_guard_cost)
   );
 
   pv_sch_pick #(
@@ -688,7 +695,7 @@ module pv_sch (
       .guard_index    (guard_index),
       .rank_held      (rank_held),
       .issue_open     (pick_open),
-      .rank_open      (~pwr_block_next),
+      .rank_open      (pick_rank_open),
       .read_open      (wq_read_open),
       .col_valid      (wq_col_valid),
       .col_tier       (wq_col_tier),
@@ -710,7 +717,8 @@ module pv_sch (
       .pre_index      (wq_pre_index),
       .pre_bank       (wq_pre_bank),
       .pre_closed     (wq_pre_closed),
-      .guard_present  (wq_guard_present)
+      .guard_present  (wq_guard_present),
+      .guard_cost     (wq_guard_cost)
   );
 
   // CHOICE AND PICK REGISTER
@@ -766,6 +774,8 @@ module pv_sch (
       .wq_pre_closed    (wq_pre_closed),
       .rq_guard_present (rq_guard_present),
       .wq_guard_present (wq_guard_present),
+      .rq_guard_cost    (rq_guard_cost),
+      .wq_guard_cost    (wq_guard_cost),
       .pick_col_valid   (pick_col_valid),
       .pick_col_index   (pick_col_index),
       .pick_col_phase   (pick_col_phase),

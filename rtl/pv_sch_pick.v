@@ -61,7 +61,8 @@ module pv_sch_pick #(
     pre_index,
     pre_bank,
     pre_closed,
-    guard_present
+    guard_present,
+    guard_cost
 );
 
   `include "pv_cfg.vh"
@@ -145,6 +146,7 @@ module pv_sch_pick #(
   output wire [PV_BANK_W-1:0] pre_bank;
   output wire pre_closed;
   output wire guard_present;
+  output wire [PV_COST_W-1:0] guard_cost;  // the guard's cost as its readiness now has it
 
   // CANDIDATE SETS
   reg [DEPTH-1:0] col_set;
@@ -331,5 +333,19 @@ module pv_sch_pick #(
   // The guard is released when its entry leaves the queue
   assign guard_present = |(guard_hot & cand_valid & ~cand_alloc);
 
+  // A REF, PREA or widening PRE can change the guard's cost after it was taken
+  wire [PV_COST_W*DEPTH-1:0] guard_cost_field;
+  genvar gc;
+  genvar gb;
+  generate
+    for (gc = 0; gc < DEPTH; gc = gc + 1) begin : g_guard_cost
+      for (gb = 0; gb < PV_COST_W; gb = gb + 1) begin : g_bit
+        assign guard_cost_field[gb*DEPTH+gc] = guard_hot[gc] & rdy_cost[gc*PV_COST_W+gb];
+      end
+    end
+    for (gb = 0; gb < PV_COST_W; gb = gb + 1) begin : g_guard_cost_or
+      assign guard_cost[gb] = |guard_cost_field[gb*DEPTH+:DEPTH];
+    end
+  endgenerate
 
 endmodule

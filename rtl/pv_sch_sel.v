@@ -51,6 +51,8 @@ module pv_sch_sel (
     wq_pre_closed,
     rq_guard_present,
     wq_guard_present,
+    rq_guard_cost,
+    wq_guard_cost,
     pick_col_valid,
     pick_col_index,
     pick_col_phase,
@@ -157,6 +159,8 @@ module pv_sch_sel (
   input wire [PV_BANK_W-1:0] wq_pre_bank;
   input wire wq_pre_closed;
   input wire wq_guard_present;
+  input wire [PV_COST_W-1:0] rq_guard_cost;
+  input wire [PV_COST_W-1:0] wq_guard_cost;
 
   // PICK REGISTER, THE COMMANDS OF THE NEXT CYCLE
   output reg pick_col_valid;
@@ -297,7 +301,6 @@ module pv_sch_sel (
   // STARVATION GUARD
   // A capped winner that fails only for budget issues nothing and holds its rank until it fits.
   reg [PV_RANK_W-1:0] guard_rank;
-  reg [PV_COST_W-1:0] guard_cost;
   wire guard_start = act_any_win && !act_fits_win;
   wire guard_issued = act_valid_win && (act_take_write == guard_write) &&
       (act_index_win == guard_index);
@@ -309,14 +312,12 @@ module pv_sch_sel (
       guard_write <= 1'b0;
       guard_index <= {INDEX_W{1'b0}};
       guard_rank  <= {PV_RANK_W{1'b0}};
-      guard_cost  <= {PV_COST_W{1'b0}};
     end else if (!guard_valid) begin
       if (guard_start) begin
         guard_valid <= 1'b1;
         guard_write <= act_take_write;
         guard_index <= act_index_win;
         guard_rank  <= act_bank_win[PV_BANK_W-1-:PV_RANK_W];
-        guard_cost  <= act_cost_win;
       end
     end else if (guard_issued || !guard_present) begin
       guard_valid <= 1'b0;
@@ -378,6 +379,7 @@ module pv_sch_sel (
 
   // pv_act is told of the guard only while it does not fit in any phase, and its hold a cycle
   // later also covers the cycle after the guard issues
+  wire [PV_COST_W-1:0] guard_cost = guard_write ? wq_guard_cost : rq_guard_cost;
   wire [PV_CODE_W-1:0] guard_code = fit_code[{guard_rank, guard_cost}*PV_CODE_W+:PV_CODE_W];
   genvar gr;
   generate

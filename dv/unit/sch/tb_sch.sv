@@ -699,11 +699,11 @@ module tb_sch;
   int model_prev_placed = 0, model_next_placed = 0;  // its phase in the bundle, or a later one
 
   localparam int MODEL_TIER_REST = 0, MODEL_TIER_CLASS = 1, MODEL_TIER_CAPPED = 2;
-  localparam int MODEL_TIER_GUARD = 3;
+  localparam int MODEL_TIER_CAPPED_CLASS = 3, MODEL_TIER_GUARD = 4;
 
   function automatic int model_tier(int c, bit act);
     if (act && model_guard_valid && c == model_guard) return MODEL_TIER_GUARD;
-    if (model_capped[c]) return MODEL_TIER_CAPPED;
+    if (model_capped[c]) return model_class[c] ? MODEL_TIER_CAPPED_CLASS : MODEL_TIER_CAPPED;
     if (model_class[c]) return MODEL_TIER_CLASS;
     return MODEL_TIER_REST;
   endfunction
@@ -724,6 +724,10 @@ module tb_sch;
     return best;
   endfunction
 
+  function automatic bit model_capped_tier(int tier);
+    return tier == MODEL_TIER_CAPPED || tier == MODEL_TIER_CAPPED_CLASS;
+  endfunction
+
   // Two capped winners take turns, and every such choice hands the turn to the other queue
   function automatic int model_choose(int read_win, int write_win, bit act, ref bit turn);
     int read_tier, write_tier;
@@ -732,10 +736,11 @@ module tb_sch;
     if (write_win < 0) return read_win;
     read_tier = model_tier(read_win, act);
     write_tier = model_tier(write_win, act);
-    if (read_tier != write_tier) take_write = write_tier > read_tier;
-    else if (read_tier == MODEL_TIER_CAPPED) take_write = turn;
+    if (model_capped_tier(read_tier) && model_capped_tier(write_tier)) begin
+      take_write = turn;
+      turn = !take_write;
+    end else if (read_tier != write_tier) take_write = write_tier > read_tier;
     else take_write = u_sch.write_mode_q;
-    if (read_tier == MODEL_TIER_CAPPED && write_tier == MODEL_TIER_CAPPED) turn = !take_write;
     return take_write ? write_win : read_win;
   endfunction
 
@@ -809,7 +814,7 @@ module tb_sch;
       bit pre_timed;
       bit [2:0] bank_code, col_code, act_code, rrd_code, fit_code;
       int fit_index;
-      usable = u_sch.cand_live[c] && open && !pwr_block_next[rank] &&
+      usable = u_sch.cand_live[c] && open && !pwr_block_next[rank] && !pwr_rank_block[rank] &&
                !(u_sch.pick_col_valid && prev_col_bank == bank) &&
                !(u_sch.pick_act_valid && prev_act_bank == bank) &&
                !(u_sch.pick_pre_valid && prev_pre_bank == bank);
