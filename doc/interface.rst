@@ -698,6 +698,12 @@ request. It has a whole tREFI left for that, provided tREFI is at least
 under continuous traffic time to serve it between refreshes. Device values
 are several thousand nCK.
 
+A rank's credit and its first tREFI are counted from its own init ZQC, the
+last command that init sends it, and not from the end of init. The rank's ZQC
+also stands for its last REF in the 8 x tREFI rule. A rank can therefore owe
+refreshes when ``STATUS.INIT_DONE`` is set. When ``CTRL.REF_EN`` is set only
+after init, the count starts there.
+
 The invariant the device model checks, per rank and from the rank's init ZQC
 on: the time from the last REF or SRX to the next REF or SRE never exceeds
 9 x tREFI. Power-down counts as nothing. A refresh and the traffic to its rank

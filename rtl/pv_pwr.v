@@ -14,7 +14,9 @@ module pv_pwr (
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_addr,
+    pwr_cmd_next,
     pwr_rank_block,
+    pwr_block_next,
     pwr_init_done,
     pwr_quiet,
     pwr_cke,
@@ -43,7 +45,9 @@ module pv_pwr (
   output reg pwr_cmd_valid;
   output reg [PV_RANK_W-1:0] pwr_cmd_rank;
   output reg [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  output wire pwr_cmd_next;  // pwr_cmd_valid of the next cycle
   output wire [PV_RANKS-1:0] pwr_rank_block;
+  output wire [PV_RANKS-1:0] pwr_block_next;  // pwr_rank_block of the next cycle
   output wire pwr_init_done;
   output reg pwr_quiet;
   output wire [PV_RANKS-1:0] pwr_cke;
@@ -69,6 +73,9 @@ module pv_pwr (
   wire                     init_cmd_valid;
   wire [    PV_RANK_W-1:0] init_cmd_rank;
   wire [PV_DFI_ADDR_W-1:0] init_cmd_addr;
+  wire                     init_cmd_next;
+  wire [     PV_RANKS-1:0] init_rank_last;
+  wire                     init_done_next;
   wire                     init_cke;
 
   pv_pwr_init u_init (
@@ -81,7 +88,10 @@ module pv_pwr (
       .pwr_init_cmd_valid(init_cmd_valid),
       .pwr_init_cmd_rank (init_cmd_rank),
       .pwr_init_cmd_addr (init_cmd_addr),
+      .pwr_init_cmd_next (init_cmd_next),
+      .pwr_init_rank_last(init_rank_last),
       .pwr_init_done     (pwr_init_done),
+      .pwr_init_done_next(init_done_next),
       .pwr_init_start    (pwr_init_start),
       .pwr_dram_rst_n    (pwr_dram_rst_n),
       .pwr_init_cke      (init_cke)
@@ -91,27 +101,32 @@ module pv_pwr (
   wire                     ref_cmd_valid;
   wire [    PV_RANK_W-1:0] ref_cmd_rank;
   wire [PV_DFI_ADDR_W-1:0] ref_cmd_addr;
+  wire                     ref_cmd_next;
   wire [     PV_RANKS-1:0] cke_off;
 
   pv_pwr_ref u_ref (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_cfg          (reg_cfg),
-      .reg_upd_stop     (reg_upd_stop),
-      .pwr_init_done    (pwr_init_done),
-      .pwr_sr_want      (sr_want),
-      .bnk_rank_closed  (bnk_rank_closed),
-      .bnk_rank_prea_ok (bnk_rank_prea_ok),
-      .bst_rank_quiet   (bst_rank_quiet),
-      .que_rank_pend    (que_rank_pend),
-      .pwr_ref_cmd_valid(ref_cmd_valid),
-      .pwr_ref_cmd_rank (ref_cmd_rank),
-      .pwr_ref_cmd_addr (ref_cmd_addr),
-      .pwr_rank_block   (pwr_rank_block),
-      .pwr_cke_off      (cke_off),
-      .pwr_pd_rank      (pwr_pd_rank),
-      .pwr_sr_active    (pwr_sr_active),
-      .pwr_sr_ack       (pwr_sr_ack)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_cfg           (reg_cfg),
+      .reg_upd_stop      (reg_upd_stop),
+      .pwr_init_done     (pwr_init_done),
+      .pwr_init_done_next(init_done_next),
+      .pwr_init_rank_last(init_rank_last),
+      .pwr_sr_want       (sr_want),
+      .bnk_rank_closed   (bnk_rank_closed),
+      .bnk_rank_prea_ok  (bnk_rank_prea_ok),
+      .bst_rank_quiet    (bst_rank_quiet),
+      .que_rank_pend     (que_rank_pend),
+      .pwr_ref_cmd_valid (ref_cmd_valid),
+      .pwr_ref_cmd_rank  (ref_cmd_rank),
+      .pwr_ref_cmd_addr  (ref_cmd_addr),
+      .pwr_ref_cmd_next  (ref_cmd_next),
+      .pwr_rank_block    (pwr_rank_block),
+      .pwr_block_next    (pwr_block_next),
+      .pwr_cke_off       (cke_off),
+      .pwr_pd_rank       (pwr_pd_rank),
+      .pwr_sr_active     (pwr_sr_active),
+      .pwr_sr_ack        (pwr_sr_ack)
   );
 
   // COMMAND OUTPUT
@@ -121,6 +136,8 @@ module pv_pwr (
     pwr_cmd_rank  = init_cmd_valid ? init_cmd_rank : ref_cmd_rank;
     pwr_cmd_addr  = init_cmd_valid ? init_cmd_addr : ref_cmd_addr;
   end
+
+  assign pwr_cmd_next = init_cmd_next | ref_cmd_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

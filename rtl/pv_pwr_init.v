@@ -9,7 +9,10 @@ module pv_pwr_init (
     pwr_init_cmd_valid,
     pwr_init_cmd_rank,
     pwr_init_cmd_addr,
+    pwr_init_cmd_next,
+    pwr_init_rank_last,
     pwr_init_done,
+    pwr_init_done_next,
     pwr_init_start,
     pwr_dram_rst_n,
     pwr_init_cke
@@ -31,7 +34,10 @@ module pv_pwr_init (
   output reg pwr_init_cmd_valid;
   output reg [PV_RANK_W-1:0] pwr_init_cmd_rank;
   output reg [PV_DFI_ADDR_W-1:0] pwr_init_cmd_addr;
+  output wire pwr_init_cmd_next;  // pwr_init_cmd_valid of the next cycle
+  output reg [PV_RANKS-1:0] pwr_init_rank_last;  // the rank's ZQC is issued this cycle
   output reg pwr_init_done;
+  output wire pwr_init_done_next;
   output reg pwr_init_start;
   output reg pwr_dram_rst_n;
   output reg pwr_init_cke;
@@ -74,6 +80,11 @@ module pv_pwr_init (
   wire wait_over = (wait_q == {WAIT_W{1'b0}});
   wire issue_ok = wait_over && !reg_upd_stop;
   wire last_rank = (rank_q == {PV_RANK_W{1'b1}});
+  wire [PV_RANKS-1:0] rank_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << rank_q;
+
+  // NEXT-CYCLE VIEW
+  assign pwr_init_cmd_next  = issue_ok && ((state_q == ST_MRW) || (state_q == ST_ZQC));
+  assign pwr_init_done_next = pwr_init_done || ((state_q == ST_LAST) && wait_over);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,12 +95,14 @@ module pv_pwr_init (
       pwr_init_cmd_valid <= 1'b0;
       pwr_init_cmd_rank  <= {PV_RANK_W{1'b0}};
       pwr_init_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
+      pwr_init_rank_last <= {PV_RANKS{1'b0}};
       pwr_init_done      <= 1'b0;
       pwr_init_start     <= 1'b0;
       pwr_dram_rst_n     <= 1'b0;
       pwr_init_cke       <= 1'b0;
     end else begin
       pwr_init_cmd_valid <= 1'b0;
+      pwr_init_rank_last <= {PV_RANKS{1'b0}};
       if (!wait_over) begin
         wait_q <= (wait_q > 14'd4) ? wait_q - 14'd4 : {WAIT_W{1'b0}};
       end
@@ -148,6 +161,7 @@ module pv_pwr_init (
             pwr_init_cmd_valid <= 1'b1;
             pwr_init_cmd_rank  <= rank_q;
             pwr_init_cmd_addr  <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, PV_OP_ZQC};
+            pwr_init_rank_last <= rank_onehot;
             wait_q             <= t_zq;
             rank_q             <= rank_q + 1'b1;
             if (last_rank) begin

@@ -5,6 +5,8 @@ module pv_pwr_ref (
     reg_cfg,
     reg_upd_stop,
     pwr_init_done,
+    pwr_init_done_next,
+    pwr_init_rank_last,
     pwr_sr_want,
     bnk_rank_closed,
     bnk_rank_prea_ok,
@@ -13,7 +15,9 @@ module pv_pwr_ref (
     pwr_ref_cmd_valid,
     pwr_ref_cmd_rank,
     pwr_ref_cmd_addr,
+    pwr_ref_cmd_next,
     pwr_rank_block,
+    pwr_block_next,
     pwr_cke_off,
     pwr_pd_rank,
     pwr_sr_active,
@@ -32,6 +36,8 @@ module pv_pwr_ref (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire reg_upd_stop;
   input wire pwr_init_done;
+  input wire pwr_init_done_next;
+  input wire [PV_RANKS-1:0] pwr_init_rank_last;  // the rank's init ZQC is issued this cycle
   input wire pwr_sr_want;  // synchronized request of the SoC
   input wire [PV_RANKS-1:0] bnk_rank_closed;
   input wire [PV_RANKS-1:0] bnk_rank_prea_ok;
@@ -40,7 +46,9 @@ module pv_pwr_ref (
   output reg pwr_ref_cmd_valid;
   output reg [PV_RANK_W-1:0] pwr_ref_cmd_rank;
   output reg [PV_DFI_ADDR_W-1:0] pwr_ref_cmd_addr;
+  output wire pwr_ref_cmd_next;  // pwr_ref_cmd_valid of the next cycle
   output wire [PV_RANKS-1:0] pwr_rank_block;
+  output wire [PV_RANKS-1:0] pwr_block_next;  // pwr_rank_block of the next cycle
   output reg [PV_RANKS-1:0] pwr_cke_off;  // rank is in self-refresh or power-down
   output wire [PV_RANKS-1:0] pwr_pd_rank;
   output reg pwr_sr_active;
@@ -74,62 +82,83 @@ module pv_pwr_ref (
   localparam [SEQ_W-1:0] SEQ_PDE = 2'd2;
   localparam [SEQ_W-1:0] SEQ_PDX = 2'd3;
 
-  integer                rank;
+  integer rank;
 
   // TIMING FIELDS
-  wire    [PV_T16_W-1:0] t_refi = reg_cfg[PV_CFG_TREFI+:PV_T16_W];
-  wire    [ TIMER_W-1:0] t_rfc = {1'b0, reg_cfg[PV_CFG_TRFC+:PV_T12_W]};
-  wire    [ TIMER_W-1:0] t_xs = {1'b0, reg_cfg[PV_CFG_TXS+:PV_T12_W]};
-  wire    [ TIMER_W-1:0] t_xp = {5'd0, reg_cfg[PV_CFG_TXP+:PV_T_W]};
-  wire    [ TIMER_W-1:0] t_cke = {5'd0, reg_cfg[PV_CFG_TCKE+:PV_T_W]};
-  wire    [PV_T16_W-1:0] pd_idle = reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W];
-  wire                   pd_on = reg_cfg[PV_CFG_PD_EN] && pwr_init_done;
-  wire    [ SINCE_W-1:0] t_force = {1'b0, t_refi, 3'b000};
-  wire                   ref_on = reg_cfg[PV_CFG_REF_EN] && pwr_init_done;
+  wire [PV_T16_W-1:0] t_refi = reg_cfg[PV_CFG_TREFI+:PV_T16_W];
+  wire [TIMER_W-1:0] t_rfc = {1'b0, reg_cfg[PV_CFG_TRFC+:PV_T12_W]};
+  wire [TIMER_W-1:0] t_xs = {1'b0, reg_cfg[PV_CFG_TXS+:PV_T12_W]};
+  wire [TIMER_W-1:0] t_xp = {5'd0, reg_cfg[PV_CFG_TXP+:PV_T_W]};
+  wire [TIMER_W-1:0] t_cke = {5'd0, reg_cfg[PV_CFG_TCKE+:PV_T_W]};
+  wire [PV_T16_W-1:0] pd_idle = reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W];
+  wire pd_on = reg_cfg[PV_CFG_PD_EN] && pwr_init_done;
+  wire [SINCE_W-1:0] t_force = {1'b0, t_refi, 3'b000};
+  wire ref_on = reg_cfg[PV_CFG_REF_EN] && pwr_init_done;
 
-  // REFRESH INTERVAL TICK
-  reg     [PV_T16_W-1:0] refi_acc_q;
-  wire    [  PV_T16_W:0] refi_acc_next = {1'b0, refi_acc_q} + 17'd4;
-  wire                   refi_tick = ref_on && (refi_acc_next >= {1'b0, t_refi});
+  // RANK STATE
+  reg [STATE_W-1:0] state_q;
+  reg [PV_RANK_W-1:0] rank_q;
+  reg [SEQ_W-1:0] seq_kind_q;  // command that ends the sequence
+  reg [1:0] settle_q;
+  reg sr_entry_q;  // self-refresh requested and not yet left
+  reg [PV_RANKS-1:0] in_sr_q;
+  reg [PV_RANKS-1:0] in_pd_q;
+  reg [PV_T16_W-1:0] idle_q[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] rank_pd_wanted;
+  reg [PV_RANKS-1:0] rank_wake;
+  reg signed [DEBT_W-1:0] debt_q[0:PV_RANKS-1];
+  reg [SINCE_W-1:0] since_q[0:PV_RANKS-1];
+  reg [TIMER_W-1:0] timer_q[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] seq_block_q;
+  reg [PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF, SRX or ZQC, or a ninth REF owed
+  reg [PV_RANKS-1:0] gap_block_q;
+  reg [1:0] gap_age_q[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] gap_ready;
+  reg [PV_RANKS-1:0] early_prea_q;
+  reg [PV_RANKS-1:0] rank_forced;
+  reg [PV_RANKS-1:0] rank_idle;
+  reg [PV_RANKS-1:0] rank_wanted;
+  reg [PV_RANKS-1:0] rank_owed;
+  reg [PV_RANKS-1:0] rank_timer_busy;
+  reg [PV_T16_W-1:0] ref_idle_min;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refi_acc_q <= {PV_T16_W{1'b0}};
-    end else if (!ref_on) begin
-      refi_acc_q <= {PV_T16_W{1'b0}};
-    end else if (refi_tick) begin
-      refi_acc_q <= refi_acc_next[PV_T16_W-1:0] - t_refi;
-    end else begin
-      refi_acc_q <= refi_acc_next[PV_T16_W-1:0];
+  // REFRESH INTERVAL TICKS
+  // The device starts a rank's refresh credit and gap at the rank's init ZQC, so every rank
+  // counts its own tREFI from there rather than from the end of init. The count restarts
+  // after self-refresh.
+  reg [PV_RANKS-1:0] rank_started_q;
+  reg [PV_T16_W-1:0] refi_acc_q[0:PV_RANKS-1];
+  reg [PV_T16_W:0] refi_acc_next[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] count_on;
+  reg [PV_RANKS-1:0] refi_tick;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      count_on[rank] = reg_cfg[PV_CFG_REF_EN] && rank_started_q[rank] && !in_sr_q[rank];
+      refi_acc_next[rank] = {1'b0, refi_acc_q[rank]} + 17'd4;
+      refi_tick[rank] = count_on[rank] && (refi_acc_next[rank] >= {1'b0, t_refi});
     end
   end
 
-  // RANK STATE
-  reg        [  STATE_W-1:0] state_q;
-  reg        [PV_RANK_W-1:0] rank_q;
-  reg        [    SEQ_W-1:0] seq_kind_q;  // command that ends the sequence
-  reg        [          1:0] settle_q;
-  reg                        sr_entry_q;  // self-refresh requested and not yet left
-  reg        [ PV_RANKS-1:0] in_sr_q;
-  reg        [ PV_RANKS-1:0] in_pd_q;
-  reg        [ PV_T16_W-1:0] idle_q                                                 [0:PV_RANKS-1];
-  reg        [ PV_RANKS-1:0] rank_pd_wanted;
-  reg        [ PV_RANKS-1:0] rank_wake;
-  reg signed [   DEBT_W-1:0] debt_q                                                 [0:PV_RANKS-1];
-  reg        [  SINCE_W-1:0] since_q                                                [0:PV_RANKS-1];
-  reg        [  TIMER_W-1:0] timer_q                                                [0:PV_RANKS-1];
-  reg        [ PV_RANKS-1:0] seq_block_q;
-  reg        [ PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF or SRX, or a ninth REF owed
-  reg        [ PV_RANKS-1:0] gap_block_q;
-  reg        [          1:0] gap_age_q                                              [0:PV_RANKS-1];
-  reg        [ PV_RANKS-1:0] gap_ready;
-  reg        [ PV_RANKS-1:0] early_prea_q;
-  reg        [ PV_RANKS-1:0] rank_forced;
-  reg        [ PV_RANKS-1:0] rank_idle;
-  reg        [ PV_RANKS-1:0] rank_wanted;
-  reg        [ PV_RANKS-1:0] rank_owed;
-  reg        [ PV_RANKS-1:0] rank_timer_busy;
-  reg        [ PV_T16_W-1:0] ref_idle_min;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_started_q <= {PV_RANKS{1'b0}};
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        refi_acc_q[rank] <= {PV_T16_W{1'b0}};
+      end
+    end else begin
+      rank_started_q <= rank_started_q | pwr_init_rank_last;
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (!count_on[rank]) begin
+          refi_acc_q[rank] <= {PV_T16_W{1'b0}};
+        end else if (refi_tick[rank]) begin
+          refi_acc_q[rank] <= refi_acc_next[rank][PV_T16_W-1:0] - t_refi;
+        end else begin
+          refi_acc_q[rank] <= refi_acc_next[rank][PV_T16_W-1:0];
+        end
+      end
+    end
+  end
 
   // A rank counts as idle for refresh only after a run of idle cycles, because under row hits
   // its queue empties for a cycle between a column command and the next insertion. The run is
@@ -275,8 +304,9 @@ module pv_pwr_ref (
         end
       end
 
-      // Commands that pv_sch picked before the claim still issue. The claim is held for
-      // SETTLE_CYCLES here, then one more cycle in ST_CLOSE and one in the command register.
+      // Commands that pv_sch picked before the claim still issue. The claim rises in the second
+      // cycle here and is held for the rest of the wait, one cycle in ST_CLOSE and one in the
+      // command register, which is PV_CLAIM_CYCLES plus one.
       ST_SETTLE: begin
         if (settle_q == 2'd0) begin
           state_next = ST_CLOSE;
@@ -386,6 +416,8 @@ module pv_pwr_ref (
 
   wire early_issue = early_valid && !issue && issue_ok && !sr_entry_q;
 
+  assign pwr_ref_cmd_next = issue || early_issue;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_prea_q <= {PV_RANKS{1'b0}};
@@ -404,6 +436,47 @@ module pv_pwr_ref (
   wire entering_settle = ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) ||
       (state_next == ST_PRE_WAIT);
   wire seq_start = (state_q == ST_IDLE) && ((state_next == ST_SETTLE) || (state_next == ST_CLOSE));
+  wire seq_end = issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||
+                           (issue_op == PV_OP_PDE));
+  wire [PV_RANKS-1:0] rank_q_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << rank_q;
+  wire [PV_RANKS-1:0] pick_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << pick_rank;
+  reg [PV_RANKS-1:0] seq_claim_q;  // rank whose sequence started in the cycle before
+  reg [PV_RANKS-1:0] seq_block_next;
+  reg [PV_RANKS-1:0] in_sr_next;
+  reg [PV_RANKS-1:0] in_pd_next;
+  reg sr_entry_next;
+
+  // The claim of a sequence rises a cycle after its start, so that pwr_block_next does not wait
+  // on the pick. A sequence that ends in its first cycle, a forced REF to a closed rank, is
+  // already claimed by its gap. A refreshed rank stays blocked by its own tRFC timer after the REF.
+  always @(*) begin
+    seq_block_next = seq_block_q | seq_claim_q;
+    if (seq_end) begin
+      seq_block_next = {PV_RANKS{1'b0}};
+    end
+
+    in_sr_next = in_sr_q;
+    in_pd_next = in_pd_q;
+    if (issue && (issue_op == PV_OP_SRE)) begin
+      in_sr_next = in_sr_q | rank_q_onehot;
+    end
+    if (issue && (issue_op == PV_OP_SRX)) begin
+      in_sr_next = in_sr_q & ~rank_q_onehot;
+    end
+    if (issue && (issue_op == PV_OP_PDE)) begin
+      in_pd_next = in_pd_q | rank_q_onehot;
+    end
+    if (issue && (issue_op == PV_OP_PDX)) begin
+      in_pd_next = in_pd_q & ~rank_q_onehot;
+    end
+
+    sr_entry_next = sr_entry_q;
+    if ((state_q == ST_IDLE) && !sr_entry_q && pwr_sr_want && pwr_init_done) begin
+      sr_entry_next = 1'b1;
+    end else if ((state_q == ST_SR_XS) && (state_next == ST_IDLE)) begin
+      sr_entry_next = 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,6 +489,7 @@ module pv_pwr_ref (
       in_pd_q           <= {PV_RANKS{1'b0}};
       seq_block_q       <= {PV_RANKS{1'b0}};
       ref_next_q        <= {PV_RANK_W{1'b0}};
+      seq_claim_q       <= {PV_RANKS{1'b0}};
       pwr_ref_cmd_valid <= 1'b0;
       pwr_ref_cmd_rank  <= {PV_RANK_W{1'b0}};
       pwr_ref_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
@@ -425,7 +499,8 @@ module pv_pwr_ref (
     end else begin
       state_q           <= state_next;
       rank_q            <= rank_next;
-      pwr_ref_cmd_valid <= issue || early_issue;
+      seq_claim_q       <= seq_start ? pick_onehot : {PV_RANKS{1'b0}};
+      pwr_ref_cmd_valid <= pwr_ref_cmd_next;
       if (issue) begin
         pwr_ref_cmd_rank <= rank_q;
         pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, issue_op};
@@ -443,38 +518,20 @@ module pv_pwr_ref (
         settle_q <= settle_q - 2'd1;
       end
 
-      // A refreshed rank stays blocked by its own tRFC timer after the REF.
+      seq_block_q <= seq_block_next;
+      sr_entry_q  <= sr_entry_next;
+      in_sr_q     <= in_sr_next;
+      in_pd_q     <= in_pd_next;
       if (seq_start) begin
-        seq_block_q[pick_rank] <= 1'b1;
-        seq_kind_q             <= pick_kind;
-      end else if (issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||
-                             (issue_op == PV_OP_PDE))) begin
-        seq_block_q <= {PV_RANKS{1'b0}};
-      end
-
-      if ((state_q == ST_IDLE) && !sr_entry_q && pwr_sr_want && pwr_init_done) begin
-        sr_entry_q <= 1'b1;
-      end else if ((state_q == ST_SR_XS) && (state_next == ST_IDLE)) begin
-        sr_entry_q <= 1'b0;
+        seq_kind_q <= pick_kind;
       end
 
       // CKE falls the cycle after SRE or PDE and rises with SRX or PDX.
-      if (issue && (issue_op == PV_OP_SRE)) begin
-        in_sr_q[rank_q] <= 1'b1;
-      end
-      if (issue && (issue_op == PV_OP_PDE)) begin
-        in_pd_q[rank_q] <= 1'b1;
-      end
       if (pwr_ref_cmd_valid && ((pwr_ref_cmd_addr[PV_OP_W-1:0] == PV_OP_SRE) ||
                                 (pwr_ref_cmd_addr[PV_OP_W-1:0] == PV_OP_PDE))) begin
         pwr_cke_off[pwr_ref_cmd_rank] <= 1'b1;
       end
-      if (issue && (issue_op == PV_OP_SRX)) begin
-        in_sr_q[rank_q]     <= 1'b0;
-        pwr_cke_off[rank_q] <= 1'b0;
-      end
-      if (issue && (issue_op == PV_OP_PDX)) begin
-        in_pd_q[rank_q]     <= 1'b0;
+      if (issue && ((issue_op == PV_OP_SRX) || (issue_op == PV_OP_PDX))) begin
         pwr_cke_off[rank_q] <= 1'b0;
       end
 
@@ -488,6 +545,11 @@ module pv_pwr_ref (
   end
 
   // IDLE TIMERS
+  // The rank's own recovery timers (tRFC, tXP) do not break an idle run, so that an idle rank
+  // that owes several refreshes takes the next one once tRFC has run out.
+  wire [PV_RANKS-1:0] idle_break = seq_block_q | gap_block_q | in_sr_q | in_pd_q |
+      {PV_RANKS{sr_entry_q || !pwr_init_done}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
@@ -495,7 +557,7 @@ module pv_pwr_ref (
       end
     end else begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-        if (que_rank_pend[rank] || !bst_rank_quiet[rank] || pwr_rank_block[rank]) begin
+        if (que_rank_pend[rank] || !bst_rank_quiet[rank] || idle_break[rank]) begin
           idle_q[rank] <= {PV_T16_W{1'b0}};
         end else if (idle_q[rank] != {PV_T16_W{1'b1}}) begin
           idle_q[rank] <= idle_q[rank] + 1'b1;
@@ -505,6 +567,28 @@ module pv_pwr_ref (
   end
 
   // PER-RANK TIMERS AND CREDIT
+  reg [TIMER_W-1:0] timer_next[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] timer_busy_next;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
+        timer_next[rank] = t_rfc;
+      end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_SRX)) begin
+        timer_next[rank] = t_xs;
+      end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDE)) begin
+        timer_next[rank] = t_cke;
+      end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDX)) begin
+        timer_next[rank] = t_xp;
+      end else if (timer_q[rank] > 13'd4) begin
+        timer_next[rank] = timer_q[rank] - 13'd4;
+      end else begin
+        timer_next[rank] = {TIMER_W{1'b0}};
+      end
+      timer_busy_next[rank] = (timer_next[rank] != {TIMER_W{1'b0}});
+    end
+  end
+
   // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
   // the credit is cleared on SRX.
   // A ninth owed refresh is forced like a gap past the limit, so a rank that stays busy is
@@ -519,34 +603,22 @@ module pv_pwr_ref (
       end
     end else begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-        if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
-          timer_q[rank] <= t_rfc;
-        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_SRX)) begin
-          timer_q[rank] <= t_xs;
-        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDE)) begin
-          timer_q[rank] <= t_cke;
-        end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDX)) begin
-          timer_q[rank] <= t_xp;
-        end else if (timer_q[rank] > 13'd4) begin
-          timer_q[rank] <= timer_q[rank] - 13'd4;
-        end else begin
-          timer_q[rank] <= {TIMER_W{1'b0}};
-        end
+        timer_q[rank] <= timer_next[rank];
 
-        if (!ref_on || in_sr_q[rank]) begin
+        if (!count_on[rank]) begin
           debt_q[rank]  <= {DEBT_W{1'b0}};
           since_q[rank] <= {SINCE_W{1'b0}};
         end else begin
           if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
             since_q[rank] <= {SINCE_W{1'b0}};
-            if (!refi_tick) begin
+            if (!refi_tick[rank]) begin
               debt_q[rank] <= debt_q[rank] - 1'b1;
             end
           end else begin
             if (!since_q[rank][SINCE_W-1]) begin
               since_q[rank] <= since_q[rank] + 20'd4;
             end
-            if (refi_tick && (debt_q[rank] != DEBT_LIMIT)) begin
+            if (refi_tick[rank] && (debt_q[rank] != DEBT_LIMIT)) begin
               debt_q[rank] <= debt_q[rank] + 1'b1;
             end
           end
@@ -554,5 +626,9 @@ module pv_pwr_ref (
       end
     end
   end
+
+  // NEXT-CYCLE VIEW OF THE CLAIM
+  assign pwr_block_next = seq_block_next | (rank_gap_due & ~in_sr_q) | timer_busy_next | in_sr_next |
+      in_pd_next | {PV_RANKS{sr_entry_next || !pwr_init_done_next}};
 
 endmodule

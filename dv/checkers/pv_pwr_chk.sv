@@ -5,7 +5,9 @@ module pv_pwr_chk (
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_addr,
+    pwr_cmd_next,
     pwr_rank_block,
+    pwr_block_next,
     pwr_cke,
     pwr_init_done,
     pwr_sr_ack,
@@ -25,7 +27,9 @@ module pv_pwr_chk (
   input logic pwr_cmd_valid;
   input logic [PV_RANK_W-1:0] pwr_cmd_rank;
   input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  input logic pwr_cmd_next;
   input logic [PV_RANKS-1:0] pwr_rank_block;
+  input logic [PV_RANKS-1:0] pwr_block_next;
   input logic [PV_RANKS-1:0] pwr_cke;
   input logic pwr_init_done;
   input logic pwr_sr_ack;
@@ -68,6 +72,13 @@ module pv_pwr_chk (
 
   a_sr_ack :
   assert property (pwr_sr_active |-> pwr_sr_ack && pwr_cke == '0);
+
+  // NEXT-CYCLE VIEW
+  a_cmd_next :
+  assert property (1'b1 |=> pwr_cmd_valid == $past(pwr_cmd_next));
+
+  a_block_next :
+  assert property (1'b1 |=> pwr_rank_block == $past(pwr_block_next));
 
   c_sre : cover property (pwr_cmd_valid && op == PV_OP_SRE);
   c_pde : cover property (pwr_cmd_valid && op == PV_OP_PDE);
@@ -161,7 +172,9 @@ bind pv_pwr pv_pwr_chk u_pwr_chk (
     .pwr_cmd_valid (pwr_cmd_valid),
     .pwr_cmd_rank  (pwr_cmd_rank),
     .pwr_cmd_addr  (pwr_cmd_addr),
+    .pwr_cmd_next  (pwr_cmd_next),
     .pwr_rank_block(pwr_rank_block),
+    .pwr_block_next(pwr_block_next),
     .pwr_cke       (pwr_cke),
     .pwr_init_done (pwr_init_done),
     .pwr_sr_ack    (pwr_sr_ack),

@@ -30,13 +30,18 @@ module tb_pwr;
 
   // DUT
   logic                     sr_want = 1'b0;
+  logic                     init_done = 1'b1;
+  logic                     init_done_next = 1'b1;
+  logic [     PV_RANKS-1:0] rank_zqc = '0;
   logic [     PV_RANKS-1:0] rank_closed;
   logic [     PV_RANKS-1:0] rank_quiet;
   logic [     PV_RANKS-1:0] rank_pend;
   logic                     cmd_valid;
   logic [    PV_RANK_W-1:0] cmd_rank;
   logic [PV_DFI_ADDR_W-1:0] cmd_addr;
+  logic                     cmd_next;
   logic [     PV_RANKS-1:0] rank_block;
+  logic [     PV_RANKS-1:0] block_next;
   logic [     PV_RANKS-1:0] cke_off;
   logic [     PV_RANKS-1:0] pd_rank;
   logic                     sr_active;
@@ -47,7 +52,9 @@ module tb_pwr;
       .rst_n            (rst_n),
       .reg_cfg          (reg_cfg),
       .reg_upd_stop     (1'b0),
-      .pwr_init_done    (1'b1),
+      .pwr_init_done     (init_done),
+      .pwr_init_done_next(init_done_next),
+      .pwr_init_rank_last(rank_zqc),
       .pwr_sr_want      (sr_want),
       .bnk_rank_closed  (rank_closed),
       .bnk_rank_prea_ok (rank_prea_ok),
@@ -56,7 +63,9 @@ module tb_pwr;
       .pwr_ref_cmd_valid(cmd_valid),
       .pwr_ref_cmd_rank (cmd_rank),
       .pwr_ref_cmd_addr (cmd_addr),
+      .pwr_ref_cmd_next (cmd_next),
       .pwr_rank_block   (rank_block),
+      .pwr_block_next   (block_next),
       .pwr_cke_off      (cke_off),
       .pwr_pd_rank      (pd_rank),
       .pwr_sr_active    (sr_active),
@@ -125,6 +134,25 @@ module tb_pwr;
     $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
 
+  // Next-cycle view of the command and the claim
+  logic                cmd_next_q;
+  logic [PV_RANKS-1:0] block_next_q;
+  bit                  next_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (next_armed && cmd_valid !== cmd_next_q)
+        error($sformatf("command valid %b, the cycle before said %b", cmd_valid, cmd_next_q));
+      if (next_armed && rank_block !== block_next_q)
+        error($sformatf("rank claim %b, the cycle before said %b", rank_block, block_next_q));
+      cmd_next_q   <= cmd_next;
+      block_next_q <= block_next;
+      next_armed   <= 1'b1;
+    end else begin
+      next_armed <= 1'b0;
+    end
+  end
+
   // Gap limit in controller cycles, 9 x tREFI
   function automatic longint gap_limit();
     return (9 * t_refi) / PV_PHASES;
@@ -151,6 +179,29 @@ module tb_pwr;
       if (cycle - last_ref[rank] == gap_limit() + 1)
         error($sformatf(
               "rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
+    end
+  end
+
+  // Refresh credit of every rank from its own ZQC, at most 9 owed and 8 pulled in
+  bit     credit_check = 1'b0;
+  bit     credit_reported[PV_RANKS];
+  longint zqc_at[PV_RANKS];
+
+  always @(posedge clk) begin
+    if (rst_n && credit_check) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        if (cycle >= zqc_at[rank] && !credit_reported[rank]) begin
+          automatic int refs = ref_count(rank, zqc_at[rank], cycle) +
+              int'(cmd_valid && cmd_op == PV_OP_REF && cmd_rank == rank);
+          automatic int owed = int'(((cycle - zqc_at[rank]) * PV_PHASES) / t_refi) - refs;
+          if (owed > PV_REF_POSTPONE + 1 || owed < -PV_REF_PULLIN) begin
+            credit_reported[rank] = 1'b1;
+            error($sformatf("rank %0d owes %0d refreshes counted from its ZQC in cycle %0d", rank,
+                            owed, zqc_at[rank]));
+          end
+        end
+      end
+      if (cmd_valid && !init_done) error($sformatf("command to rank %0d before init is done", cmd_rank));
     end
   end
 
@@ -321,12 +372,75 @@ module tb_pwr;
     end
   endtask
 
+  // Ranks finish init at different times and in another order than their numbers, and init is
+  // done some cycles after the last ZQC. Each rank counts its credit and its gap from its own ZQC,
+  // so rank 2 already owes four refreshes when init is done. It is busy from then on, so its
+  // first REF is the forced one, between 8 and 9 x tREFI after its ZQC. The idle ranks pay what
+  // they owe and pull in eight more.
+  task automatic test_staggered_init();
+    localparam longint DONE_AT = 300;
+    longint first;
+    t_refi  = 240;
+    t_rfc   = 24;
+    gap_max = 4;
+    zqc_at  = '{60, 250, 10, 160};
+    foreach (zqc_at[rank]) last_ref[rank] = zqc_at[rank];
+    busy[2] = 1'b1;
+    credit_check = 1'b1;
+    start_init(DONE_AT);
+    run(3000);
+
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      int count = ref_count(rank, 0, cycle);
+      int due = int'(((cycle - zqc_at[rank]) * PV_PHASES) / t_refi);
+      if (count == 0) begin
+        error($sformatf("rank %0d took no REF", rank));
+        continue;
+      end
+      first = ref_times[rank][0];
+      if (first < DONE_AT) error($sformatf("rank %0d took a REF in cycle %0d, before init", rank, first));
+      if (busy[rank]) begin
+        if (first * PV_PHASES < zqc_at[rank] * PV_PHASES + 8 * t_refi ||
+            first * PV_PHASES > zqc_at[rank] * PV_PHASES + 9 * t_refi)
+          error($sformatf("busy rank %0d took its first REF %0d cycles after its ZQC", rank,
+                          first - zqc_at[rank]));
+        $display("MEASURE busy rank %0d: first REF %0.2f x tREFI after its ZQC", rank,
+                 real'((first - zqc_at[rank]) * PV_PHASES) / t_refi);
+      end else if (count < due + PV_REF_PULLIN - 1 || count > due + PV_REF_PULLIN + 1) begin
+        error($sformatf("idle rank %0d took %0d REFs, %0d fell due since its ZQC", rank, count, due));
+      end
+    end
+  endtask
+
   task automatic start();
     pack_cfg();
     rst_n = 1'b0;
     run(4);
     @(negedge clk);
     rst_n = 1'b1;
+    rank_zqc = '1;
+    @(negedge clk);
+    rank_zqc = '0;
+  endtask
+
+  // Reset, then each rank's ZQC in its cycle of zqc_at and init done in cycle done_at
+  task automatic start_init(longint done_at);
+    pack_cfg();
+    init_done = 1'b0;
+    init_done_next = 1'b0;
+    rst_n = 1'b0;
+    run(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle <= done_at) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) rank_zqc[rank] = (cycle == zqc_at[rank]);
+      init_done = (cycle >= done_at);
+      init_done_next = (cycle + 1 >= done_at);
+      @(negedge clk);
+    end
+    rank_zqc = '0;
+    init_done = 1'b1;
+    init_done_next = 1'b1;
   endtask
 
   string test_name;
@@ -348,6 +462,8 @@ module tb_pwr;
       act_left[rank] = 0;
       row_open[rank] = 1'b0;
       last_ref[rank] = 0;
+      credit_reported[rank] = 1'b0;
+      zqc_at[rank] = 0;
     end
     case (test_name)
       "busy_postpones": test_busy_postpones();
@@ -356,6 +472,7 @@ module tb_pwr;
       "all_busy_gap": test_all_busy_gap();
       "pd_short_wait": test_pd_after_pull_in(8);
       "pd_long_wait": test_pd_after_pull_in(40);
+      "staggered_init": test_staggered_init();
       default: error($sformatf("no test named %s", test_name));
     endcase
     if (errors == 0) $display("PASS");
