@@ -886,10 +886,14 @@ passes rdp_free_slot through, so two insertions in consecutive cycles never
 take the same slot, and que_wm_* looks at sch_col_* of the same cycle so that
 no merge reaches an entry picked in that cycle. que_rq_both, que_rq_capped,
 que_wq_capped and que_rank_pend are registered and trail by one cycle.
-pv_sch never picks in cycle N+1 the entry it picked in cycle N, and
-que_wq_rmw drops once PV_FILL_DEPTH-1 RMW reads are in flight because one more
-can still be picked from the previous view. Coalescing is done in pv_que at
-the entry-write stage.
+pv_sch never picks in cycle N+1 the entry it picked in cycle N. The pick and
+the bundle stage have their own room for RMW and scrub reads. que_wq_rmw drops
+once PV_FILL_DEPTH reads are in flight, which the fill FIFO of pv_wdp holds,
+and the bundle stage checks it with the count of its own cycle. The pick takes
+an RMW read only while que_wq_rmw_room is high, which needs fewer than
+PV_FILL_DEPTH-1 in flight, because a read picked in the cycle before may still
+issue and raise the count. Coalescing is done in pv_que at the entry-write
+stage.
 
 Issued commands, pv_sch to pv_phy and the data path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,6 +923,12 @@ command alone, on phase 0, and pv_sch issues nothing of its own. From the
 cycle after a pwr_rank_block bit rises, pv_sch issues no ACT, PRE, RD or WR to
 that rank. pv_sch issues nothing before pwr_init_done, no RD while rdp_skip_rd
 is high, and no RD or RMW read while phy_rd_pause is high.
+
+The pick of cycle N chooses the bundle of cycle N+1, so pv_pwr and pv_rdp also
+give the value that pwr_cmd_valid, pwr_rank_block and rdp_skip_rd will have in
+the next cycle (pwr_cmd_next, pwr_block_next and rdp_skip_next). Each is the
+input of the flops behind the signal, and the bound checkers assert the
+equality in every cycle.
 
 Data beats
 ~~~~~~~~~~
@@ -1051,6 +1061,8 @@ pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr
                                      (tRFC, tXP, tXS, tMRD, tZQ) have run out, for a rank in
                                      power-down or self-refresh, and for every rank until init
                                      is done
+pwr_cmd_next               1         pwr_cmd_valid of the next cycle (combinational)
+pwr_block_next             4         pwr_rank_block of the next cycle (combinational)
 pwr_init_done              1         the scheduler may issue
 pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
@@ -1071,11 +1083,14 @@ first. pv_sch picks nothing for a claimed rank, and a command picked before
 the claim issues within that depth, so no rank command meets a command of
 pv_sch that was picked before it. Both halves of the rule are asserted.
 
-For a refresh, a power-down or a self-refresh entry, pv_pwr claims the rank
-and waits three cycles. It then issues one PREA unless bnk_rank_closed is
-already high, and issues the REF, PDE or SRE once the rank reads closed. The
-first command therefore follows the claim by five cycles, except on the
-forced path below. Every rank is
+For a refresh, a power-down or a self-refresh entry, pv_pwr starts a
+sequence for the rank and waits three cycles. It then issues one PREA unless
+bnk_rank_closed is already high, and issues the REF, PDE or SRE once the rank
+reads closed. The claim rises a cycle after the start, so that
+pwr_block_next is formed from flops and the issue logic and not from the
+sequencer's pick. The first command therefore follows the claim by four
+cycles, one more than ``PV_CLAIM_CYCLES``, except on the forced path below,
+where the rank is already claimed by its gap. Every rank is
 claimed from reset until init is done, which covers the MRW and ZQC of the
 init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
 or SRX needs no wait. bnk_rank_closed also waits for tRC,
@@ -1089,7 +1104,18 @@ beyond the one due. A rank takes an owed or pulled-in REF only after
 pending and no claim, or after ``PWR.PD_IDLE`` cycles when power-down is on
 and that is shorter, so pull-ins still come before PDE. One idle cycle is not
 enough, because under row hits the queue of a busy rank empties for a cycle
-between a column command and the next insertion.
+between a column command and the next insertion. The rank's own recovery
+after a REF or PDX (tRFC, tXP) does not break the run, so an idle rank that
+owes several refreshes takes the next one as soon as tRFC has run out and
+catches up on a postponed credit within a few tREFI.
+
+Every rank has its own tick accumulator, because the device counts a rank's
+credit and gap from that rank's init ZQC. pv_pwr_init marks the cycle in which
+each ZQC is on pwr_cmd_valid (pwr_init_rank_last), and the rank's accumulator,
+credit and gap timer start from zero in the next cycle, which lines the ticks
+up with the device's count. The ranks that get their ZQC early can therefore
+owe several refreshes when init is done. The accumulator is held at zero while
+``CTRL.REF_EN`` is clear and during self-refresh, so the count restarts at SRX.
 
 The gap timer restarts at every REF and SRX, and at 8 x tREFI it claims the
 rank for a forced refresh, which goes ahead of every other sequence but a PDX.

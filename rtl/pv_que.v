@@ -73,6 +73,7 @@ module pv_que (
     que_wq_valid,
     que_wq_ready,
     que_wq_rmw,
+    que_wq_rmw_room,
     que_wq_capped,
     que_wq_alloc,
     que_wq_bank,
@@ -164,6 +165,7 @@ module pv_que (
   output wire [PV_WQ_DEPTH-1:0] que_wq_valid;
   output wire [PV_WQ_DEPTH-1:0] que_wq_ready;
   output wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  output wire que_wq_rmw_room;  // the pick may take an RMW read
   output wire [PV_WQ_DEPTH-1:0] que_wq_capped;
   output wire [PV_WQ_DEPTH-1:0] que_wq_alloc;
   output wire [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
@@ -461,6 +463,7 @@ module pv_que (
       .que_wq_valid        (que_wq_valid),
       .que_wq_ready        (que_wq_ready),
       .que_wq_rmw          (que_wq_rmw),
+      .que_wq_rmw_room     (que_wq_rmw_room),
       .que_wq_capped       (que_wq_capped),
       .que_wq_alloc        (que_wq_alloc),
       .que_wq_scrub_new    (que_wq_scrub_new),

@@ -35,6 +35,7 @@ module pv_que_wq (
     que_wq_valid,
     que_wq_ready,
     que_wq_rmw,
+    que_wq_rmw_room,
     que_wq_capped,
     que_wq_alloc,
     que_wq_scrub_new,
@@ -51,7 +52,8 @@ module pv_que_wq (
   `include "pv_cmd.vh"
 
   localparam N = PV_WQ_DEPTH;
-  localparam [PV_WQ_W:0] RMW_LIMIT = PV_FILL_DEPTH - 1;  // one more may be picked from the old view
+  localparam [PV_WQ_W:0] RMW_LIMIT = PV_FILL_DEPTH;
+  localparam [PV_WQ_W:0] RMW_PICK_LIMIT = PV_FILL_DEPTH - 1;  // the pick of the cycle before may issue
 
   input wire clk;
   input wire rst_n;
@@ -88,6 +90,7 @@ module pv_que_wq (
   output wire [N-1:0] que_wq_valid;
   output reg [N-1:0] que_wq_ready;
   output reg [N-1:0] que_wq_rmw;
+  output wire que_wq_rmw_room;  // the pick may take an RMW read
   output wire [N-1:0] que_wq_capped;
   output wire [N-1:0] que_wq_alloc;
   output wire [N-1:0] que_wq_scrub_new;  // allocated by a scrub in the previous cycle
@@ -127,7 +130,12 @@ module pv_que_wq (
   wire que_wq_drop = wdp_fill_done && que_wq_done_lost && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
       !(que_wq_go && !que_wq_go_alloc && (que_wq_go_entry == wdp_fill_done_entry));
   wire que_wq_alloc_now = que_wq_go && que_wq_go_alloc;
-  wire que_wq_rmw_room = (que_wq_rmw_count_q < RMW_LIMIT);
+  wire que_wq_rmw_free = (que_wq_rmw_count_q < RMW_LIMIT);
+
+  // An RMW read picked in this cycle issues in the next, and one picked in the cycle before may
+  // still raise the count then, so the pick keeps one place free. The bundle stage checks
+  // que_wq_rmw again with the count of its own cycle.
+  assign que_wq_rmw_room = (que_wq_rmw_count_q < RMW_PICK_LIMIT);
 
   // ENTRY DECODES
   wire [N-1:0] que_wq_go_dec = {{(N - 1) {1'b0}}, que_wq_go} << que_wq_go_entry;
@@ -287,7 +295,7 @@ module pv_que_wq (
           (que_wq_want == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
           !que_wq_war_hold[entry] && !que_wq_busy_dec[entry];
       que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_room;
+          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free;
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
       que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {

@@ -18,6 +18,7 @@ module pv_rdp (
     wdp_cpy_data,
     wdp_cpy_poison,
     rdp_skip_rd,
+    rdp_skip_next,
     phy_rd_valid,
     phy_rd_kind,
     phy_rd_dest,
@@ -89,6 +90,7 @@ module pv_rdp (
   input wire [PV_LINE_DATA_W-1:0] wdp_cpy_data;
   input wire [PV_MASK_W-1:0] wdp_cpy_poison;
   output wire rdp_skip_rd;
+  output wire rdp_skip_next;  // rdp_skip_rd of the next cycle
 
   // READ BURSTS FROM PHY
   input wire [RET_BURSTS-1:0] phy_rd_valid;
@@ -238,6 +240,7 @@ module pv_rdp (
       .wdp_cpy_poison (wdp_cpy_poison),
       .rdp_cfifo_ready(rdp_cfifo_ready),
       .rdp_skip_rd    (rdp_skip_rd),
+      .rdp_skip_next  (rdp_skip_next),
       .cfifo_valid    (cfifo_valid),
       .cfifo_slot     (cfifo_slot),
       .cfifo_mask     (cfifo_mask),

@@ -9,6 +9,7 @@ module pv_rdp_cpy (
     wdp_cpy_poison,
     rdp_cfifo_ready,
     rdp_skip_rd,
+    rdp_skip_next,
     cfifo_valid,
     cfifo_slot,
     cfifo_mask,
@@ -33,6 +34,7 @@ module pv_rdp_cpy (
   input wire [PV_MASK_W-1:0] wdp_cpy_poison;
   output wire rdp_cfifo_ready;
   output wire rdp_skip_rd;
+  output wire rdp_skip_next;  // rdp_skip_rd of the next cycle
   output wire cfifo_valid;
   output wire [PV_SLOT_W-1:0] cfifo_slot;
   output wire [PV_MASK_W-1:0] cfifo_mask;
@@ -88,6 +90,8 @@ module pv_rdp_cpy (
   reg [WAIT_W-1:0] cfifo_wait_q;
   reg              skip_rd_q;
 
+  assign rdp_skip_next = cfifo_valid & ~cfifo_pop & (cfifo_wait_q >= SKIP_WAIT - 1'b1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfifo_wait_q <= {WAIT_W{1'b0}};
@@ -98,7 +102,7 @@ module pv_rdp_cpy (
       end else if (cfifo_wait_q != SKIP_WAIT) begin
         cfifo_wait_q <= cfifo_wait_q + 1'b1;
       end
-      skip_rd_q <= cfifo_valid & ~cfifo_pop & (cfifo_wait_q + 1'b1 >= SKIP_WAIT);
+      skip_rd_q <= rdp_skip_next;
     end
   end
 

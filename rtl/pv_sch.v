@@ -35,6 +35,10 @@ module pv_sch (
     pwr_init_done,
     rdp_skip_rd,
     phy_rd_pause,
+    que_wq_rmw_room,
+    rdp_skip_next,
+    pwr_cmd_next,
+    pwr_block_next,
     bnk_open,
     bnk_row,
     bnk_open_mask,
@@ -121,6 +125,14 @@ module pv_sch (
   input wire pwr_init_done;
   input wire rdp_skip_rd;
   input wire phy_rd_pause;
+
+  // NEXT-CYCLE GATES FOR THE PICK
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire que_wq_rmw_room;
+  input wire rdp_skip_next;
+  input wire pwr_cmd_next;
+  input wire [PV_RANKS-1:0] pwr_block_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BANK, WINDOW AND BUS STATE
   input wire [PV_BANKS-1:0] bnk_open;

@@ -220,6 +220,7 @@ module pv_top (
   wire [PV_WQ_DEPTH-1:0]            que_wq_valid;
   wire [PV_WQ_DEPTH-1:0]            que_wq_ready;
   wire [PV_WQ_DEPTH-1:0]            que_wq_rmw;
+  wire                              que_wq_rmw_room;
   wire [PV_WQ_DEPTH-1:0]            que_wq_capped;
   wire [PV_WQ_DEPTH-1:0]            que_wq_alloc;
   wire [PV_WQ_DEPTH*PV_BANK_W-1:0]  que_wq_bank;
@@ -250,7 +251,9 @@ module pv_top (
   wire                     pwr_cmd_valid;
   wire [    PV_RANK_W-1:0] pwr_cmd_rank;
   wire [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
+  wire                     pwr_cmd_next;
   wire [     PV_RANKS-1:0] pwr_rank_block;
+  wire [     PV_RANKS-1:0] pwr_block_next;
   wire                     pwr_init_done;
   wire                     pwr_quiet;
   wire [     PV_RANKS-1:0] pwr_cke;
@@ -280,6 +283,7 @@ module pv_top (
   wire [                 3:0] phy_rd_beat_cnt;
   wire [                 3:0] phy_wr_beat_cnt;
   wire                        rdp_skip_rd;
+  wire                        rdp_skip_next;
 
   // ERROR EVENTS TO REG
   wire                 rdp_ce_valid;
@@ -505,6 +509,7 @@ module pv_top (
       .que_wq_valid       (que_wq_valid),
       .que_wq_ready       (que_wq_ready),
       .que_wq_rmw         (que_wq_rmw),
+      .que_wq_rmw_room    (que_wq_rmw_room),
       .que_wq_capped      (que_wq_capped),
       .que_wq_alloc       (que_wq_alloc),
       .que_wq_bank        (que_wq_bank),
@@ -575,6 +580,7 @@ module pv_top (
       .wdp_cpy_data   (wdp_cpy_data),
       .wdp_cpy_poison (wdp_cpy_poison),
       .rdp_skip_rd    (rdp_skip_rd),
+      .rdp_skip_next  (rdp_skip_next),
       .phy_rd_valid   (phy_rd_valid),
       .phy_rd_kind    (phy_rd_kind),
       .phy_rd_dest    (phy_rd_dest),
@@ -675,6 +681,10 @@ module pv_top (
       .pwr_init_done   (pwr_init_done),
       .rdp_skip_rd     (rdp_skip_rd),
       .phy_rd_pause    (phy_rd_pause),
+      .que_wq_rmw_room (que_wq_rmw_room),
+      .rdp_skip_next   (rdp_skip_next),
+      .pwr_cmd_next    (pwr_cmd_next),
+      .pwr_block_next  (pwr_block_next),
       .bnk_open        (bnk_open),
       .bnk_row         (bnk_row),
       .bnk_open_mask   (bnk_open_mask),
@@ -829,7 +839,9 @@ module pv_top (
       .pwr_cmd_valid    (pwr_cmd_valid),
       .pwr_cmd_rank     (pwr_cmd_rank),
       .pwr_cmd_addr     (pwr_cmd_addr),
+      .pwr_cmd_next     (pwr_cmd_next),
       .pwr_rank_block   (pwr_rank_block),
+      .pwr_block_next   (pwr_block_next),
       .pwr_init_done    (pwr_init_done),
       .pwr_quiet        (pwr_quiet),
       .pwr_cke          (pwr_cke),

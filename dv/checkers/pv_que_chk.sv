@@ -29,6 +29,8 @@ module pv_que_chk (
     que_wq_valid,
     que_wq_line,
     que_wq_lost,
+    que_wq_rmw,
+    que_wq_rmw_room,
     que_rq_valid,
     que_rq_mask,
     que_rq_pred
@@ -66,6 +68,8 @@ module pv_que_chk (
   input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
   input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
   input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
+  input logic [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  input logic que_wq_rmw_room;
   input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
   input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
   input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
@@ -180,6 +184,10 @@ module pv_que_chk (
   // COLUMN COMMANDS ON WRITE ENTRIES
   a_rmw_depth :
   assert property (rmw_count_q <= PV_FILL_DEPTH);
+  a_rmw_offer_room :
+  assert property (que_wq_rmw != '0 |-> rmw_count_q < PV_FILL_DEPTH);
+  a_rmw_pick_room :
+  assert property (que_wq_rmw_room == (rmw_count_q < PV_FILL_DEPTH - 1));
   a_rmw_single :
   assert property (col_rmw |-> que_wq_valid[col_entry] && !rmw_open_q[col_entry]);
   a_fill_expected :
@@ -222,6 +230,8 @@ bind pv_que pv_que_chk u_que_chk (
     .que_wq_valid       (que_wq_valid),
     .que_wq_line        (u_wq.que_wq_line_q),
     .que_wq_lost        (u_wq.que_wq_lost_q),
+    .que_wq_rmw         (que_wq_rmw),
+    .que_wq_rmw_room    (que_wq_rmw_room),
     .que_rq_valid       (que_rq_valid),
     .que_rq_mask        (que_rq_mask),
     .que_rq_pred        (que_rq_pred)

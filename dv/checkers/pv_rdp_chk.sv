@@ -31,6 +31,7 @@ module pv_rdp_chk (
     input logic [27:0] port_lrd_slot,
     input logic [3:0] rdp_lrd_ready,
     input logic rdp_skip_rd,
+    input logic rdp_skip_next,
     input logic cfifo_valid
 );
 
@@ -58,6 +59,7 @@ module pv_rdp_chk (
   // COPY FIFO
   a_cfifo_room: assert property (wdp_cpy_valid |-> cfifo_count < CFIFO_DEPTH);
   a_skip_waits: assert property (rdp_skip_rd |-> cfifo_valid);
+  a_skip_next: assert property (1'b1 |=> rdp_skip_rd == $past(rdp_skip_next));
 
   // RETURNS AND LINE READS
   for (genvar b = 0; b < 2; b++) begin : g_burst
@@ -136,5 +138,6 @@ bind pv_rdp pv_rdp_chk u_chk (
     .port_lrd_slot,
     .rdp_lrd_ready,
     .rdp_skip_rd,
+    .rdp_skip_next,
     .cfifo_valid
 );

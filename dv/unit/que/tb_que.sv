@@ -101,6 +101,7 @@ module tb_que;
   wire [PV_WQ_DEPTH-1:0]               que_wq_valid;
   wire [PV_WQ_DEPTH-1:0]               que_wq_ready;
   wire [PV_WQ_DEPTH-1:0]               que_wq_rmw;
+  wire                                 que_wq_rmw_room;
   wire [PV_WQ_DEPTH-1:0]               que_wq_capped;
   wire [PV_WQ_DEPTH-1:0]               que_wq_alloc;
   wire [PV_WQ_DEPTH*PV_BANK_W-1:0]     que_wq_bank;

@@ -119,6 +119,12 @@ module tb_sch;
   logic                   rdp_skip_rd = 1'b0;
   logic                   phy_rd_pause = 1'b0;
 
+  // Next-cycle gates, tied off while pv_sch leaves them unread
+  logic                   que_wq_rmw_room = 1'b1;
+  logic                   rdp_skip_next = 1'b0;
+  logic                   pwr_cmd_next = 1'b0;
+  logic [PV_RANKS-1:0]    pwr_block_next = '0;
+
   // COMMAND GROUP WIRING
   // The four units are connected by port name, as at the top level.
   wire [PV_BANKS-1:0]                      bnk_open;
