@@ -1104,10 +1104,11 @@ beyond the one due. A rank takes an owed or pulled-in REF only after
 pending and no claim, or after ``PWR.PD_IDLE`` cycles when power-down is on
 and that is shorter, so pull-ins still come before PDE. One idle cycle is not
 enough, because under row hits the queue of a busy rank empties for a cycle
-between a column command and the next insertion. The rank's own recovery
-after a REF or PDX (tRFC, tXP) does not break the run, so an idle rank that
-owes several refreshes takes the next one as soon as tRFC has run out and
-catches up on a postponed credit within a few tREFI.
+between a column command and the next insertion. The tRFC after a REF does
+not break the run while the rank still owes refreshes, so an idle rank that
+owes several takes the next one as soon as tRFC has run out and catches up on
+a postponed credit within a few tREFI. Pull-ins keep the full run after each
+REF.
 
 Every rank has its own tick accumulator, because the device counts a rank's
 credit and gap from that rank's init ZQC. pv_pwr_init marks the cycle in which

@@ -121,6 +121,8 @@ module pv_pwr_ref (
   reg [PV_RANKS-1:0] rank_owed;
   reg [PV_RANKS-1:0] rank_timer_busy;
   reg [PV_T16_W-1:0] ref_idle_min;
+  reg [TIMER_W-1:0] timer_next[0:PV_RANKS-1];
+  reg [PV_RANKS-1:0] timer_busy_next;
 
   // REFRESH INTERVAL TICKS
   // The device starts a rank's refresh credit and gap at the rank's init ZQC, so every rank
@@ -545,17 +547,33 @@ module pv_pwr_ref (
   end
 
   // IDLE TIMERS
-  // The rank's own recovery timers (tRFC, tXP) do not break an idle run, so that an idle rank
-  // that owes several refreshes takes the next one once tRFC has run out.
-  wire [PV_RANKS-1:0] idle_break = seq_block_q | gap_block_q | in_sr_q | in_pd_q |
-      {PV_RANKS{sr_entry_q || !pwr_init_done}};
+  // The tRFC of a rank that still owes refreshes does not break its idle run, so that a rank
+  // that owes several takes the next one once tRFC has run out. Pull-ins keep the full run.
+  reg [PV_RANKS-1:0] rfc_wait_q;  // the rank's timer runs tRFC
+  reg [PV_RANKS-1:0] idle_break;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      idle_break[rank] = seq_block_q[rank] || gap_block_q[rank] || in_sr_q[rank] || in_pd_q[rank] ||
+          sr_entry_q || !pwr_init_done ||
+          (rank_timer_busy[rank] && !(rfc_wait_q[rank] && (debt_q[rank] > 0)));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
         idle_q[rank] <= {PV_T16_W{1'b0}};
       end
+      rfc_wait_q <= {PV_RANKS{1'b0}};
     end else begin
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        if (issue && (rank_q == rank[PV_RANK_W-1:0])) begin
+          rfc_wait_q[rank] <= (issue_op == PV_OP_REF);
+        end else if (!timer_busy_next[rank]) begin
+          rfc_wait_q[rank] <= 1'b0;
+        end
+      end
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
         if (que_rank_pend[rank] || !bst_rank_quiet[rank] || idle_break[rank]) begin
           idle_q[rank] <= {PV_T16_W{1'b0}};
@@ -567,9 +585,6 @@ module pv_pwr_ref (
   end
 
   // PER-RANK TIMERS AND CREDIT
-  reg [TIMER_W-1:0] timer_next[0:PV_RANKS-1];
-  reg [PV_RANKS-1:0] timer_busy_next;
-
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_REF)) begin
