@@ -44,6 +44,7 @@ module tb_rdp;
   wire  [         PV_PORTS-1:0] rdp_port_room;
   wire                          rdp_cfifo_ready;
   wire                          rdp_skip_rd;
+  wire                          rdp_skip_next;
   wire  [         PV_SLOTS-1:0] rdp_slot_done;
   wire  [RET_BURSTS-1:0]                      rdp_cpl_valid;
   wire  [RET_BURSTS-1:0][PV_SLOT_W-1:0]       rdp_cpl_slot;
@@ -90,6 +91,7 @@ module tb_rdp;
       .wdp_cpy_data   (wdp_cpy_data),
       .wdp_cpy_poison (wdp_cpy_poison),
       .rdp_skip_rd    (rdp_skip_rd),
+      .rdp_skip_next  (rdp_skip_next),
       .phy_rd_valid   (phy_rd_valid),
       .phy_rd_kind    (phy_rd_kind),
       .phy_rd_dest    (phy_rd_dest),
