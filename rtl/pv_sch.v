@@ -130,6 +130,8 @@ module pv_sch (
   input wire rdp_skip_next;  // read skip of the next cycle
   input wire phy_rd_pause;
 
+  // NEXT-CYCLE GATES FOR THE PICK
+
   // BANK, WINDOW AND BUS STATE
   input wire [PV_BANKS-1:0] bnk_open;
   input wire [PV_BANKS*PV_ROW_W-1:0] bnk_row;
