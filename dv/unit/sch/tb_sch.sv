@@ -1442,7 +1442,7 @@ module tb_sch;
           end
         end
         step();
-        if (act_hold[0] && act_hold[1]) both_held++;
+        if ($countones(sch_starve) > 1) both_held++;
         for (int r = 0; r < 2; r++)
           if (wide[r] >= 0 && !rq[wide[r]].valid) begin
             if (cycle - start[r] > worst) worst = cycle - start[r];
@@ -1454,9 +1454,9 @@ module tb_sch;
                                          round, r, cycle - start[r]));
     end
     drain(ISSUE_BOUND);
-    $display("worst 8-sector read wait %0d cycles, both ranks held in %0d cycles", worst,
+    $display("worst 8-sector read wait %0d cycles, two ranks starved in %0d cycles", worst,
              both_held);
-    if (both_held == 0) fail("the guard never held two ranks at once");
+    if (both_held != 0) fail($sformatf("sch_starve named two ranks in %0d cycles", both_held));
     if (worst > age_cap + 200) fail($sformatf("8-sector read waited %0d cycles, bound %0d", worst,
                                                age_cap + 200));
   endtask
