@@ -541,7 +541,8 @@ pins are timed, and wires are not modelled.
 
 Every unit is mapped flat except pv_sch, which keeps its submodules
 (``HIER_UNITS`` in ``syn/Makefile``), so that ABC maps each of them on its own.
-``make synth-top`` maps pv_top with every unit kept as hierarchy, times it with
+``make -C syn synth-top``, the last step of ``make synth``, maps pv_top with
+every unit kept as hierarchy, times it with
 ``syn/constraint.sdc`` and lists the five worst paths that leave a unit and
 end in a unit.
 
@@ -555,7 +556,8 @@ pv_que    84,066   10,515      269         0           37          ``wdp_word_pa
 pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
 pv_rdp    88,500   13,845      577         0           -2          ``port_lrd_valid`` through the line-read
                                                                    grant to the error-mask register
-pv_sch    none     none        none        none        none        ABC did not finish, see ``known_issues.rst``
+pv_sch    322,918  33,419      -283        -110,924    35          ``que_wq_rmw`` through the bundle stage to
+                                                                   ``sch_cmd_addr``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
@@ -728,11 +730,15 @@ pv_bst    3,344     3,103     0.42   0       69        0       40       0      5
 The pv_pwr layout predates the early PREA, the idle run and the credit of
 the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
 Run times were taken on a machine shared with simulation builds and other
-syntheses. pv_act was stopped during the timing repair after global
-routing, at -145 ps of setup slack and -290 ns of TNS in the flow's own
-report, against +261 ps after synthesis, to free the machine for CI. That is
-its first attempt. pv_phy, pv_bnk, pv_msk, pv_wdp, pv_port, pv_que, pv_rdp
-and pv_sch were not started.
+syntheses. pv_act has no row. Its first attempt was stopped during the
+timing repair after global routing, at -145 ps of setup slack and -290 ns of
+TNS in the flow's own report, against +261 ps after synthesis, to free the
+machine for CI. The second ended that repair at -152 ps and -10.8 ns of TNS
+with +46 ps of hold, and was killed for memory in detailed routing with 60%
+done and 2,917 violations left, while synthesis and CI ran on the same
+machine. The worst paths of both end in ``act_fit_now``, the window-fit codes
+that pv_act hands to the bundle stage in the same cycle. pv_phy, pv_bnk,
+pv_msk, pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not started.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
@@ -837,15 +843,14 @@ Both models run even when the first fails. Neither model is part of CI.
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    274 s       pass
-pv_insert         264,552      213 s       pass
+pv_order          3,091,672    357 s       pass
+pv_insert         264,552      573 s       pass
 ================  ===========  ==========  ======
 
-Times are wall-clock times for two threads, measured with ``make model``
-(``make -C model pv_insert`` for the second row) on a machine shared with
-other jobs, when the limit was still five minutes of wall-clock time. In the
-last such run ``pv_order`` did not finish within it (2.8 million states after
-245 s), so its row is from the run before.
+Times are wall-clock times for two threads, from one ``make model`` run on a
+machine loaded with synthesis, layout and simulation builds. ``make model``
+limits each model to five minutes of processor time per thread, which both
+stayed within.
 
 ``pv_insert`` fits the limit for two reasons, and neither leaves out a
 behaviour. The predictor's choice is folded into the read offer and the

@@ -9,46 +9,14 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_ref_force_hit_s1``: the device model now checks the refresh credit
-  of every rank (at most 9 refreshes owed and 9 pulled in, counted from the
-  rank's init ZQC), and this test stops on ``REF_OWED`` at cycle 1,926, as do
-  the seven below between cycles 1,100 and 3,800. pv_pwr starts its credit
-  at zero when init completes, so the time from a rank's ZQC to the end of
-  init is never owed. At the test tREFI of 128 to 240 nCK that time is
-  several tREFI, and here the two counts differ by 4 all through the run (4
-  owed after 800 idle cycles, at most 12 under continuous traffic against 8
-  or 9). The specification does not say where the credit starts. Either
-  pv_pwr counts each rank's ticks from its ZQC, or the specification starts
-  the credit at the end of init and the model follows. The same check found
-  that pv_pwr dropped the ticks that fell while a rank owed 9, which is
-  fixed. Before the check was added all eight runs passed.
-- ``top_rev2_refgap_s1``: ``REF_OWED`` after init, as above.
-- ``top_pwr_ref_rotation_s1``: ``REF_OWED`` after init, as above.
-- ``top_inv_ref_power_s1``: ``REF_OWED`` after init, as above.
-- ``top_inv_ref_power_s2``: ``REF_OWED`` after init, as above.
-- ``top_race_ref_dense_s1``: ``REF_OWED`` after init, as above.
-- ``top_race_ref_dense_s2``: ``REF_OWED`` after init, as above.
-- ``top_cov_ref_credit_s1``: ``REF_OWED`` after init, as above. The test now
-  runs at tREFI 240 nCK with tRFC 100, the lowest tREFI that "Refresh" allows
-  for that tRFC at the reset tRAS and tRP. At tREFI 128 it ended on the hang
-  watchdog, because a refresh every tREFI then leaves the busy rank no time
-  for its traffic.
-- ``top_mix_util_s1`` and ``top_mix_util_s2``: random reads and writes over
-  four ranks reach 53.4% and 53.7% channel utilization with every response
-  correct, but the bundle stage drops 206 of 7,032 and 191 of 7,025 column
-  picks (2.9% and 2.7%) against the 1% limit of their list lines. In a run
-  with a print of each drop, nearly all were RMW reads whose write entry no
-  longer showed ``que_wq_rmw`` in the bundle cycle. pv_que lowers
-  ``que_wq_rmw`` for every entry once PV_FILL_DEPTH-1 RMW reads are in
-  flight, which is meant to leave room for the one already picked, but the
-  bundle stage checks ``que_wq_rmw`` again and drops that pick. The rest were
-  cycles gated by ``rdp_skip_rd`` or taken by pv_pwr. The fix we intend is a
-  second room signal from pv_que, so that the pick stops at PV_FILL_DEPTH-1
-  RMW reads in flight and the bundle stage only at PV_FILL_DEPTH. It was not
-  made in the time. This is the second attempt at the 1% limit, after the
-  readiness rework, the ACT placement feedback and the join hold, so the miss
-  stays listed with these figures. The unit bench drives no RMW reads, which
-  is why ``unit_sch_timing_random`` drops none of 15,492 column picks.
+- ``unit_sch_guard_either_mode``: the test checks its own scenario and
+  fails on it, not on a rule. It wants the write mode shown while a guard is
+  held in at least two of its eight rounds, with a WR issued under the guard.
+  With the per-queue pick the guard ends 2 to 22 cycles after it is taken,
+  and a WR went under it in one round only (seed 1). The guarded ACT issued
+  within the test's bound in every round, and no other rank-0 ACT was picked
+  under the guard. The stimulus needs a longer guard (a fuller window on
+  rank 0 when the capped read arrives) to show the write mode again.
 
 Surviving mutants
 -----------------
@@ -108,6 +76,15 @@ first hold entry, runs in CI, and the others run in ``make mutants`` only,
 because each costs a unit bench build that the two-core CI time has no room
 for.
 
+Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
+the guard and the tRRD tables of pv_sch_sel, one in the per-candidate set of
+pv_sch_pick and one in the age pick of pv_sch_win. Their first run used
+``unit_sch_pick_model_random`` and ran out of wall-clock time on rows 67 to 69
+on a machine loaded with synthesis, layout and CI, which is no kill, and the
+run was stopped. None of the seven has a verdict yet, so none runs in CI.
+Row 66, the refresh credit started at the end of init, is killed by
+``unit_pwr_staggered_init`` and runs in CI.
+
 Missed targets
 --------------
 
@@ -115,21 +92,19 @@ The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
 unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
 logic outside the unit on every input and output.
 
-- pv_sch has no mapped figure, so its timing at SS and FF is not known.
-  Before mapping it is 487,745 generic cells (``make -C syn
-  generic-pv_sch``) against its budget of 200,000 mapped cells, and
-  pv_sch_pick alone is 269,385 (see the Synthesis section of ``design.rst``).
-  The flat ``make -C syn unit-pv_sch`` was stopped after 89 minutes in ABC.
-  The second attempt keeps the submodules of pv_sch as hierarchy. ABC mapped
-  pv_sch itself, pv_sch_age, both pv_sch_eff and pv_sch_out in about five
-  minutes, then ran for 61 minutes on pv_sch_pick alone, and the run was
-  stopped there after 81 minutes in all, to end within the time available.
-  pv_sch_rdy and pv_sch_st were not reached. Memory was not the limit (Yosys
-  held about 1.5 GB and ABC 0.3 GB). Read from the RTL, not measured, most
-  of the pick is the four 112-wide priority picks, the per-candidate selects
-  of bank, class and window codes, and the 112 x 112 priority matrix. We do
-  not expect mapping to shrink that 2.4 times, so pv_sch misses its budget
-  until the pick is split, for example by rank.
+- pv_sch maps to 322,918 cells (``make -C syn unit-pv_sch``, submodules
+  kept) against its budget of 200,000. ABC mapped every submodule in under
+  two minutes and the whole run took 22 minutes. The split is in the
+  Synthesis section of ``design.rst``. The two per-queue picks hold 146,000
+  of the cells, most of them the selects of the per-bank and per-class codes
+  by each candidate's bank. This is the first mapping of the per-queue pick.
+- pv_sch has -283 ps of setup slack at SS under ``syn/unit.sdc`` (TNS
+  -110,924 ps), on paths from the queue view through the bundle stage to the
+  DFI command outputs (``que_wq_rmw`` to ``sch_cmd_addr``). The unit SDC
+  leaves such a path 1 ns. Every path from a register to a register has at
+  least +250 ps, the pick loop included, and hold at FF is +35 ps. The bundle
+  stage checks the queue view of its own cycle. Registering that check or
+  the DFI command would add a cycle to the 6-cycle idle read latency.
 - pv_rdp maps to 88,500 cells (``make -C syn unit-pv_rdp``, +577 ps at SS)
   against its budget of 80,000. The read return takes two bursts a cycle and
   keeps line data in flops only in the decoded window, the write stage, the
@@ -157,10 +132,10 @@ Verification not closed
   (``GLS_UNIT=pv_reg``), see the Layout section of ``design.rst``. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
   the library's UDP flops.
-- ``make formal`` passes all ten tasks, but stays outside CI. With two jobs
-  (``make -C dv/formal JOBS=2``) it took 282 s on the shared machine, and the
-  tasks took 499 s added up. The longest are ``bnk_state`` (126 s),
-  ``secded`` (106 s) and ``act_window`` (93 s).
+- ``make formal`` passes all ten tasks, but stays outside CI. It took 290 s
+  with two jobs on the shared machine. It ran on a tree whose proof harnesses
+  and proved units (pv_act, pv_bnk, the predictor, SECDED, pv_fifo and
+  pv_arb_rr) are unchanged in the landed tree. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -174,16 +149,17 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make coverage`` has not been run whole in one go on the current design.
-  The figures and the gaps are listed under Coverage below.
-- ``make model``: ``pv_insert.m`` passes (264,552 states in 213 s with
-  ``make -C model pv_insert``), with prediction only on new word-0 reads of
-  port 0 (see "Ordering models" in ``design.rst``). ``pv_order.m`` passed in
-  274 s earlier, but in a run on a loaded machine it did not finish within
-  the five minutes of wall-clock time that were the limit then. The limit is
-  now five minutes of processor time per thread.
+- ``make coverage`` has not been run whole in one go, on this tree or before.
+  The last figures, from runs in parts, are listed under Coverage below. A
+  later run of the register, coverage and reset tests alone on the
+  instrumented top-level bench took pv_reg to 224 of 224 lines, with the new
+  waivers of ``dv/coverage_waivers.txt``.
+- ``make model`` passes both models: ``pv_order.m`` with 3,091,672 states in
+  357 s and ``pv_insert.m`` with 264,552 states in 573 s, wall-clock time on a
+  loaded machine with two threads each. The models do not depend on the RTL.
 - The CI time on two cores was measured end to end before the last merges
-  (73.3 minutes), not on the final tree (see the README).
+  (73.3 minutes), not on this tree (see the README). The run on this tree used
+  all eight cores of a machine that also ran synthesis and layout.
 
 Coverage
 --------
@@ -262,8 +238,23 @@ Weaknesses
 - pv_sch looks up the bank state for one new entry per queue in a cycle, so a
   second read entry shown in the same cycle is ready a cycle later. An ACT
   that is legal only in the last phase waits a cycle when the column command
-  takes that phase. The depth of the new-entry lookup path and of the pick
-  loop is estimated at 24 gate levels or more and not measured.
+  takes that phase, and so does an ACT whose window has room only from a
+  later phase, because the window bit of the pick means room from phase 0.
+- Age-capped requests of one closed bank that want different rows can trade
+  PREs without end. A capped request may replace another row's latch, and a
+  PRE in the pick register keeps its bank out of the next pick, so with a PRE
+  every cycle the ACT of the latched row is never picked. Seed 3 of
+  ``unit_sch_pick_model_random`` shows it (three capped requests on bank 3
+  wait past 6,000 cycles), with the per-queue pick and with the pick it
+  replaced. Seed 1, the one in the list, does not reach it. The fix we intend
+  is that a capped request does not replace a latch set for another capped
+  request.
+- The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold
+  when other ports keep many older misses to one rank queued with a slow
+  window, because the read queue can then hold up to 64 older capped reads
+  that drain at one tFAW per four 8-sector ACTs. The top-level tests of the
+  bound keep the competing traffic to a fixed number in flight. The
+  specification needs a condition on the bound.
 - When a widening PRE is picked with the ACT of its bank, the next ACT pick
   assumes the pair, with the ACT in the last phase and eight sectors, whether
   or not the bundle stage forms it. This can delay an ACT by a cycle and is
