@@ -173,8 +173,7 @@ cases. Each held for the plan and was settled as shown.
      - A per-rank timer restarts at every REF and SRX and forces a refresh at
        8 x tREFI whatever the credit, so no gap exceeds 9 x tREFI. The device
        model checks the gap.
-     - ``top_rev2_refgap_s1`` (fails on the refresh credit check, see
-       ``known_issues.rst``), ``top_pwr_pd_refresh_s1`` and ``_s2``
+     - ``top_rev2_refgap_s1``, ``top_pwr_pd_refresh_s1`` and ``_s2``
    * - 2
      - In write mode, write bursts use the write buffer's only read port every
        cycle. A forwarded read that waits for it may copy after its write
@@ -263,9 +262,7 @@ Items are numbered on from the plan review.
      - the claim assertions ``a_claim_held`` and ``a_claimed_rank_idle``
        in every top-level test, ``top_ref_force_hit_s1``,
        ``top_sr_under_hits_s1``, ``top_race_ref_dense_s1`` and ``_s2``,
-       ``top_race_sr_queued_s1`` and ``_s2``. ``top_ref_force_hit_s1`` and
-       both ``top_race_ref_dense`` runs fail on the refresh credit check (see
-       ``known_issues.rst``)
+       ``top_race_sr_queued_s1`` and ``_s2``
    * - 18
      - A read demands word 0 and the predicted word 3 is uncorrectable. The
        beat returns OKAY with word 3 in RUSER, and the master keeps corrupt
@@ -325,6 +322,8 @@ the rework review.
        rank is left out of the picks of both queues. The guarded request wins
        the ACT choice in either mode once its window bit sets.
      - ``top_pick_guard_write_mode_s1``, ``unit_sch_guard_either_mode``
+       (fails its own check that the write mode was shown under the guard,
+       see ``known_issues.rst``)
    * - 22
      - Three ports stream writes faster than they drain, so write mode never
        ends and every winner of the write queue is capped. A capped row-hit

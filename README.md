@@ -78,16 +78,16 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential full-mask reads, four ports, one rank | at least 90% of 25.6 GB/s | 99.9% | `make test` (top_perf_seq_s1) |
-| single-sector activation rate against full-row mode | at least 2x | 2.29x | `make test` (top_perf_act_s1) |
+| single-sector activation rate against full-row mode | at least 2x | 2.24x | `make test` (top_perf_act_s1) |
 | one port alone, one-beat reads of a full line | at least 90% of 25.6 GB/s on the channel | 99.9% | `make test` (top_perf_one_port_s1) |
 | one port alone, single-ID one-beat reads (ARLEN 0) to sequential lines | at least 0.9 R beats per cycle | 0.999 | `make test` (top_port_rate_beat_s1) |
 | one port alone, single-ID full-line reads (ARLEN 1) to sequential lines | at least 0.9 R beats per cycle | 1.000 | `make test` (top_port_rate_line_s1) |
-| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | 2.9% and 2.7% at the top level (channel utilization 53.4% and 53.7%), none in the unit bench | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
+| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | 0 of 6,843 and 1 of 6,961 at the top level (channel utilization 53.2% and 54.5%), 0 of 14,528 in the unit bench with RMW and scrub reads | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
-| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 91.1 against 151.9 cycles, maximum 181 against 223 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch has no figure. pv_top with pv_sch as a black box has +478 ps of setup slack | `make synth` |
+| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers | `make synth` (`make -C syn unit-pv_sch`) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
 
 ## Continuous integration
@@ -119,17 +119,18 @@ These run outside CI:
   log through `make ci CI_MORE="coverage formal"`. The coverage run takes
   longer than the whole CI. The proofs take about 8 minutes of processor time,
   which the two-core CI time has no room for.
-- `make model`, `make synth` and `make pnr`
+- `make model`, `make synth`, `make pnr` and `make gls`
 
 Their last results, all from 2026-12-21:
 
 | target | last result |
 |---|---|
-| `make formal` | all 10 proofs pass, in 282 s with two jobs (`make -C dv/formal JOBS=2`): pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable |
-| `make coverage` | run in parts, not as one target: 99.4% of lines and 99.2% of branches over the RTL, every unit at 99.7% of lines or more except pv_reg at 92.5%, 356 of 364 cover bins hit, 3 waived and 5 missed. The five newest coverage tests were not in that run |
-| `make model` | `pv_order.m` passes (3,091,672 states in 240 s) and `pv_insert.m` passes (264,552 states in 213 s), each on two threads |
-| `make synth` | every unit but pv_sch meets 2.5 ns at SS on its own. pv_rdp is 88,500 cells against its budget of 80,000. pv_sch has no mapped figure (487,745 generic cells, and ABC did not finish pv_sch_pick in 61 minutes). pv_top with pv_sch as a black box is 673,499 cells with +478 ps of setup at SS and -2 ps of hold at FF before placement |
-| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. The other units were not laid out |
+| `make formal` | all 10 proofs pass, in 290 s with two jobs: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make coverage` | not run whole. Runs in parts gave 99.4% of lines and 99.2% of branches over the RTL before the per-queue pick, and the register, coverage and reset tests alone now cover all 224 lines of pv_reg. The new pick has no coverage figure |
+| `make model` | `pv_order.m` passes (3,091,672 states in 357 s) and `pv_insert.m` passes (264,552 states in 573 s), each on two threads on a loaded machine |
+| `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch maps to 322,918 cells against its budget of 200,000, with -283 ps on input-to-output paths through its bundle stage and +35 ps of hold at FF. pv_rdp is 88,500 cells against 80,000. pv_top was last mapped with pv_sch as a black box (673,499 cells, +478 ps at SS, -2 ps of hold at FF) |
+| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. The other units were not laid out |
+| `make gls` | the X check and the smoke test pass on the pv_reg netlist (`GLS_UNIT=pv_reg`). pv_top has no netlist with pv_sch inside, so the checks have not run on it |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
