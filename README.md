@@ -169,37 +169,37 @@ run side by side, so their wall times overlap.
 | mutants (14 CI rows) | 34.7 min | 66.6 min |
 | whole run | 73.3 min | |
 
-Since then the unit-bench mutant copies compile at -O0 as well. The nine
-unit-bench CI rows then took 16.2 processor-minutes together, all killed.
-The last merges added 20 top-level list lines and one CI mutant row.
+The two-core run was not repeated on the current tree. The current tree was
+run with `HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, on eight
+cores that also carried a synthesis, a layout and simulation builds. It took
+40.8 minutes and ended with 339 passed and 2 failed. Both failures were unit
+tests of the scheduler bench: one was corrected afterwards to check the single
+starvation guard, and the other is listed as known. Every one of the 16 CI
+mutant rows was killed.
 
-The final tree was measured on eight cores with
-`HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, with nothing else
-running. It took 27.8 minutes and ended with 311 passed and 0 failed (10
-known failures).
-
-| stage | wall time, eight cores | processor time |
+| stage | wall time, eight loaded cores | processor time |
 |---|---|---|
-| lint | 3.9 min | 3.9 min |
-| elab | 1.2 min | 1.5 min |
-| unit benches, build | 10.0 min | 18.9 min |
-| top-level bench, build | 9.3 min | 19.0 min |
-| unit tests | 2.3 min | 5.8 min |
-| top-level tests | 3.1 min | 17.4 min |
-| mutants (15 CI rows) | 15.3 min | 90.4 min |
-| whole run | 27.8 min | |
+| lint | 2.2 min | 1.3 min |
+| elab | 1.1 min | 0.8 min |
+| unit benches, build | 6.8 min | 9.1 min |
+| top-level bench, build | 6.8 min | 8.6 min |
+| unit tests | 3.0 min | 5.0 min |
+| top-level tests | 3.6 min | 9.4 min |
+| mutants (16 CI rows) | 30.4 min | 102.8 min |
+| whole run | 40.8 min | |
 
-The whole run on two cores was not repeated on the final tree. Its
-processor time in the eight-core run adds up to 157 minutes, so two cores
-need at least 79 minutes, within the 90. The mutant stage took more
-processor time with six copies at once than with two.
+The bench builds took less processor time than before because the compiler
+cache already held most objects. The processor time adds up to 137 minutes,
+so two cores need at least 69 minutes. The mutant stage's figure includes 58
+minutes of system time, which we put down to the load on the machine, so the
+real need is lower.
 
 ### Mutant table
 
-CI runs 15 rows of the table, at least one killed row for each of the 14 units
+CI runs 16 rows of the table, at least one killed row for each of the 14 units
 that the table names (the 12 units of `doc/design.rst`, `pv_fifo` and
-`pv_arb_rr`). Nine of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39, 52
-and 61) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
+`pv_arb_rr`). Ten of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39, 52,
+61 and 66) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
 survive are listed in `doc/known_issues.rst` and do not run in CI. The other
 rows run only in `make mutants`, among them the killed rows 46, 58 to 60 and
 62 to 65 drawn for the new readiness stage and read return, which the two-core
