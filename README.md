@@ -188,8 +188,7 @@ mutant rows was killed.
 | mutants (16 CI rows) | 30.4 min | 102.8 min |
 | whole run | 40.8 min | |
 
-The bench builds took less processor time than before because the compiler
-cache already held most objects. The processor time adds up to 137 minutes,
+The processor time adds up to 137 minutes,
 so two cores need at least 69 minutes. The mutant stage's figure includes 58
 minutes of system time, which we put down to the load on the machine, so the
 real need is lower.
