@@ -80,7 +80,9 @@ for.
   their phases differ rather than when they match, which moves the phase the
   next pick charges tRRD from. It survived ``unit_sch_act_behind_col_phase3``.
   The bundle stage checks every ACT against the tRRD timers again, so the
-  fault can only drop or delay an ACT. No test was found that fails on it.
+  fault can only drop or delay an ACT. Only that one test was run against
+  it. ``unit_sch_act_applied_once``, which fails on any dropped ACT pick, is
+  the next to try.
 - ``mutant_70``: the reset value of the PRE winner's index in the pick
   register. The index is read only with ``pick_pre_valid``, which resets to
   zero. It survived ``unit_sch_update_stop_both_queues`` and no proof was run.
