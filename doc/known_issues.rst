@@ -76,13 +76,6 @@ first hold entry, runs in CI, and the others run in ``make mutants`` only,
 because each costs a unit bench build that the two-core CI time has no room
 for.
 
-- ``mutant_68``: the ACT is placed a phase after the column command when
-  their phases differ rather than when they match, which moves the phase the
-  next pick charges tRRD from. It survived ``unit_sch_act_behind_col_phase3``.
-  The bundle stage checks every ACT against the tRRD timers again, so the
-  fault can only drop or delay an ACT. Only that one test was run against
-  it. ``unit_sch_act_applied_once``, which fails on any dropped ACT pick, is
-  the next to try.
 - ``mutant_70``: the reset value of the PRE winner's index in the pick
   register. The index is read only with ``pick_pre_valid``, which resets to
   zero. It survived ``unit_sch_update_stop_both_queues`` and no proof was run.
@@ -97,7 +90,10 @@ Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
 the guard and the tRRD tables of pv_sch_sel, one in the per-candidate sets of
 pv_sch_pick and one in the age pick of pv_sch_win. Row 72, the tRRD_S table
 filled with the wrong sign, is killed by ``unit_sch_act_applied_once`` and
-runs in CI. Rows 67 (the guard never released), 69 (a guard taken only when
+runs in CI. Row 68, the ACT placed a phase after the column command when
+their phases differ instead of when they match, survived
+``unit_sch_act_behind_col_phase3`` and is killed by
+``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Rows 67 (the guard never released), 69 (a guard taken only when
 both queues have an ACT winner) and 73 (the age pick inverted) ran out of
 wall-clock time on a machine loaded with synthesis, layout and CI, which is
 no kill, so they have no verdict. A first run of rows 67 to 73 against

@@ -169,29 +169,29 @@ run side by side, so their wall times overlap.
 | mutants (14 CI rows) | 34.7 min | 66.6 min |
 | whole run | 73.3 min | |
 
-The two-core run was not repeated on the current tree. The current tree was
-run with `HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, on eight
-cores that also carried a synthesis, a layout and simulation builds. It took
-40.8 minutes and ended with 339 passed and 2 failed. Both failures were unit
-tests of the scheduler bench: one was corrected afterwards to check the single
-starvation guard, and the other is listed as known. Every one of the 16 CI
-mutant rows was killed.
+The two-core run was not repeated on the current tree. The current tree,
+before its last commits (which add mutant row 72 to CI and change only
+documents and the table's notes otherwise), was run with
+`HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, on eight cores that
+also carried a synthesis and a mutant run. It took 14.8 minutes and ended with
+340 passed and 0 failed (one known failure). Every one of the 16 CI mutant
+rows was killed.
 
-| stage | wall time, eight loaded cores | processor time |
+| stage | wall time, eight shared cores | processor time |
 |---|---|---|
-| lint | 2.2 min | 1.3 min |
-| elab | 1.1 min | 0.8 min |
-| unit benches, build | 6.8 min | 9.1 min |
-| top-level bench, build | 6.8 min | 8.6 min |
-| unit tests | 3.0 min | 5.0 min |
-| top-level tests | 3.6 min | 9.4 min |
-| mutants (16 CI rows) | 30.4 min | 102.8 min |
-| whole run | 40.8 min | |
+| lint | 1.9 min | 1.4 min |
+| elab | 1.0 min | 0.8 min |
+| unit benches, build | 5.5 min | 9.3 min |
+| top-level bench, build | 5.5 min | 8.7 min |
+| unit tests | 2.1 min | 5.2 min |
+| top-level tests | 2.6 min | 9.2 min |
+| mutants (16 CI rows) | 6.7 min | 38.6 min |
+| whole run | 14.8 min | |
 
-The processor time adds up to 137 minutes,
-so two cores need at least 69 minutes. The mutant stage's figure includes 58
-minutes of system time, which we put down to the load on the machine, so the
-real need is lower.
+The processor time adds up to 73 minutes, so two cores need at least 37
+minutes, within the 90. An earlier run of the same stages on a machine loaded
+with layout as well took 40.8 minutes and 137 processor-minutes, 103 of them
+in the mutant stage, which we put down to the load.
 
 ### Mutant table
 
