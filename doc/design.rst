@@ -429,6 +429,10 @@ pwr_cmd_next       1     nothing is picked while it is high
 pwr_block_next     4     no command to a rank whose bit is high is picked
 =================  ====  =============================================================
 
+The pick also keeps a rank closed while its pwr_rank_block bit is high, so a
+released rank takes its first command in the cycle after its claim falls, as
+it did before the gates came a cycle early.
+
 The bundle stage keeps its own checks against the ``_now`` codes and the
 issue gates. A few of them can only be known in the bundle cycle, and a pick
 can still be dropped there:
