@@ -646,39 +646,44 @@ Scheduler budget
 pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
 of the per-queue pick from their structure, counting a 2:1 multiplexer, a
 two-input gate and a flop as one cell each. The generic count of each row is
-from ``make -C syn generic-pv_sch``. No mapping of the new pick has been run.
+from ``make -C syn generic-pv_sch`` and the mapped count from
+``make -C syn unit-pv_sch``, both on the pick before its capped high-class
+tier and the guard's current cost were added.
 
-===================  ========  =======  ==================================================
-submodule            budget    generic  estimate from
-===================  ========  =======  ==================================================
-pv_sch_pick, reads   36,000    73,615   three age picks of 64 x 64 AND-OR (24,600),
-                                        per-candidate tRRD and window-fit selects and
-                                        feedback compares (9,000), winner fields (2,400)
-pv_sch_pick, writes  25,000    50,590   three age picks of 48 x 48 (13,800),
-                                        per-candidate logic (6,800), winner fields and
-                                        the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,637    two-way choices, turn bits, guard, pick register,
-                                        window-fit shift per rank and the phase checks
-pv_sch_eff           4,000     6,411    168 table entries in flops, filled in sequence,
-                                        eight relation selects for each of two users
-pv_sch_age, two      9,500     9,432    2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    51,186   per-entry bank code, PRE and guard selects
-                                        (35,000), bank decode and the shared bank summary
-                                        (23,000 before sharing with the lookups),
-                                        per-entry classification
-pv_sch_st            31,000    31,873   unchanged
-pv_sch_out           21,000    21,691   unchanged
-pv_sch itself        7,500     7,767    candidate muxes, mode, class and the gate inputs
-total                200,000   254,202
-===================  ========  =======  ==================================================
+===================  ========  =======  =======  ==================================================
+submodule            budget    generic  mapped   estimate from
+===================  ========  =======  =======  ==================================================
+pv_sch_pick, reads   36,000    73,615   82,322   three age picks of 64 x 64 AND-OR (24,600),
+                                                 per-candidate tRRD and window-fit selects and
+                                                 feedback compares (9,000), winner fields (2,400)
+pv_sch_pick, writes  25,000    50,590   63,644   three age picks of 48 x 48 (13,800),
+                                                 per-candidate logic (6,800), winner fields and
+                                                 the class select of RMW reads (4,400)
+pv_sch_sel           6,000     1,637    2,051    two-way choices, turn bits, guard, pick register,
+                                                 window-fit shift per rank and the phase checks
+pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
+                                                 eight relation selects for each of two users
+pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
+pv_sch_rdy           60,000    51,186   37,025   per-entry bank code, PRE and guard selects
+                                                 (35,000), bank decode and the shared bank summary
+                                                 (23,000 before sharing with the lookups),
+                                                 per-entry classification
+pv_sch_st            31,000    31,873   40,930   unchanged
+pv_sch_out           21,000    21,691   26,516   unchanged
+pv_sch itself        7,500     7,767    7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   254,202  322,918
+===================  ========  =======  =======  ==================================================
 
-The unit is 54,202 generic cells over its budget. The per-bank selects were
+The mapped pick rows include their three pv_sch_win instances (22,791 and
+20,985 cells). Mapping made the unit 1.27 times larger than its generic
+count rather than smaller. The unit is 54,202 generic cells and 122,918
+mapped cells over its budget. The per-bank selects were
 planned as registered per-entry lookups in pv_sch_rdy, where they would cost
 the same number of multiplexers plus a register per entry. They stay in the
 picks, beside the feedback compares, because the unit testbench's pick model
 reads the per-bank codes (``rdy_bank_code`` and the others) by name. How much
-of the excess mapping recovers is not known until the integrator's mapping
-run, which can join the 2:1 multiplexers and AND-OR pairs into complex cells.
+of the excess mapping would recover was not known before the mapping run,
+which gave 322,918 cells.
 
 Scheduler loop at SS
 ~~~~~~~~~~~~~~~~~~~~
