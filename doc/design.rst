@@ -571,8 +571,13 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
-pv_port is instantiated four times, so the units add up to about 640,000
-cells. pv_top has been mapped only with pv_sch as a black box
+pv_port is instantiated four times. ``make -C syn synth-top`` maps pv_top
+whole, pv_sch included, to 983,420 cells. Its clk group then has -1,448 ps of
+setup slack at SS, on the path from ``que_ri_prev_match_s3`` in pv_que
+through the queue view and the bundle stage of pv_sch into the class timers
+of pv_bst, which is the bundle stage's input-to-output path of the pv_sch row
+above with the logic on both sides. Before that, pv_top was mapped only with
+pv_sch as a black box
 (``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
 ``SYNTH_MINIMUM_KEEP_SIZE`` empty, because the flow's keep-hierarchy step
 needs a cost for every module). The netlist then needs the parameters of the

@@ -131,20 +131,25 @@ logic outside the unit on every input and output.
 - pv_port maps to 58,788 cells, above its first figure of 53,493, because the
   R path keeps a second line per ID, a third line buffer entry and an AR skid
   register, which one read ID needs to send a line every cycle.
-- pv_top has not been mapped whole, because pv_sch does not map. With pv_sch
-  as a black box it maps to 673,499 cells with +478 ps of setup slack at SS
-  and -2 ps of hold at FF before placement (see the Synthesis section of
-  ``design.rst``), so the paths into and out of pv_sch are not timed.
+- pv_top is mapped whole with pv_sch inside (``make -C syn synth-top``,
+  983,420 cells). Its clk group has -1,448 ps of setup slack at SS before
+  placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
+  queue view and the bundle stage of pv_sch into the class timers of pv_bst.
+  That is the path the unit figure of pv_sch shows as input to output. The
+  hold figure at FF and the list of the worst paths between units were not
+  ready when this was written.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
-  no negative slack (``make pnr``). pv_act was stopped in its timing repair
-  after global routing at -145 ps of setup slack, and the other units have no
-  layout yet, see the layout table in ``design.rst``.
+  no negative slack (``make pnr``). pv_act has had two attempts. The first
+  was stopped in its timing repair after global routing at -145 ps of setup
+  slack, its best figure. The second reached -152 ps there and was killed for
+  memory in detailed routing. The other units have no layout yet, see the
+  layout table in ``design.rst``.
 
 Verification not closed
 -----------------------
 
-- The gate-level checks of ``make gls`` have not run on pv_top, which has no
-  netlist while pv_sch does not map. They pass on the netlist of pv_reg alone
+- The gate-level checks of ``make gls`` have not run on pv_top. Its first
+  whole netlist came at the end of the work and was not simulated. They pass on the netlist of pv_reg alone
   (``GLS_UNIT=pv_reg``), see the Layout section of ``design.rst``. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
   the library's UDP flops.

@@ -87,7 +87,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers | `make synth` (`make -C syn unit-pv_sch`) |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers. pv_top mapped whole has -1,448 ps on the same path with pv_que and pv_bst around it | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
 
 ## Continuous integration
@@ -128,9 +128,9 @@ Their last results, all from 2026-12-21:
 | `make formal` | all 10 proofs pass, in 290 s with two jobs: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | not run whole. Runs in parts gave 99.4% of lines and 99.2% of branches over the RTL before the per-queue pick, and the register, coverage and reset tests alone now cover all 224 lines of pv_reg. The new pick has no coverage figure |
 | `make model` | `pv_order.m` passes (3,091,672 states in 357 s) and `pv_insert.m` passes (264,552 states in 573 s), each on two threads on a loaded machine |
-| `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch maps to 322,918 cells against its budget of 200,000, with -283 ps on input-to-output paths through its bundle stage and +35 ps of hold at FF. pv_rdp is 88,500 cells against 80,000. pv_top was last mapped with pv_sch as a black box (673,499 cells, +478 ps at SS, -2 ps of hold at FF) |
+| `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch maps to 322,918 cells against its budget of 200,000, with -283 ps on input-to-output paths through its bundle stage and +35 ps of hold at FF. pv_rdp is 88,500 cells against 80,000. pv_top mapped whole is 983,420 cells with -1,448 ps at SS on the path from pv_que through the bundle stage of pv_sch into pv_bst |
 | `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. The other units were not laid out |
-| `make gls` | the X check and the smoke test pass on the pv_reg netlist (`GLS_UNIT=pv_reg`). pv_top has no netlist with pv_sch inside, so the checks have not run on it |
+| `make gls` | the X check and the smoke test pass on the pv_reg netlist (`GLS_UNIT=pv_reg`). They have not run on the whole pv_top netlist |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
