@@ -576,7 +576,8 @@ whole, pv_sch included, to 983,420 cells. Its clk group then has -1,448 ps of
 setup slack at SS, on the path from ``que_ri_prev_match_s3`` in pv_que
 through the queue view and the bundle stage of pv_sch into the class timers
 of pv_bst, which is the bundle stage's input-to-output path of the pv_sch row
-above with the logic on both sides. Before that, pv_top was mapped only with
+above with the logic on both sides. The five worst paths between units all
+take it, at -1,438 to -1,448 ps. Before that, pv_top was mapped only with
 pv_sch as a black box
 (``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
 ``SYNTH_MINIMUM_KEEP_SIZE`` empty, because the flow's keep-hierarchy step

@@ -136,8 +136,8 @@ logic outside the unit on every input and output.
   placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
   queue view and the bundle stage of pv_sch into the class timers of pv_bst.
   That is the path the unit figure of pv_sch shows as input to output. The
-  hold figure at FF and the list of the worst paths between units were not
-  ready when this was written.
+  five worst paths between units all take it, at -1,438 to -1,448 ps. The
+  hold figure at FF was not ready when this was written.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
   no negative slack (``make pnr``). pv_act has had two attempts. The first
   was stopped in its timing repair after global routing at -145 ps of setup
