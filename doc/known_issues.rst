@@ -93,10 +93,12 @@ filled with the wrong sign, is killed by ``unit_sch_act_applied_once`` and
 runs in CI. Row 68, the ACT placed a phase after the column command when
 their phases differ instead of when they match, survived
 ``unit_sch_act_behind_col_phase3`` and is killed by
-``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Rows 67 (the guard never released), 69 (a guard taken only when
-both queues have an ACT winner) and 73 (the age pick inverted) ran out of
-wall-clock time on a machine loaded with synthesis, layout and CI, which is
-no kill, so they have no verdict. A first run of rows 67 to 73 against
+``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Rows 67
+(the guard never released), 69 (a guard taken only when both queues have an
+ACT winner) and 73 (the age pick inverted) ran out of wall-clock time, on a
+loaded machine and again on a quiet one, which is no kill, so they have no
+verdict. Each fault seems to stop the scheduler in a way that the test's own
+cycle limits do not catch, which is a gap in those tests. A first run of rows 67 to 73 against
 ``unit_sch_pick_model_random`` timed out the same way on rows 67 to 69 and was
 stopped. Row 66, the refresh credit started at the end of init, is killed by
 ``unit_pwr_staggered_init`` and runs in CI.
@@ -136,8 +138,9 @@ logic outside the unit on every input and output.
   placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
   queue view and the bundle stage of pv_sch into the class timers of pv_bst.
   That is the path the unit figure of pv_sch shows as input to output. The
-  five worst paths between units all take it, at -1,438 to -1,448 ps. The
-  hold figure at FF was not ready when this was written.
+  five worst paths between units all take it, at -1,438 to -1,448 ps. Hold
+  at FF is -2 ps before placement. The reset nets are unbuffered before
+  placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
   no negative slack (``make pnr``). pv_act has had two attempts. The first
   was stopped in its timing repair after global routing at -145 ps of setup
