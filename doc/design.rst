@@ -566,7 +566,7 @@ pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_add
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
-pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
+pv_pwr    4,217    511         324         0           31          ``reg_cfg`` to ``pwr_block_next``
 pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
@@ -742,8 +742,9 @@ pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      9
 pv_bst    3,344     3,103     0.42   0       69        0       40       0      56
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 
-The pv_pwr layout predates the early PREA, the idle run and the credit of
-the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
+The pv_pwr layout predates the early PREA, the idle run, the credit of the
+refresh sequencer, the per-rank refresh accumulators and the next-cycle gates,
+which took the mapped unit from 3,113 to 4,217 cells.
 Run times were taken on a machine shared with simulation builds and other
 syntheses. pv_act has no row. Its first attempt was stopped during the
 timing repair after global routing, at -145 ps of setup slack and -290 ns of
