@@ -44,18 +44,23 @@ sta:
 # LAYOUT
 # pv_top whole does not route within the machine's memory, so every unit is laid out on its own
 # with the unit SDC, one after another. PNR_STAGE stops a large unit early (place, grt or finish).
+# The port delays of a laid-out unit start from a clock with the insertion delay of its own tree, and a
+# unit with many ports gets a lower utilization so that its pins fit on the die edge.
 PNR_UNITS ?= pv_pwr pv_reg pv_bst pv_phy pv_act pv_msk pv_wdp pv_port pv_bnk pv_que pv_rdp pv_sch
 PNR_STAGE ?= finish
 PNR_CORES ?= 4
+PNR_IO_LATENCY ?= 300
+PNR_UTIL_pv_bnk = 34
 
 pnr: check-flow
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || true; done
-	sh pnr_report.sh $(BUILD)/pnr $(PNR_UNITS)
+	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) sh pnr_report.sh $(BUILD)/pnr $(PNR_UNITS)
 
 $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	mkdir -p $(BUILD)/pnr/$*
 	start=$$(date +%s); \
-	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
+	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status
 

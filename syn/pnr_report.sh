@@ -1,6 +1,6 @@
 #!/bin/sh
 # One row per laid-out unit from the flow's metrics and a routed sta run at each corner
-# Usage: pnr_report.sh PNR_BUILD UNIT...
+# Usage: UNIT_IO_LATENCY=ps pnr_report.sh PNR_BUILD UNIT...
 build=$1
 shift
 plat=$FLOW_HOME/platforms/asap7
@@ -19,7 +19,8 @@ for unit in "$@"; do
     continue
   fi
   for corner in SS FF; do
-    CORNER=$corner DESIGN=$unit NETLIST=$results/6_final.v SPEF=$results/6_final.spef PLATFORM_DIR=$plat \
+    UNIT_IO_LATENCY=${UNIT_IO_LATENCY:?the port clock latency of the layout, in ps} CORNER=$corner DESIGN=$unit NETLIST=$results/6_final.v \
+      SPEF=$results/6_final.spef PLATFORM_DIR=$plat \
       SDC_FILE=$here/unit.sdc sta -no_init -exit "$here/sta.tcl" > "$build/$unit/sta_route_$corner.log" 2>&1
   done
   row=$(python3 - "$logs/6_report.json" "$logs/5_2_route.json" "$build/$unit/sta_route_SS.log" \
