@@ -733,6 +733,16 @@ its own in the stock OpenROAD flow, from ``syn/config.mk`` and
 flow's metrics and times the routed netlist with its extracted parasitics and
 propagated clocks at SS and FF. ``PNR_STAGE`` stops a large unit early.
 
+The logic on the other side of a unit's ports sits on the same clock tree, so
+in layout the port delays of ``syn/unit.sdc`` are taken from a virtual clock
+with a source latency of ``PNR_IO_LATENCY`` (300 ps). Without it, every flop
+fed straight from an input fails hold once the tree is built. The first
+attempt at pv_phy stopped that way in its clock-tree stage, at -271 ps of
+hold on the flops that take ``dfi_rddata``, after 7,343 hold buffers. Its tree
+has 227 to 397 ps of insertion delay at SS. Synthesis runs keep a latency of
+zero, so their figures are unchanged. pv_bnk has 4,822 pins, which do not fit
+on the edge of a die at the common 40% utilization, so it is placed at 34%.
+
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time
           (um2)     (um2)                    (ps)      (ps)    (ps)            (min)
@@ -753,8 +763,9 @@ machine for CI. The second ended that repair at -152 ps and -10.8 ns of TNS
 with +46 ps of hold, and was killed for memory in detailed routing with 60%
 done and 2,917 violations left, while synthesis and CI ran on the same
 machine. The worst paths of both end in ``act_fit_now``, the window-fit codes
-that pv_act hands to the bundle stage in the same cycle. pv_phy, pv_bnk,
-pv_msk, pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not started.
+that pv_act hands to the bundle stage in the same cycle. The layouts of
+pv_pwr, pv_reg, pv_bst and pv_act ran before the port clock latency was
+added. pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not started.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
