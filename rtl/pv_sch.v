@@ -373,7 +373,9 @@ module pv_sch (
   wire [PV_BANKS-1:0] rdy_bank_pre_ok;
   wire [PV_BANKS-1:0] rdy_bank_pre_late;
   wire [PV_BANKS-1:0] rdy_bank_guard;
+  wire [PV_BANKS-1:0] rdy_bank_open;
   wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
+  wire [PV_BANKS*PV_CODE_W-1:0] rdy_read_code;
 
   pv_sch_rdy u_rdy (
       .clk              (clk),
@@ -431,7 +433,9 @@ module pv_sch (
       .rdy_bank_pre_ok  (rdy_bank_pre_ok),
       .rdy_bank_pre_late(rdy_bank_pre_late),
       .rdy_bank_guard   (rdy_bank_guard),
-      .rdy_class_code   (rdy_class_code)
+      .rdy_bank_open    (rdy_bank_open),
+      .rdy_class_code   (rdy_class_code),
+      .rdy_read_code    (rdy_read_code)
   );
 
   // The pick drops a request whose kind or mask changed after its readiness was computed,
@@ -592,7 +596,8 @@ module pv_sch (
   wire [PV_COST_W-1:0] wq_guard_cost;
 
   pv_sch_pick #(
-      .DEPTH(PV_RQ_DEPTH)
+      .DEPTH (PV_RQ_DEPTH),
+      .WRITES(0)
   ) u_rq_pick (
       .cand_live      (cand_live[0+:PV_RQ_DEPTH]),
       .cand_valid     (cand_valid[0+:PV_RQ_DEPTH]),
@@ -611,9 +616,10 @@ module pv_sch (
       .rdy_cost       (rdy_cost[0+:PV_RQ_DEPTH*PV_COST_W]),
       .rdy_clocks     (rdy_clocks[0+:PV_RQ_DEPTH*2]),
       .rdy_mask       (rdy_mask[0+:PV_RQ_DEPTH*PV_MASK_W]),
-      .rdy_bank_code  (rdy_bank_code),
+      .rdy_bank_code  (rdy_read_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
       .rdy_bank_guard (rdy_bank_guard),
+      .rdy_bank_open  (rdy_bank_open),
       .rdy_class_code (rdy_class_code),
       .act_rrd_ahead  (act_rrd_ahead),
       .fit_rank       (fit_rank),
@@ -658,7 +664,8 @@ module pv_sch (
   );
 
   pv_sch_pick #(
-      .DEPTH(PV_WQ_DEPTH)
+      .DEPTH (PV_WQ_DEPTH),
+      .WRITES(1)
   ) u_wq_pick (
       .cand_live      (cand_live[PV_WQ_FIRST+:PV_WQ_DEPTH]),
       .cand_valid     (cand_valid[PV_WQ_FIRST+:PV_WQ_DEPTH]),
@@ -680,6 +687,7 @@ module pv_sch (
       .rdy_bank_code  (rdy_bank_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
       .rdy_bank_guard (rdy_bank_guard),
+      .rdy_bank_open  (rdy_bank_open),
       .rdy_class_code (rdy_class_code),
       .act_rrd_ahead  (act_rrd_ahead),
       .fit_rank       (fit_rank),

@@ -1,6 +1,7 @@
 // Column, ACT and PRE picks over one queue, with the rules the bundle in between sets
 module pv_sch_pick #(
-    parameter DEPTH = 64
+    parameter DEPTH  = 64,
+    parameter WRITES = 1    // the queue holds writes, and its reads are RMW reads
 ) (
     cand_live,
     cand_valid,
@@ -22,6 +23,7 @@ module pv_sch_pick #(
     rdy_bank_code,
     rdy_bank_pre_ok,
     rdy_bank_guard,
+    rdy_bank_open,
     rdy_class_code,
     act_rrd_ahead,
     fit_rank,
@@ -79,7 +81,9 @@ module pv_sch_pick #(
   input wire [DEPTH-1:0] cand_alloc;
   input wire [DEPTH-1:0] cand_capped;  // registered with the readiness
   input wire [DEPTH-1:0] cand_class;  // high QoS class, registered with the readiness
-  input wire [DEPTH-1:0] cand_write;  // registered with the readiness
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DEPTH-1:0] cand_write;  // registered with the readiness, all clear without WRITES
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DEPTH*PV_BANK_W-1:0] bank_q;
   input wire [DEPTH*DEPTH-1:0] age_older;
 
@@ -93,10 +97,13 @@ module pv_sch_pick #(
   input wire [DEPTH*PV_COST_W-1:0] rdy_cost;
   input wire [DEPTH*CLOCKS_W-1:0] rdy_clocks;
   input wire [DEPTH*PV_MASK_W-1:0] rdy_mask;
-  input wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
+  input wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;  // without WRITES, joined with the read class
   input wire [PV_BANKS-1:0] rdy_bank_pre_ok;
   input wire [PV_BANKS-1:0] rdy_bank_guard;
-  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
+  input wire [PV_BANKS-1:0] rdy_bank_open;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;  // used with WRITES only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ACT RULES
   input wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;  // without the bundle in between
@@ -148,6 +155,46 @@ module pv_sch_pick #(
   output wire guard_present;
   output wire [PV_COST_W-1:0] guard_cost;  // the guard's cost as its readiness now has it
 
+  // ACT SPACING BY RANK AND BANK GROUP, COUNTING THE ACT IN BETWEEN
+  reg [PV_RRD_GROUPS*PV_CODE_W-1:0] rrd_codes;
+  reg [PV_RRD_GROUPS-1:0] rrd_legal;
+  reg [PV_RANK_W-1:0] group_rank;
+  reg [PV_BG_W-1:0] group_bg;
+  integer group;
+
+  always @(*) begin
+    for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
+      group_rank = group[PV_BG_W+:PV_RANK_W];
+      group_bg = group[0+:PV_BG_W];
+      rrd_codes[group*PV_CODE_W+:PV_CODE_W] = act_rrd_ahead[group*PV_CODE_W+:PV_CODE_W];
+      if (pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == group_rank)) begin
+        rrd_codes[group*PV_CODE_W+:PV_CODE_W] = code_join(
+          act_rrd_ahead[group*PV_CODE_W+:PV_CODE_W],
+          (pick_act_bank[PV_BA_W+:PV_BG_W] == group_bg) ? rrd_l_code : rrd_s_code
+        );
+      end
+      rrd_legal[group] = rrd_codes[group*PV_CODE_W+PV_CODE_OK];
+    end
+  end
+
+  // BANK CODES WITH THE ACT SPACING
+  // A closed bank's phase takes the later tRRD phase here, once per bank, so that each candidate
+  // selects one code. Its legal bit stays the bank's own, which the PRE rule needs.
+  reg [PV_BANKS*PV_CODE_W-1:0] bank_codes;
+  reg [PV_PHASE_W-1:0] rrd_phase;
+  integer code_bank;
+
+  always @(*) begin
+    for (code_bank = 0; code_bank < PV_BANKS; code_bank = code_bank + 1) begin
+      bank_codes[code_bank*PV_CODE_W+:PV_CODE_W] = rdy_bank_code[code_bank*PV_CODE_W+:PV_CODE_W];
+      rrd_phase = rrd_codes[(code_bank>>PV_BA_W)*PV_CODE_W+:PV_PHASE_W];
+      if (!rdy_bank_open[code_bank] &&
+          (rdy_bank_code[code_bank*PV_CODE_W+:PV_PHASE_W] <= rrd_phase)) begin
+        bank_codes[code_bank*PV_CODE_W+:PV_PHASE_W] = rrd_phase;
+      end
+    end
+  end
+
   // CANDIDATE SETS
   reg [DEPTH-1:0] col_set;
   reg [DEPTH-1:0] act_set;
@@ -161,8 +208,9 @@ module pv_sch_pick #(
   reg [PV_BG_W-1:0] bank_group;
   reg [PV_CODE_W-1:0] bank_code;
   reg [PV_CODE_W-1:0] col_code;
-  reg [PV_CODE_W-1:0] rrd_code;
+  reg rrd_ok;
   reg [PV_CODE_W-1:0] act_code;
+  reg write;
   reg shared_bank;
   reg usable;
   reg same_rank;
@@ -176,7 +224,8 @@ module pv_sch_pick #(
       bank = bank_q[entry*PV_BANK_W+:PV_BANK_W];
       rank = bank[PV_BANK_W-1-:PV_RANK_W];
       bank_group = bank[PV_BA_W+:PV_BG_W];
-      bank_code = rdy_bank_code[bank*PV_CODE_W+:PV_CODE_W];
+      bank_code = bank_codes[bank*PV_CODE_W+:PV_CODE_W];
+      write = (WRITES != 0) && cand_write[entry];
 
       // The commands now on the bundle own their banks for one more pick
       shared_bank = (pick_col_valid && (pick_col_bank == bank)) ||
@@ -187,24 +236,20 @@ module pv_sch_pick #(
       // Column rules: bank, class, and what the column command in between leaves
       same_rank = (pick_col_bank[PV_BANK_W-1-:PV_RANK_W] == rank);
       same_bg = (pick_col_bank[PV_BA_W+:PV_BG_W] == bank_group);
-      col_code = code_join(
-        code_join(
-          bank_code, rdy_class_code[{cand_write[entry], rank, bank_group}*PV_CODE_W+:PV_CODE_W]
-        ),
-        pick_col_effect[{same_rank, same_bg, cand_write[entry]}*PV_CODE_W+:PV_CODE_W]
-      );
-      col_set[entry] = usable && rdy_col[entry] && col_code[PV_CODE_OK] &&
-          (cand_write[entry] || read_open);
+      col_code = bank_code;
+      if (WRITES != 0) begin
+        col_code =
+            code_join(bank_code, rdy_class_code[{write, rank, bank_group}*PV_CODE_W+:PV_CODE_W]);
+      end
+      col_code =
+          code_join(col_code, pick_col_effect[{same_rank, same_bg, write}*PV_CODE_W+:PV_CODE_W]);
+      col_set[entry] = usable && rdy_col[entry] && col_code[PV_CODE_OK] && (write || read_open);
       col_phases[entry*PV_PHASE_W+:PV_PHASE_W] = col_code[PV_PHASE_W-1:0];
 
-      // ACT rules by bank, rank, bank group and cost, counting the ACT in between
-      rrd_code = act_rrd_ahead[{rank, bank_group}*PV_CODE_W+:PV_CODE_W];
-      if (pick_act_valid && (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == rank)) begin
-        rrd_code = code_join(
-            rrd_code, (pick_act_bank[PV_BA_W+:PV_BG_W] == bank_group) ? rrd_l_code : rrd_s_code);
-      end
+      // ACT rules by bank, rank, bank group and cost
+      rrd_ok = rrd_legal[{rank, bank_group}];
       fits[entry] = fit_rank[{rank, rdy_cost[entry*PV_COST_W+:PV_COST_W]}];
-      act_code = code_join(bank_code, rrd_code);
+      act_code = {bank_code[PV_CODE_OK] && rrd_ok, bank_code[PV_PHASE_W-1:0]};
       guard_hot[entry] = guard_here && (guard_index == entry[INDEX_W-1:0]);
       act_open = usable && rdy_act[entry] && act_code[PV_CODE_OK] &&
           (!rank_held[rank] || guard_hot[entry]);
@@ -287,7 +332,7 @@ module pv_sch_pick #(
     for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_field_entry
       localparam [INDEX_W-1:0] INDEX = ge;
       wire [COL_FIELD_W-1:0] col_value = {
-        cand_write[ge],
+        (WRITES != 0) && cand_write[ge],
         rdy_clocks[ge*CLOCKS_W+:CLOCKS_W],
         rdy_mask[ge*PV_MASK_W+:PV_MASK_W],
         bank_q[ge*PV_BANK_W+:PV_BANK_W],

@@ -55,7 +55,9 @@ module pv_sch_rdy (
     rdy_bank_pre_ok,
     rdy_bank_pre_late,
     rdy_bank_guard,
-    rdy_class_code
+    rdy_bank_open,
+    rdy_class_code,
+    rdy_read_code
 );
 
   `include "pv_cfg.vh"
@@ -145,7 +147,9 @@ module pv_sch_rdy (
   output reg [PV_BANKS-1:0] rdy_bank_pre_ok;
   output reg [PV_BANKS-1:0] rdy_bank_pre_late;  // PRE legal in the last phase only
   output reg [PV_BANKS-1:0] rdy_bank_guard;  // the open or latched row is wanted in this mode
+  output reg [PV_BANKS-1:0] rdy_bank_open;
   output reg [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
+  output reg [PV_BANKS*PV_CODE_W-1:0] rdy_read_code;  // bank code joined with the read class
 
   // TIMING FIELDS
   wire [PV_TIMER_W-1:0] cfg_trcd = {2'b00, reg_cfg[PV_CFG_TRCD+:PV_T_W]};
@@ -285,9 +289,11 @@ module pv_sch_rdy (
   // The bank's codes for the bundle two cycles on, after the bundle of this cycle. A command
   // in the bundle in between excludes its bank from that pick, so nothing else is needed.
   reg [PV_BANKS*PV_CODE_W-1:0] bank_code_d;
+  reg [PV_BANKS*PV_CODE_W-1:0] read_code_d;
   reg [PV_BANKS-1:0] bank_pre_ok_d;
   reg [PV_BANKS-1:0] bank_pre_late_d;
   reg [PV_BANKS-1:0] bank_guard_d;
+  reg [PV_BANKS-1:0] bank_open_d;
   reg bank_open_now;
   reg bank_act_here;
   reg bank_pre_here;
@@ -325,6 +331,12 @@ module pv_sch_rdy (
         bank_pre_code = code_join(bank_pre_code, col_pre_code);
       end
       bank_code_d[bank*PV_CODE_W+:PV_CODE_W] = bank_open_now ? bank_col_code : bank_act_code;
+      bank_open_d[bank] = bank_open_now;
+
+      // The read queue holds reads only, so its column code takes the read class here
+      read_code_d[bank*PV_CODE_W+:PV_CODE_W] = bank_open_now ? code_join(
+          bank_col_code, class_code_d[bank[PV_BA_W+:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]) :
+          bank_act_code;
       bank_pre_ok_d[bank] = bank_pre_code[PV_CODE_OK];
       bank_pre_late_d[bank] = (bank_pre_code[PV_PHASE_W-1:0] == {PV_PHASE_W{1'b1}});
 
@@ -446,7 +458,9 @@ module pv_sch_rdy (
       rdy_bank_pre_ok   <= {PV_BANKS{1'b0}};
       rdy_bank_pre_late <= {PV_BANKS{1'b0}};
       rdy_bank_guard    <= {PV_BANKS{1'b0}};
+      rdy_bank_open     <= {PV_BANKS{1'b0}};
       rdy_class_code    <= {(PV_COL_CLASSES * PV_CODE_W) {1'b0}};
+      rdy_read_code     <= {(PV_BANKS * PV_CODE_W) {1'b0}};
       wanted_q          <= {PV_CANDS{1'b0}};
       urgent_q          <= {PV_CANDS{1'b0}};
       write_hold_q      <= {PV_RANKS{1'b0}};
@@ -464,7 +478,9 @@ module pv_sch_rdy (
       rdy_bank_pre_ok   <= bank_pre_ok_d;
       rdy_bank_pre_late <= bank_pre_late_d;
       rdy_bank_guard    <= bank_guard_d;
+      rdy_bank_open     <= bank_open_d;
       rdy_class_code    <= class_code_d;
+      rdy_read_code     <= read_code_d;
       wanted_q          <= wanted_d;
       urgent_q          <= urgent_d;
       write_hold_q      <= write_hold_d;

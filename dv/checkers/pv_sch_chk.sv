@@ -45,7 +45,11 @@ module pv_sch_chk (
     sch_act_mask,
     sch_pre_row,
     pick_col_valid,
-    pick_act_valid
+    pick_act_valid,
+    bank_q,
+    rdy_col,
+    rdy_act,
+    rdy_bank_open
 );
 
   `include "pv_cfg.vh"
@@ -99,6 +103,10 @@ module pv_sch_chk (
   input logic [PV_ROW_W-1:0] sch_pre_row;
   input logic pick_col_valid;  // pick register, the commands offered to this cycle's bundle
   input logic pick_act_valid;
+  input logic [(PV_RQ_DEPTH+PV_WQ_DEPTH)*PV_BANK_W-1:0] bank_q;
+  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_col;
+  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_act;
+  input logic [PV_BANKS-1:0] rdy_bank_open;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -336,6 +344,19 @@ module pv_sch_chk (
     end
   endgenerate
 
+  // READINESS AGAINST THE BANK CODES
+  // The pick takes an open bank's code as its column code and a closed bank's, with tRRD joined
+  // into its phase, as its ACT code. A request's readiness must agree with its bank's state.
+  genvar gc;
+  generate
+    for (gc = 0; gc < PV_RQ_DEPTH + PV_WQ_DEPTH; gc = gc + 1) begin : g_code_kind
+      a_col_open :
+      assert property (rdy_col[gc] |-> rdy_bank_open[bank_q[gc*PV_BANK_W+:PV_BANK_W]]);
+      a_act_closed :
+      assert property (rdy_act[gc] |-> !rdy_bank_open[bank_q[gc*PV_BANK_W+:PV_BANK_W]]);
+    end
+  endgenerate
+
   // DROPPED PICKS
   // A pick the bundle stage does not issue is a lost command slot. The counts are printed at
   // the end. +SCH_DROP_LIMIT_PCT=<n> fails the run when more than n percent of the column
@@ -422,5 +443,9 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .sch_act_mask   (sch_act_mask),
     .sch_pre_row    (sch_pre_row),
     .pick_col_valid (pick_col_valid),
-    .pick_act_valid (pick_act_valid)
+    .pick_act_valid (pick_act_valid),
+    .bank_q         (bank_q),
+    .rdy_col        (rdy_col),
+    .rdy_act        (rdy_act),
+    .rdy_bank_open  (rdy_bank_open)
 );
