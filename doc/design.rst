@@ -287,11 +287,16 @@ values. The readiness stage forms them a cycle ahead from pv_bnk's and pv_bst's
   ACT code while it is closed, a PRE-legal bit, a bit that the PRE is legal in
   the last phase only, and a guard bit (the open row has a hit, or the latched
   row is wanted, in the current mode),
-- per column class ``{write, rank, bg}``, the bus and spacing code.
+- per column class ``{write, rank, bg}``, the bus and spacing code,
+- per bank, the bank code of an open bank joined with the code of its read
+  class, for the read queue.
 
-Each candidate selects its bank's bits and its class's code in the pick,
-beside the feedback compares. A command in the pick register excludes its
-bank from the pick, so the bank codes need nothing from it.
+The read queue holds reads only, so its candidates select the joined code and
+no class code. A write-queue candidate selects its bank's code and its class's
+code, because the queue also holds RMW reads. Each candidate selects its
+bank's bits in the pick, beside the feedback compares. A command in the pick
+register excludes its bank from the pick, so the bank codes need nothing from
+it.
 
 The guard bits come from one bank decode of every entry, made from the
 registered bank copy and shared with the per-rank summary of urgent reads. A
@@ -390,6 +395,10 @@ pick needs exactly: the column command's bank and class codes joined with the
 code the column in between leaves its relation, and the ACT's bank code
 joined with tRRD after the ACT in between. The winner's phase comes out of the
 same one-hot select as its bank and index. Every other rule is one legal bit.
+The pick joins the tRRD codes with the ACT in between once per rank and bank
+group, and the phase of each closed bank takes its group's tRRD phase before
+the candidates select. A candidate then selects one bank code and only the
+legal bit of tRRD, and the PRE rule still sees the bank's own legal bit.
 The window bit of a candidate is set when its cost fits from phase 0 with the
 ACT in between charged, so an ACT that would fit only later in the cycle waits
 a cycle and the ACT phase needs no window term.
@@ -617,8 +626,8 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 254,202
-cells, 10,173 of them flops, and takes about five minutes on a loaded machine.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 244,313
+cells, 10,426 of them flops, and takes about five minutes on a loaded machine.
 Each row below counts a module's own cells, without its submodules, and a
 pick's row includes its three pv_sch_win instances. Before the per-queue pick
 the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
@@ -628,23 +637,26 @@ built by adders every cycle.
 ===================  =============  =======
 pv_sch submodule     generic cells  flops
 ===================  =============  =======
-pv_sch_pick, reads   73,615         0
-pv_sch_pick, writes  50,590         0
-pv_sch_sel           1,637          125
+pv_sch_pick, reads   63,634         0
+pv_sch_pick, writes  49,312         0
+pv_sch_sel           1,691          122
 pv_sch_eff           6,411          676
 pv_sch_age, reads    6,048          2,016
 pv_sch_age, writes   3,384          1,128
-pv_sch_rdy           51,186         2,932
+pv_sch_rdy           52,498         3,188
 pv_sch_st            31,873         2,350
 pv_sch_out           21,691         0
-pv_sch itself        7,767          946
+pv_sch itself        7,771          946
 ===================  =============  =======
 
-Each pick row splits into its three age picks (3 x 8,895 and 3 x 5,135) and its
+Each pick row splits into its three age picks (3 x 9,086 and 3 x 5,278) and its
 per-candidate logic. Most of the latter is the selects of registered per-bank
-and per-class codes by the candidate's bank (about 530 multiplexers a
-candidate, 33,664 in the read-queue pick), which the budget below placed in
-pv_sch_rdy.
+codes by the candidate's bank. In the read-queue pick the 3-bit bank code
+takes 13,300 cells, 10,400 of them for its phase bits, and the PRE-legal and
+guard bits 4,000 and 4,200. We measured these by synthesizing the pick on its
+own with one select taken out at a time. Before the read class was joined into
+a per-bank code in pv_sch_rdy and the tRRD phase into the code of each closed
+bank, the unit had 255,928 cells and the picks 74,569 and 51,304.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
@@ -652,44 +664,61 @@ Scheduler budget
 pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
 of the per-queue pick from their structure, counting a 2:1 multiplexer, a
 two-input gate and a flop as one cell each. The generic count of each row is
-from ``make -C syn generic-pv_sch`` and the mapped count from
-``make -C syn unit-pv_sch``, both on the pick before its capped high-class
-tier and the guard's current cost were added.
+from ``make -C syn generic-pv_sch`` on the current pick. The mapped count is
+from ``make -C syn unit-pv_sch`` on the pick before its capped high-class
+tier, the guard's current cost and the two folds above, and has not been
+taken again since.
 
 ===================  ========  =======  =======  ==================================================
 submodule            budget    generic  mapped   estimate from
 ===================  ========  =======  =======  ==================================================
-pv_sch_pick, reads   36,000    73,615   82,322   three age picks of 64 x 64 AND-OR (24,600),
+pv_sch_pick, reads   36,000    63,634   82,322   three age picks of 64 x 64 AND-OR (24,600),
                                                  per-candidate tRRD and window-fit selects and
                                                  feedback compares (9,000), winner fields (2,400)
-pv_sch_pick, writes  25,000    50,590   63,644   three age picks of 48 x 48 (13,800),
+pv_sch_pick, writes  25,000    49,312   63,644   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,637    2,051    two-way choices, turn bits, guard, pick register,
+pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, guard, pick register,
                                                  window-fit shift per rank and the phase checks
 pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    51,186   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    52,498   37,025   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
-                                                 per-entry classification
+                                                 per-entry classification, the read class joined
+                                                 per bank (900)
 pv_sch_st            31,000    31,873   40,930   unchanged
 pv_sch_out           21,000    21,691   26,516   unchanged
-pv_sch itself        7,500     7,767    7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   254,202  322,918
+pv_sch itself        7,500     7,771    7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   244,313  322,918
 ===================  ========  =======  =======  ==================================================
 
 The mapped pick rows include their three pv_sch_win instances (22,791 and
 20,985 cells). Mapping made the unit 1.27 times larger than its generic
-count rather than smaller. The unit is 54,202 generic cells and 122,918
-mapped cells over its budget. The per-bank selects were
-planned as registered per-entry lookups in pv_sch_rdy, where they would cost
-the same number of multiplexers plus a register per entry. They stay in the
-picks, beside the feedback compares, because the unit testbench's pick model
-reads the per-bank codes (``rdy_bank_code`` and the others) by name. How much
-of the excess mapping would recover was not known before the mapping run,
-which gave 322,918 cells.
+count rather than smaller. The unit is 44,313 generic cells over its budget,
+and was 122,918 mapped cells over it at the last mapping.
+
+We sized the other ways of taking the per-bank selects out of the picks from
+their structure, in generic cells:
+
+- Registered per-entry copies of the selected codes in pv_sch_rdy cost the
+  same multiplexers plus five flops an entry.
+- Per-entry copies of the bank's three timers, loaded at allocation and on
+  every command to the bank and stepped every cycle, need about 27 flops,
+  three saturating steps and two compares an entry. That is about 230 generic
+  cells against the 270 of the code and PRE-legal selects they replace,
+  before a 30-bit timer lookup on each queue's port, and a mapped flop costs
+  six to eight cells. The guard bit summarizes other entries and would stay a
+  select.
+- A registered one-hot class per entry turns each 32:1 select of a class
+  code bit (31 multiplexers) into 32 ANDs and 31 ORs.
+- Selecting the phases for the winner only, from its bank after the one-hot
+  select, would remove about 10,400 cells from the read-queue pick and about
+  10,000 from the write-queue pick. It puts a 64:1 select and the joins
+  (about 9 levels) between the winner fields and the effect tables on the
+  column path, so pv_sch_eff would have to select its tables by phase last.
+  It has not been tried.
 
 Scheduler loop at SS
 ~~~~~~~~~~~~~~~~~~~~
@@ -702,9 +731,9 @@ timing run.
 =============================================================  ======
 step of the column path                                        levels
 =============================================================  ======
-bank-code select (64:1) and join with the class code (32:1),   9
-from flops, beside the 5 levels of the feedback compare and
-the 8:1 relation select
+bank-code select (64:1) and, in the write queue, join with     9
+the class code (32:1), from flops, beside the 5 levels of the
+feedback compare and the 8:1 relation select
 join with the code the column in between leaves                3
 candidate set (readiness, usable, gates)                       1
 tier mask: 64-wide OR of each tier and the select              5
@@ -719,7 +748,11 @@ That is about 2.1 ns, and with clock-to-Q and setup about 2.25 ns of the
 2.5 ns cycle. The ACT path is about as long: the window-fit shift by the ACT
 in between (4-bit add and 16:1 select, 8 levels) and the per-candidate fit
 select (5) reach the candidate set in 15 levels, and the winner's placed
-phase needs 2 levels after the choice instead of the effect tables. If the
+phase needs 2 levels after the choice instead of the effect tables. A
+candidate's phases pass the tRRD join of each closed bank (10 levels from the
+pick register) and the 64:1 select, so the ACT phase is ready after 16 levels
+and the column phase after 19. Both are before the winner fields select them,
+at about 23. If the
 column path misses, the effect tables can be selected for each queue's winner
 before the choice, which takes 2 levels off.
 

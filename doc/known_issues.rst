@@ -116,6 +116,9 @@ logic outside the unit on every input and output.
   Synthesis section of ``design.rst``. The two per-queue picks hold 146,000
   of the cells, most of them the selects of the per-bank and per-class codes
   by each candidate's bank. This is the first mapping of the per-queue pick.
+  Its generic count has since gone from 255,928 to 244,313 cells, with the
+  read class and the tRRD phase joined into per-bank codes, and the unit has
+  not been mapped again.
 - pv_sch has -283 ps of setup slack at SS under ``syn/unit.sdc`` (TNS
   -110,924 ps), on paths from the queue view through the bundle stage to the
   DFI command outputs (``que_wq_rmw`` to ``sch_cmd_addr``). The unit SDC
