@@ -17,8 +17,14 @@ module pv_bst (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
-  // Column class {kind, rank, bg}, kind 0 for RD and 1 for WR
-  localparam CLASS_W = 1 + PV_RANK_W + PV_BG_W;
+  // Column classes are {kind, rank, bg}, kind 0 for RD and 1 for WR.
+  localparam CLOCKS = 5;  // a burst holds the bus for 0 to 4 device clocks
+  localparam CLOCKS_W = 3;
+  localparam OFFSETS = PV_PHASES + CLOCKS - 1;  // phase plus burst clocks
+  localparam OFFSET_W = 3;
+  localparam KEYS = 2 * PV_PHASES * CLOCKS;  // {write, phase, clocks}
+  localparam BASE_W = PV_TIMER_W + 1;  // signed load base
+  localparam KIND_BASES = 2 * 2 * CLOCKS;  // {write, same bg, clocks}
 
   input wire clk;
   input wire rst_n;
@@ -54,12 +60,133 @@ module pv_bst (
   wire    [PV_TIMER_W-1:0] cfg_cl = {2'b00, reg_cfg[PV_CFG_CL+:PV_T_W]};
   wire    [PV_TIMER_W-1:0] cfg_cwl = {2'b00, reg_cfg[PV_CFG_CWL+:PV_T_W]};
 
-  // BURST LENGTH
-  // Device clocks of a burst, (beats + 1) / 2, from a balanced popcount of the column mask.
-  localparam CLOCKS_W = 3;
-  localparam OFFSET_W = 3;  // phase plus burst clocks
+  localparam [BASE_W-1:0] STEP = PV_PHASES;
 
-  function automatic [CLOCKS_W-1:0] mask_clocks;
+  function automatic [BASE_W-1:0] signed_max;
+    input [BASE_W-1:0] left;
+    input [BASE_W-1:0] right;
+    begin
+      signed_max = ($signed(left) > $signed(right)) ? left : right;
+    end
+  endfunction
+
+  // Timer a cycle after a load of base + offset, saturated at zero
+  function automatic [PV_TIMER_W-1:0] load_at;
+    input [BASE_W-1:0] base;
+    input [OFFSET_W-1:0] offset;
+    reg [BASE_W-1:0] sum;
+    begin
+      sum = base + {{(BASE_W - OFFSET_W) {1'b0}}, offset};
+      load_at = sum[BASE_W-1] ? {PV_TIMER_W{1'b0}} : sum[PV_TIMER_W-1:0];
+    end
+  endfunction
+
+  // LOAD BASES
+  // Each load is a base plus the command's phase, or its phase plus burst clocks, less the
+  // step of the cycle, so the bases are signed. tCCD and the bus rule of the same rank are
+  // joined per burst length, because one adds the phase and the other the burst end.
+  reg [BASE_W-1:0] ccd_base[2];
+  reg [BASE_W-1:0] wtr_base[2];
+  reg [BASE_W-1:0] bus_base[8];  // {earlier write, next write, same rank}
+  reg [BASE_W-1:0] kind_base[KIND_BASES];  // {write, same bg, clocks}
+  reg [BASE_W-1:0] bus_clocks;
+  reg [PV_TIMER_W-1:0] rank_gap;
+  reg [PV_TIMER_W-1:0] bus_gap;
+  reg [2:0] bus_bits;
+  integer same_bg;
+  integer bus_case;
+  integer write;
+  integer clocks;
+
+  always @(*) begin
+    for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
+      ccd_base[same_bg] = {1'b0, (same_bg != 0) ? cfg_tccd_l : cfg_tccd_s} - STEP;
+      wtr_base[same_bg] = {1'b0, cfg_cwl + ((same_bg != 0) ? cfg_twtr_l : cfg_twtr_s)} - STEP;
+    end
+
+    for (bus_case = 0; bus_case < 8; bus_case = bus_case + 1) begin
+      bus_bits = bus_case[2:0];
+      rank_gap = bus_bits[0] ? {PV_TIMER_W{1'b0}} : cfg_trtrs;
+      bus_gap  = rank_gap;
+      if (!bus_bits[2] && bus_bits[1] && (cfg_trtw > rank_gap)) begin
+        bus_gap = cfg_trtw;
+      end
+      bus_base[bus_case] = {1'b0, (bus_bits[2] ? cfg_cwl : cfg_cl) + bus_gap} -
+          {1'b0, (bus_bits[1] ? cfg_cwl : cfg_cl)} - STEP;
+    end
+
+    for (write = 0; write < 2; write = write + 1) begin
+      for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
+        for (clocks = 0; clocks < CLOCKS; clocks = clocks + 1) begin
+          bus_clocks = clocks[BASE_W-1:0];
+          kind_base[(write*2+same_bg)*CLOCKS+clocks] = signed_max(
+              ccd_base[same_bg], bus_base[{write[0], write[0], 1'b1}] + bus_clocks
+          );
+        end
+      end
+    end
+  end
+
+  // BASE REGISTERS
+  // The copies take the configuration every cycle, during reset too, so they keep no state
+  // and need no reset. They lag the timing registers by one cycle, which issue never sees
+  // because it waits for the scheduler's tables after every update.
+  reg [BASE_W-1:0] kind_base_q[KIND_BASES];  // same rank and kind
+  reg [BASE_W-1:0] wtr_base_q[2];  // write then read on one rank, by same bg
+  reg [BASE_W-1:0] rtw_base_q;  // read then write on one rank
+  reg [BASE_W-1:0] rank_base_q[4];  // other rank, {earlier write, next write}
+  reg [BASE_W-1:0] end_base_q[2];  // burst end, by kind
+  integer base_key;
+  integer pair;
+
+  always @(posedge clk) begin
+    for (base_key = 0; base_key < KIND_BASES; base_key = base_key + 1) begin
+      kind_base_q[base_key] <= kind_base[base_key];
+    end
+    for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
+      wtr_base_q[same_bg] <= signed_max(wtr_base[same_bg], bus_base[3'b101]);
+    end
+    rtw_base_q <= bus_base[3'b011];
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      rank_base_q[pair] <= bus_base[{pair[1:0], 1'b0}];
+    end
+    end_base_q[0] <= {1'b0, cfg_cl} - STEP;
+    end_base_q[1] <= {1'b0, cfg_cwl} - STEP;
+  end
+
+  // LOAD TABLES
+  // Every load an issued command can leave, formed from the base registers ahead of it
+  reg [PV_TIMER_W-1:0] kind_load[KIND_BASES*PV_PHASES];  // {write, same bg, clocks, phase}
+  reg [PV_TIMER_W-1:0] wtr_load[2*OFFSETS];  // {same bg, offset}
+  reg [PV_TIMER_W-1:0] rtw_load[OFFSETS];
+  reg [PV_TIMER_W-1:0] rank_load[4*OFFSETS];  // {earlier write, next write, offset}
+  reg [PV_TIMER_W-1:0] end_load[2*OFFSETS];  // {write, offset}
+  integer offset;
+  integer phase_key;
+
+  always @(*) begin
+    for (base_key = 0; base_key < KIND_BASES; base_key = base_key + 1) begin
+      for (phase_key = 0; phase_key < PV_PHASES; phase_key = phase_key + 1) begin
+        kind_load[base_key*PV_PHASES+phase_key] = load_at(
+            kind_base_q[base_key], phase_key[OFFSET_W-1:0]
+        );
+      end
+    end
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
+      rtw_load[offset] = load_at(rtw_base_q, offset[OFFSET_W-1:0]);
+      for (pair = 0; pair < 2; pair = pair + 1) begin
+        wtr_load[pair*OFFSETS+offset] = load_at(wtr_base_q[pair], offset[OFFSET_W-1:0]);
+        end_load[pair*OFFSETS+offset] = load_at(end_base_q[pair], offset[OFFSET_W-1:0]);
+      end
+      for (pair = 0; pair < 4; pair = pair + 1) begin
+        rank_load[pair*OFFSETS+offset] = load_at(rank_base_q[pair], offset[OFFSET_W-1:0]);
+      end
+    end
+  end
+
+  // BURST LENGTH
+  // Device clocks of a burst, (beats + 1) / 2, from a balanced popcount of the column mask
+  function automatic [CLOCKS-1:0] clocks_hot;
     input [PV_MASK_W-1:0] mask;
     reg [1:0] pair_lo;
     reg [1:0] pair_hi;
@@ -68,6 +195,7 @@ module pv_bst (
     /* verilator lint_off UNUSEDSIGNAL */
     reg [3:0] beats;  // the rounded sum, halved by dropping its low bit
     /* verilator lint_on UNUSEDSIGNAL */
+    integer count;
     begin
       pair_lo = {1'b0, mask[0]} + {1'b0, mask[1]};
       pair_hi = {1'b0, mask[2]} + {1'b0, mask[3]};
@@ -76,153 +204,132 @@ module pv_bst (
       pair_hi = {1'b0, mask[6]} + {1'b0, mask[7]};
       half_hi = {1'b0, pair_lo} + {1'b0, pair_hi};
       beats = {1'b0, half_lo} + {1'b0, half_hi} + 4'd1;
-      mask_clocks = beats[3:1];
+      for (count = 0; count < CLOCKS; count = count + 1) begin
+        clocks_hot[count] = (beats[3:1] == count[CLOCKS_W-1:0]);
+      end
     end
   endfunction
 
-  // COLUMN COMMAND PER PHASE
-  // The issued bundle arrives late, so every phase is decoded and measured on its own and
-  // the column phase is chosen last. The latest phase holding a column command wins.
+  // COMMAND DECODE
+  // The issued bundle arrives late, so every phase is decoded on its own and the loads are
+  // chosen by one-hot keys. The latest phase holding a column command wins.
   reg [PV_PHASES-1:0] phase_col;
   reg [PV_PHASES-1:0] phase_write;
-  reg [PV_PHASES*OFFSET_W-1:0] phase_offset;
   reg [PV_PHASES-1:0] phase_last;
+  reg [PV_PHASES*CLOCKS-1:0] phase_clocks;
+  reg [PV_PHASES*PV_RANKS-1:0] phase_rank;
+  reg [PV_PHASES*PV_BGS-1:0] phase_bg;
+  reg [KEYS-1:0] key;  // {write, phase, clocks} of the column command
   reg [PV_OP_W-1:0] op;
   integer ph;
+  integer rank;
+  integer group;
 
   always @(*) begin
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
       op = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W];
       phase_col[ph] = sch_cmd_valid[ph] && ((op == PV_OP_RD) || (op == PV_OP_WR));
       phase_write[ph] = (op == PV_OP_WR);
-      phase_offset[ph*OFFSET_W+:OFFSET_W] = ph[OFFSET_W-1:0] +
-          mask_clocks(sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W]);
+      phase_clocks[ph*CLOCKS+:CLOCKS] =
+          clocks_hot(sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W]);
+      for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+        phase_rank[ph*PV_RANKS+rank] =
+            (sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W] == rank[PV_RANK_W-1:0]);
+      end
+      for (group = 0; group < PV_BGS; group = group + 1) begin
+        phase_bg[ph*PV_BGS+group] =
+            (sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W] == group[PV_BG_W-1:0]);
+      end
     end
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
       phase_last[ph] = phase_col[ph] && ((phase_col >> ph) == {{(PV_PHASES - 1) {1'b0}}, 1'b1});
     end
-  end
-
-  // COLUMN COMMAND OF THE BUNDLE
-  reg                    col_write;
-  reg  [  PV_RANK_W-1:0] col_rank;
-  reg  [    PV_BG_W-1:0] col_bg;
-  reg  [ PV_PHASE_W-1:0] col_phase;
-  reg  [   OFFSET_W-1:0] col_offset;
-  wire                   col_valid = (phase_col != {PV_PHASES{1'b0}});
-
-  always @(*) begin
-    col_write  = 1'b0;
-    col_rank   = {PV_RANK_W{1'b0}};
-    col_bg     = {PV_BG_W{1'b0}};
-    col_phase  = {PV_PHASE_W{1'b0}};
-    col_offset = {OFFSET_W{1'b0}};
-    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-      col_write  = col_write | (phase_last[ph] & phase_write[ph]);
-      col_rank   = col_rank | ({PV_RANK_W{phase_last[ph]}} & sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W]);
-      col_bg     = col_bg |
-          ({PV_BG_W{phase_last[ph]}} & sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W]);
-      col_phase  = col_phase | ({PV_PHASE_W{phase_last[ph]}} & ph[PV_PHASE_W-1:0]);
-      col_offset = col_offset | ({OFFSET_W{phase_last[ph]}} & phase_offset[ph*OFFSET_W+:OFFSET_W]);
-    end
-  end
-
-  // LOADS SHARED BY THE CLASSES
-  // The configuration sums are formed from flops, and the late column fields enter in the
-  // last adder of each load.
-  wire [PV_TIMER_W-1:0] col_start = {{(PV_TIMER_W - PV_PHASE_W) {1'b0}}, col_phase};
-  wire [PV_TIMER_W-1:0] col_span = {{(PV_TIMER_W - OFFSET_W) {1'b0}}, col_offset};
-  wire [PV_TIMER_W-1:0] ccd_l_load = col_start + cfg_tccd_l;
-  wire [PV_TIMER_W-1:0] ccd_s_load = col_start + cfg_tccd_s;
-  wire [PV_TIMER_W-1:0] wtr_l_base = cfg_cwl + cfg_twtr_l;
-  wire [PV_TIMER_W-1:0] wtr_s_base = cfg_cwl + cfg_twtr_s;
-  wire [PV_TIMER_W-1:0] wtr_l_load = col_span + wtr_l_base;
-  wire [PV_TIMER_W-1:0] wtr_s_load = col_span + wtr_s_base;
-
-  // Burst end of the issued command, counted from phase 0
-  wire [PV_TIMER_W-1:0] end_rd = col_span + cfg_cl;
-  wire [PV_TIMER_W-1:0] end_wr = col_span + cfg_cwl;
-  wire [PV_TIMER_W-1:0] col_end = col_write ? end_wr : end_rd;
-
-  // Data bus load per {next kind, same rank}: the burst end plus the larger of read-to-write
-  // turnaround and rank switch, less the latency of the next command, saturated at zero.
-  // The offset from the burst end is signed and formed for both kinds of issued command.
-  localparam BUS_W = PV_TIMER_W + 1;
-  reg [4*BUS_W-1:0] bus_base_rd;
-  reg [4*BUS_W-1:0] bus_base_wr;
-  reg [4*PV_TIMER_W-1:0] bus_load;
-  reg [PV_TIMER_W-1:0] bus_gap;
-  reg [BUS_W-1:0] bus_base;
-  reg [BUS_W-1:0] bus_sum;
-  integer bus_case;
-
-  always @(*) begin
-    for (bus_case = 0; bus_case < 4; bus_case = bus_case + 1) begin
-      // bus_case[1]: next command writes, bus_case[0]: same rank
-      bus_gap = bus_case[0] ? {PV_TIMER_W{1'b0}} : cfg_trtrs;
-      bus_base_wr[bus_case*BUS_W+:BUS_W] = {1'b0, cfg_cwl + bus_gap} -
-          {1'b0, (bus_case[1] ? cfg_cwl : cfg_cl)};
-      if (bus_case[1] && (cfg_trtw > bus_gap)) begin
-        bus_gap = cfg_trtw;
+    for (write = 0; write < 2; write = write + 1) begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        for (clocks = 0; clocks < CLOCKS; clocks = clocks + 1) begin
+          key[(write*PV_PHASES+ph)*CLOCKS+clocks] = phase_last[ph] &&
+              (phase_write[ph] == (write != 0)) && phase_clocks[ph*CLOCKS+clocks];
+        end
       end
-      bus_base_rd[bus_case*BUS_W+:BUS_W] = {1'b0, cfg_cl + bus_gap} -
-          {1'b0, (bus_case[1] ? cfg_cwl : cfg_cl)};
     end
-    for (bus_case = 0; bus_case < 4; bus_case = bus_case + 1) begin
-      bus_base = col_write ? bus_base_wr[bus_case*BUS_W+:BUS_W] :
-          bus_base_rd[bus_case*BUS_W+:BUS_W];
-      bus_sum = {1'b0, col_span} + bus_base;
-      bus_load[bus_case*PV_TIMER_W+:PV_TIMER_W] = bus_sum[BUS_W-1] ? {PV_TIMER_W{1'b0}} :
-          bus_sum[PV_TIMER_W-1:0];
+  end
+
+  // LOAD BY RELATION
+  // Each relation {next write, same rank, same bg} takes one AND-OR over the keys. A rank
+  // other than the command's sees only the bus rule, whatever its bank group.
+  reg [PV_TIMER_W-1:0] near_load[4];  // same rank, {next write, same bg}
+  reg [PV_TIMER_W-1:0] far_load[2];  // other rank, by next write
+  reg [PV_TIMER_W-1:0] burst_end;
+  reg [PV_TIMER_W-1:0] entry;
+  integer span;
+  reg key_bit;
+  integer next_write;
+
+  always @(*) begin
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      near_load[pair] = {PV_TIMER_W{1'b0}};
+    end
+    far_load[0] = {PV_TIMER_W{1'b0}};
+    far_load[1] = {PV_TIMER_W{1'b0}};
+    burst_end   = {PV_TIMER_W{1'b0}};
+    for (write = 0; write < 2; write = write + 1) begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        for (clocks = 0; clocks < CLOCKS; clocks = clocks + 1) begin
+          key_bit = key[(write*PV_PHASES+ph)*CLOCKS+clocks];
+          span = ph + clocks;
+          for (next_write = 0; next_write < 2; next_write = next_write + 1) begin
+            for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
+              if (write == next_write) begin
+                entry = kind_load[((write*2+same_bg)*CLOCKS+clocks)*PV_PHASES+ph];
+              end else if (write != 0) begin
+                entry = wtr_load[same_bg*OFFSETS+span];
+              end else begin
+                entry = rtw_load[span];
+              end
+              near_load[next_write*2+same_bg] = near_load[next_write*2+same_bg] |
+                  ({PV_TIMER_W{key_bit}} & entry);
+            end
+            far_load[next_write] = far_load[next_write] |
+                ({PV_TIMER_W{key_bit}} & rank_load[(write*2+next_write)*OFFSETS+span]);
+          end
+          burst_end = burst_end | ({PV_TIMER_W{key_bit}} & end_load[write*OFFSETS+span]);
+        end
+      end
     end
   end
 
   // CLASS TIMERS
+  // Loads are formed a cycle on, so the subtract and saturation act on the flops alone.
   reg [PV_TIMER_W-1:0] class_t_q[PV_COL_CLASSES];
-  reg [PV_TIMER_W-1:0] class_t_d[PV_COL_CLASSES];
-  reg [PV_TIMER_W-1:0] load_ccd;
-  reg [PV_TIMER_W-1:0] load_wtr;
-  reg [PV_TIMER_W-1:0] load_bus;
-  reg [CLASS_W-1:0] class_id;
-  reg next_write;
-  reg same_rank;
-  reg same_bg;
-  integer cls;
-
-  always @(*) begin
-    for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
-      class_id   = cls[CLASS_W-1:0];
-      next_write = class_id[CLASS_W-1];
-      same_rank  = (class_id[PV_BG_W+:PV_RANK_W] == col_rank);
-      same_bg    = (class_id[0+:PV_BG_W] == col_bg);
-
-      // tCCD between commands of one kind on one rank
-      load_ccd   = {PV_TIMER_W{1'b0}};
-      if (same_rank && (next_write == col_write)) begin
-        load_ccd = same_bg ? ccd_l_load : ccd_s_load;
-      end
-
-      // Write to read on one rank
-      load_wtr = {PV_TIMER_W{1'b0}};
-      if (same_rank && col_write && !next_write) begin
-        load_wtr = same_bg ? wtr_l_load : wtr_s_load;
-      end
-
-      load_bus = bus_load[{next_write, same_rank}*PV_TIMER_W+:PV_TIMER_W];
-
-      class_t_d[cls] = class_t_q[cls];
-      if (col_valid) begin
-        class_t_d[cls] =
-            timer_max(timer_max(class_t_q[cls], load_ccd), timer_max(load_wtr, load_bus));
-      end
-    end
-  end
-
   reg [PV_TIMER_W-1:0] class_t_n[PV_COL_CLASSES];
+  reg [PV_TIMER_W-1:0] class_load;
+  reg hit_bg;
+  reg hit_rank;
+  reg hit_far;
+  integer cls;
+  integer class_rank;
+  integer class_group;
+  integer class_write;
 
   always @(*) begin
     for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
-      class_t_n[cls] = timer_step(class_t_d[cls]);
+      class_write = cls / (PV_RANKS * PV_BGS);
+      class_rank = (cls / PV_BGS) % PV_RANKS;
+      class_group = cls % PV_BGS;
+      hit_bg = 1'b0;
+      hit_rank = 1'b0;
+      hit_far = 1'b0;
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        hit_bg = hit_bg | (phase_last[ph] && phase_rank[ph*PV_RANKS+class_rank] &&
+            phase_bg[ph*PV_BGS+class_group]);
+        hit_rank = hit_rank | (phase_last[ph] && phase_rank[ph*PV_RANKS+class_rank] &&
+            !phase_bg[ph*PV_BGS+class_group]);
+        hit_far = hit_far | (phase_last[ph] && !phase_rank[ph*PV_RANKS+class_rank]);
+      end
+      class_load = ({PV_TIMER_W{hit_bg}} & near_load[class_write*2+1]) |
+          ({PV_TIMER_W{hit_rank}} & near_load[class_write*2]) |
+          ({PV_TIMER_W{hit_far}} & far_load[class_write]);
+      class_t_n[cls] = timer_max(timer_step(class_t_q[cls]), class_load);
     end
   end
 
@@ -251,17 +358,21 @@ module pv_bst (
 
   // RANK BURST END
   reg [PV_TIMER_W-1:0] end_t_q[PV_RANKS];
-  reg [PV_TIMER_W-1:0] end_t_d[PV_RANKS];
   reg [PV_TIMER_W-1:0] end_t_n[PV_RANKS];
-  integer rank;
+  reg [PV_TIMER_W-1:0] end_step;
+  reg [PV_RANKS-1:0] end_quiet;
+  reg end_hit;
 
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-      end_t_d[rank] = end_t_q[rank];
-      if (col_valid && (col_rank == rank[PV_RANK_W-1:0])) begin
-        end_t_d[rank] = timer_max(end_t_d[rank], col_end);
+      end_hit = 1'b0;
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        end_hit = end_hit | (phase_last[ph] && phase_rank[ph*PV_RANKS+rank]);
       end
-      end_t_n[rank] = timer_step(end_t_d[rank]);
+      end_step = timer_step(end_t_q[rank]);
+      end_t_n[rank] = timer_max(end_step, {PV_TIMER_W{end_hit}} & burst_end);
+      end_quiet[rank] = (end_step == {PV_TIMER_W{1'b0}}) &&
+          !(end_hit && (burst_end != {PV_TIMER_W{1'b0}}));
     end
   end
 
@@ -272,9 +383,9 @@ module pv_bst (
         end_t_q[rank] <= {PV_TIMER_W{1'b0}};
       end
     end else begin
+      bst_rank_quiet <= end_quiet;
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-        end_t_q[rank]        <= end_t_n[rank];
-        bst_rank_quiet[rank] <= (end_t_n[rank] == {PV_TIMER_W{1'b0}});
+        end_t_q[rank] <= end_t_n[rank];
       end
     end
   end
