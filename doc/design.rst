@@ -564,7 +564,8 @@ pv_sch    322,918  33,419      -283        -110,924    35          ``que_wq_rmw`
                                                                    ``sch_cmd_addr``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
-pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
+pv_bst    18,577   2,007       848         0           39          ``sch_cmd_addr`` (column mask) to the
+                                                                   class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
 pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
 pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
@@ -596,6 +597,10 @@ selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
 recomputed from the issued command word in front of every timer adder). pv_que
 was at -52 ps until its view took the fields of a new entry on a select that
 waits only on flops.
+pv_bst then took 1,522 ps from ``sch_cmd_addr`` to its class timers, through
+the burst length adders and a compare in each timer, at 12,037 cells and
++194 ps. With the load tables it takes 865 ps, at the cost of 6,540 more
+cells.
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
 bundle one after another, and at 41,603 cells and 757 ps with the parallel
 update before the ACT mask lookup and the column compare were shared across
@@ -744,6 +749,8 @@ pv_bst    3,344     3,103     0.42   0       69        0       40       0      5
 
 The pv_pwr layout predates the early PREA, the idle run and the credit of
 the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
+The pv_bst layout predates its load tables, which took the mapped unit from
+12,037 to 18,577 cells.
 Run times were taken on a machine shared with simulation builds and other
 syntheses. pv_act has no row. Its first attempt was stopped during the
 timing repair after global routing, at -145 ps of setup slack and -290 ns of
@@ -1299,9 +1306,21 @@ The tables lag the registers by one cycle, which is safe because nothing
 issues in the cycle after a shadow update. The bound checker asserts the
 bundle shape and that rule.
 
-pv_bst drives both of its
-codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
-when no column command issues in between, like the bank codes.
+pv_bst keeps one timer per column class and one burst end per rank, and
+works the same way. Its loads are tabled a cycle ahead of the bundle, less the
+step of the cycle and saturated at zero, as 152 entries of 10 bits formed
+from 29 base registers. The base registers join tCCD and the bus rule of the
+same rank per burst length, and tWTR and the bus rule per bank group, so one
+entry covers every rule a class meets. A column command then needs its
+decode, a one-hot key of its kind, phase and burst clocks (40 keys), one
+AND-OR over the keys for each relation to the class (same rank and bank
+group, same rank, other rank) and one compare with the stepped timer. The
+burst clocks are decoded one-hot from one-hot counts of the mask rather than
+through an adder. The base registers take the configuration every cycle,
+during reset too, so they need no reset and no ready flag. They lag the
+registers by one cycle, which is safe for the same reason as in pv_bnk. pv_bst drives both of its codes
+from its timer flops, so ``bst_col_ahead`` is exact for two cycles on when
+no column command issues in between, like the bank codes.
 
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of

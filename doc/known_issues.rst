@@ -138,7 +138,10 @@ logic outside the unit on every input and output.
   placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
   queue view and the bundle stage of pv_sch into the class timers of pv_bst.
   That is the path the unit figure of pv_sch shows as input to output. The
-  five worst paths between units all take it, at -1,438 to -1,448 ps. Hold
+  five worst paths between units all take it, at -1,438 to -1,448 ps. pv_bst's
+  part of it has since fallen from about 1.5 ns to 0.87 ns in the unit
+  mapping, still above the 0.6 ns that the late bundle leaves it, and pv_top
+  has not been mapped again. Hold
   at FF is -2 ps before placement. The reset nets are unbuffered before
   placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and

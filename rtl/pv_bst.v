@@ -19,7 +19,6 @@ module pv_bst (
 
   // Column classes are {kind, rank, bg}, kind 0 for RD and 1 for WR.
   localparam CLOCKS = 5;  // a burst holds the bus for 0 to 4 device clocks
-  localparam CLOCKS_W = 3;
   localparam OFFSETS = PV_PHASES + CLOCKS - 1;  // phase plus burst clocks
   localparam OFFSET_W = 3;
   localparam KEYS = 2 * PV_PHASES * CLOCKS;  // {write, phase, clocks}
@@ -185,27 +184,47 @@ module pv_bst (
   end
 
   // BURST LENGTH
-  // Device clocks of a burst, (beats + 1) / 2, from a balanced popcount of the column mask
+  // Device clocks of a burst, (beats + 1) / 2, one-hot from one-hot counts of the column
+  // mask, so the decode takes a few AND-OR levels instead of an adder tree.
+  function automatic [2:0] pair_hot;
+    input [1:0] bits;
+    begin
+      pair_hot = {bits[1] & bits[0], bits[1] ^ bits[0], !bits[1] & !bits[0]};
+    end
+  endfunction
+
+  function automatic [4:0] quad_hot;
+    input [2:0] low;
+    input [2:0] high;
+    begin
+      quad_hot[0] = low[0] & high[0];
+      quad_hot[1] = (low[0] & high[1]) | (low[1] & high[0]);
+      quad_hot[2] = (low[0] & high[2]) | (low[1] & high[1]) | (low[2] & high[0]);
+      quad_hot[3] = (low[1] & high[2]) | (low[2] & high[1]);
+      quad_hot[4] = low[2] & high[2];
+    end
+  endfunction
+
   function automatic [CLOCKS-1:0] clocks_hot;
     input [PV_MASK_W-1:0] mask;
-    reg [1:0] pair_lo;
-    reg [1:0] pair_hi;
-    reg [2:0] half_lo;
-    reg [2:0] half_hi;
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [3:0] beats;  // the rounded sum, halved by dropping its low bit
-    /* verilator lint_on UNUSEDSIGNAL */
+    reg [4:0] quad_lo;
+    reg [4:0] quad_hi;
+    reg [24:0] products;  // {low count, high count}
+    reg [24:0] wanted;
+    integer low;
+    integer high;
     integer count;
     begin
-      pair_lo = {1'b0, mask[0]} + {1'b0, mask[1]};
-      pair_hi = {1'b0, mask[2]} + {1'b0, mask[3]};
-      half_lo = {1'b0, pair_lo} + {1'b0, pair_hi};
-      pair_lo = {1'b0, mask[4]} + {1'b0, mask[5]};
-      pair_hi = {1'b0, mask[6]} + {1'b0, mask[7]};
-      half_hi = {1'b0, pair_lo} + {1'b0, pair_hi};
-      beats = {1'b0, half_lo} + {1'b0, half_hi} + 4'd1;
+      quad_lo = quad_hot(pair_hot(mask[1:0]), pair_hot(mask[3:2]));
+      quad_hi = quad_hot(pair_hot(mask[5:4]), pair_hot(mask[7:6]));
       for (count = 0; count < CLOCKS; count = count + 1) begin
-        clocks_hot[count] = (beats[3:1] == count[CLOCKS_W-1:0]);
+        for (low = 0; low < 5; low = low + 1) begin
+          for (high = 0; high < 5; high = high + 1) begin
+            products[low*5+high] = quad_lo[low] & quad_hi[high];
+            wanted[low*5+high]   = ((low + high + 1) / 2 == count);
+          end
+        end
+        clocks_hot[count] = |(products & wanted);
       end
     end
   endfunction
@@ -257,46 +276,70 @@ module pv_bst (
   // LOAD BY RELATION
   // Each relation {next write, same rank, same bg} takes one AND-OR over the keys. A rank
   // other than the command's sees only the bus rule, whatever its bank group.
-  reg [PV_TIMER_W-1:0] near_load[4];  // same rank, {next write, same bg}
-  reg [PV_TIMER_W-1:0] far_load[2];  // other rank, by next write
-  reg [PV_TIMER_W-1:0] burst_end;
-  reg [PV_TIMER_W-1:0] entry;
-  integer span;
-  reg key_bit;
+  function automatic [PV_TIMER_W-1:0] select_load;
+    input [KEYS-1:0] keys;
+    input [KEYS*PV_TIMER_W-1:0] entries;
+    reg [KEYS-1:0] column;
+    integer bit_index;
+    integer key_index;
+    begin
+      for (bit_index = 0; bit_index < PV_TIMER_W; bit_index = bit_index + 1) begin
+        for (key_index = 0; key_index < KEYS; key_index = key_index + 1) begin
+          column[key_index] = entries[key_index*PV_TIMER_W+bit_index];
+        end
+        select_load[bit_index] = |(keys & column);
+      end
+    end
+  endfunction
+
+  // Entries in key order
+  reg [KEYS*PV_TIMER_W-1:0] near_entries[4];  // same rank, {next write, same bg}
+  reg [KEYS*PV_TIMER_W-1:0] far_entries[2];  // other rank, by next write
+  reg [KEYS*PV_TIMER_W-1:0] end_entries;
   integer next_write;
+  integer span;
+  integer slot;
 
   always @(*) begin
-    for (pair = 0; pair < 4; pair = pair + 1) begin
-      near_load[pair] = {PV_TIMER_W{1'b0}};
-    end
-    far_load[0] = {PV_TIMER_W{1'b0}};
-    far_load[1] = {PV_TIMER_W{1'b0}};
-    burst_end   = {PV_TIMER_W{1'b0}};
     for (write = 0; write < 2; write = write + 1) begin
       for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
         for (clocks = 0; clocks < CLOCKS; clocks = clocks + 1) begin
-          key_bit = key[(write*PV_PHASES+ph)*CLOCKS+clocks];
+          slot = (write * PV_PHASES + ph) * CLOCKS + clocks;
           span = ph + clocks;
           for (next_write = 0; next_write < 2; next_write = next_write + 1) begin
             for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
               if (write == next_write) begin
-                entry = kind_load[((write*2+same_bg)*CLOCKS+clocks)*PV_PHASES+ph];
+                near_entries[next_write*2+same_bg][slot*PV_TIMER_W+:PV_TIMER_W] =
+                    kind_load[((write*2+same_bg)*CLOCKS+clocks)*PV_PHASES+ph];
               end else if (write != 0) begin
-                entry = wtr_load[same_bg*OFFSETS+span];
+                near_entries[next_write*2+same_bg][slot*PV_TIMER_W+:PV_TIMER_W] =
+                    wtr_load[same_bg*OFFSETS+span];
               end else begin
-                entry = rtw_load[span];
+                near_entries[next_write*2+same_bg][slot*PV_TIMER_W+:PV_TIMER_W] = rtw_load[span];
               end
-              near_load[next_write*2+same_bg] = near_load[next_write*2+same_bg] |
-                  ({PV_TIMER_W{key_bit}} & entry);
             end
-            far_load[next_write] = far_load[next_write] |
-                ({PV_TIMER_W{key_bit}} & rank_load[(write*2+next_write)*OFFSETS+span]);
+            far_entries[next_write][slot*PV_TIMER_W+:PV_TIMER_W] =
+                rank_load[(write*2+next_write)*OFFSETS+span];
           end
-          burst_end = burst_end | ({PV_TIMER_W{key_bit}} & end_load[write*OFFSETS+span]);
+          end_entries[slot*PV_TIMER_W+:PV_TIMER_W] = end_load[write*OFFSETS+span];
         end
       end
     end
   end
+
+  wire [PV_TIMER_W-1:0] near_load[4];
+  wire [PV_TIMER_W-1:0] far_load[2];
+  wire [PV_TIMER_W-1:0] burst_end = select_load(key, end_entries);
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < 4; gr = gr + 1) begin : g_near
+      assign near_load[gr] = select_load(key, near_entries[gr]);
+    end
+    for (gr = 0; gr < 2; gr = gr + 1) begin : g_far
+      assign far_load[gr] = select_load(key, far_entries[gr]);
+    end
+  endgenerate
 
   // CLASS TIMERS
   // Loads are formed a cycle on, so the subtract and saturation act on the flops alone.
