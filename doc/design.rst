@@ -564,7 +564,7 @@ pv_sch    322,918  33,419      -283        -110,924    35          ``que_wq_rmw`
                                                                    ``sch_cmd_addr``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
 pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
-pv_bst    18,577   2,007       848         0           39          ``sch_cmd_addr`` (column mask) to the
+pv_bst    17,658   1,898       867         0           41          ``sch_cmd_addr`` (column mask) to the
                                                                    class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
 pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
@@ -599,7 +599,7 @@ was at -52 ps until its view took the fields of a new entry on a select that
 waits only on flops.
 pv_bst then took 1,522 ps from ``sch_cmd_addr`` to its class timers, through
 the burst length adders and a compare in each timer, at 12,037 cells and
-+194 ps. With the load tables it takes 865 ps, at the cost of 6,540 more
++194 ps. With the load tables it takes 846 ps, at the cost of 5,621 more
 cells.
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
 bundle one after another, and at 41,603 cells and 757 ps with the parallel
@@ -750,7 +750,7 @@ pv_bst    3,344     3,103     0.42   0       69        0       40       0      5
 The pv_pwr layout predates the early PREA, the idle run and the credit of
 the refresh sequencer, which took the mapped unit from 3,113 to 3,485 cells.
 The pv_bst layout predates its load tables, which took the mapped unit from
-12,037 to 18,577 cells.
+12,037 to 17,658 cells.
 Run times were taken on a machine shared with simulation builds and other
 syntheses. pv_act has no row. Its first attempt was stopped during the
 timing repair after global routing, at -145 ps of setup slack and -290 ns of
@@ -1314,7 +1314,7 @@ same rank per burst length, and tWTR and the bus rule per bank group, so one
 entry covers every rule a class meets. A column command then needs its
 decode, a one-hot key of its kind, phase and burst clocks (40 keys), one
 AND-OR over the keys for each relation to the class (same rank and bank
-group, same rank, other rank) and one compare with the stepped timer. The
+group, same rank, other rank) and one compare tree with the stepped timer. The
 burst clocks are decoded one-hot from one-hot counts of the mask rather than
 through an adder. The base registers take the configuration every cycle,
 during reset too, so they need no reset and no ready flag. They lag the

@@ -139,7 +139,7 @@ logic outside the unit on every input and output.
   queue view and the bundle stage of pv_sch into the class timers of pv_bst.
   That is the path the unit figure of pv_sch shows as input to output. The
   five worst paths between units all take it, at -1,438 to -1,448 ps. pv_bst's
-  part of it has since fallen from about 1.5 ns to 0.87 ns in the unit
+  part of it has since fallen from about 1.5 ns to 0.85 ns in the unit
   mapping, still above the 0.6 ns that the late bundle leaves it, and pv_top
   has not been mapped again. Hold
   at FF is -2 ps before placement. The reset nets are unbuffered before

@@ -50,14 +50,14 @@ module pv_bst (
   output reg [PV_RANKS-1:0] bst_rank_quiet;
 
   // TIMING FIELDS
-  wire    [PV_TIMER_W-1:0] cfg_tccd_s = {2'b00, reg_cfg[PV_CFG_TCCD_S+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_tccd_l = {2'b00, reg_cfg[PV_CFG_TCCD_L+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_twtr_s = {2'b00, reg_cfg[PV_CFG_TWTR_S+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_twtr_l = {2'b00, reg_cfg[PV_CFG_TWTR_L+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_trtw = {2'b00, reg_cfg[PV_CFG_TRTW+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_trtrs = {2'b00, reg_cfg[PV_CFG_TRTRS+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_cl = {2'b00, reg_cfg[PV_CFG_CL+:PV_T_W]};
-  wire    [PV_TIMER_W-1:0] cfg_cwl = {2'b00, reg_cfg[PV_CFG_CWL+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tccd_s = {2'b00, reg_cfg[PV_CFG_TCCD_S+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_tccd_l = {2'b00, reg_cfg[PV_CFG_TCCD_L+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twtr_s = {2'b00, reg_cfg[PV_CFG_TWTR_S+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_twtr_l = {2'b00, reg_cfg[PV_CFG_TWTR_L+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtw = {2'b00, reg_cfg[PV_CFG_TRTW+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_trtrs = {2'b00, reg_cfg[PV_CFG_TRTRS+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_cl = {2'b00, reg_cfg[PV_CFG_CL+:PV_T_W]};
+  wire [PV_TIMER_W-1:0] cfg_cwl = {2'b00, reg_cfg[PV_CFG_CWL+:PV_T_W]};
 
   localparam [BASE_W-1:0] STEP = PV_PHASES;
 
@@ -118,9 +118,8 @@ module pv_bst (
       for (same_bg = 0; same_bg < 2; same_bg = same_bg + 1) begin
         for (clocks = 0; clocks < CLOCKS; clocks = clocks + 1) begin
           bus_clocks = clocks[BASE_W-1:0];
-          kind_base[(write*2+same_bg)*CLOCKS+clocks] = signed_max(
-              ccd_base[same_bg], bus_base[{write[0], write[0], 1'b1}] + bus_clocks
-          );
+          kind_base[(write*2+same_bg)*CLOCKS+clocks] =
+              signed_max(ccd_base[same_bg], bus_base[{write[0], write[0], 1'b1}] + bus_clocks);
         end
       end
     end
@@ -166,9 +165,8 @@ module pv_bst (
   always @(*) begin
     for (base_key = 0; base_key < KIND_BASES; base_key = base_key + 1) begin
       for (phase_key = 0; phase_key < PV_PHASES; phase_key = phase_key + 1) begin
-        kind_load[base_key*PV_PHASES+phase_key] = load_at(
-            kind_base_q[base_key], phase_key[OFFSET_W-1:0]
-        );
+        kind_load[base_key*PV_PHASES+phase_key] =
+            load_at(kind_base_q[base_key], phase_key[OFFSET_W-1:0]);
       end
     end
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
@@ -341,8 +339,34 @@ module pv_bst (
     end
   endgenerate
 
+  // Later of a running timer and a late load, from a compare tree over the bits
+  localparam TREE_W = 16;  // timer width padded to a power of two
+
+  function automatic [PV_TIMER_W-1:0] later_of;
+    input [PV_TIMER_W-1:0] early;
+    input [PV_TIMER_W-1:0] late;
+    reg [TREE_W-1:0] above;
+    reg [TREE_W-1:0] same;
+    integer width;
+    integer node;
+    begin
+      above = {TREE_W{1'b0}};
+      same = {TREE_W{1'b1}};
+      above[PV_TIMER_W-1:0] = late & ~early;
+      same[PV_TIMER_W-1:0] = ~(late ^ early);
+      for (width = TREE_W / 2; width >= 1; width = width / 2) begin
+        for (node = 0; node < width; node = node + 1) begin
+          above[node] = above[2*node+1] | (same[2*node+1] & above[2*node]);
+          same[node]  = same[2*node+1] & same[2*node];
+        end
+      end
+      later_of = above[0] ? late : early;
+    end
+  endfunction
+
   // CLASS TIMERS
-  // Loads are formed a cycle on, so the subtract and saturation act on the flops alone.
+  // Loads already hold the timer a cycle on, so the subtract and saturation act on the flops
+  // alone.
   reg [PV_TIMER_W-1:0] class_t_q[PV_COL_CLASSES];
   reg [PV_TIMER_W-1:0] class_t_n[PV_COL_CLASSES];
   reg [PV_TIMER_W-1:0] class_load;
@@ -372,7 +396,7 @@ module pv_bst (
       class_load = ({PV_TIMER_W{hit_bg}} & near_load[class_write*2+1]) |
           ({PV_TIMER_W{hit_rank}} & near_load[class_write*2]) |
           ({PV_TIMER_W{hit_far}} & far_load[class_write]);
-      class_t_n[cls] = timer_max(timer_step(class_t_q[cls]), class_load);
+      class_t_n[cls] = later_of(timer_step(class_t_q[cls]), class_load);
     end
   end
 
@@ -413,7 +437,7 @@ module pv_bst (
         end_hit = end_hit | (phase_last[ph] && phase_rank[ph*PV_RANKS+rank]);
       end
       end_step = timer_step(end_t_q[rank]);
-      end_t_n[rank] = timer_max(end_step, {PV_TIMER_W{end_hit}} & burst_end);
+      end_t_n[rank] = later_of(end_step, {PV_TIMER_W{end_hit}} & burst_end);
       end_quiet[rank] = (end_step == {PV_TIMER_W{1'b0}}) &&
           !(end_hit && (burst_end != {PV_TIMER_W{1'b0}}));
     end
