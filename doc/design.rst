@@ -1306,21 +1306,21 @@ The tables lag the registers by one cycle, which is safe because nothing
 issues in the cycle after a shadow update. The bound checker asserts the
 bundle shape and that rule.
 
-pv_bst keeps one timer per column class and one burst end per rank, and
-works the same way. Its loads are tabled a cycle ahead of the bundle, less the
-step of the cycle and saturated at zero, as 152 entries of 10 bits formed
-from 29 base registers. The base registers join tCCD and the bus rule of the
-same rank per burst length, and tWTR and the bus rule per bank group, so one
-entry covers every rule a class meets. A column command then needs its
-decode, a one-hot key of its kind, phase and burst clocks (40 keys), one
-AND-OR over the keys for each relation to the class (same rank and bank
-group, same rank, other rank) and one compare tree with the stepped timer. The
-burst clocks are decoded one-hot from one-hot counts of the mask rather than
-through an adder. The base registers take the configuration every cycle,
-during reset too, so they need no reset and no ready flag. They lag the
-registers by one cycle, which is safe for the same reason as in pv_bnk. pv_bst drives both of its codes
-from its timer flops, so ``bst_col_ahead`` is exact for two cycles on when
-no column command issues in between, like the bank codes.
+pv_bst keeps one timer per column class and one burst end per rank, and works
+the same way. Its loads, less the step of the cycle and saturated at zero,
+are formed as 152 entries of 10 bits from 29 base registers, so they wait
+only on flops. The base registers join tCCD and the bus rule of the same rank
+per burst length, and tWTR and the bus rule per bank group, so one entry
+covers every rule a class meets. A column command then needs its decode, a
+one-hot key of its kind, phase and burst clocks (40 keys), one AND-OR over
+the keys for each relation to the class (same rank and bank group, same rank,
+other rank) and one compare tree with the stepped timer. The burst clocks are
+decoded one-hot from one-hot counts of the mask rather than through an adder.
+The base registers take the configuration every cycle, during reset too, so
+they need no reset and no ready flag. They lag the registers by one cycle,
+which is safe for the same reason as in pv_bnk. pv_bst drives both of its
+codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
+when no column command issues in between, like the bank codes.
 
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of
