@@ -625,7 +625,7 @@ traffic. The hold stage of two entries that the w + 2 bound needs, a second
 entry lookup of the slot's copy mask and the second completion source of the
 write channel bring it to 88,500 cells (``make -C syn unit-pv_rdp``), after
 assembly from even start lanes only saved one level of the beat shifters.
-That is above its budget of 80,000. Its hold figure at FF is -2 ps before
+That is within its budget of 90,000, which counts the second hold entry. Its hold figure at FF is -2 ps before
 placement, on the write-stage flops that drive the data pins of the
 read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.

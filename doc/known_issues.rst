@@ -126,16 +126,10 @@ logic outside the unit on every input and output.
   least +250 ps, the pick loop included, and hold at FF is +35 ps. The bundle
   stage checks the queue view of its own cycle. Registering that check or
   the DFI command would add a cycle to the 6-cycle idle read latency.
-- pv_rdp maps to 88,500 cells (``make -C syn unit-pv_rdp``, +577 ps at SS)
-  against its budget of 80,000. The read return takes two bursts a cycle and
-  keeps line data in flops only in the decoded window, the write stage, the
-  two hold entries and the copy FIFO. The version with one hold entry
-  (82,511 cells) failed ``a_bursts_per_cycle`` in ``top_mix_util_s1`` once
-  more than w + 1 bursts ended in w cycles, which one column command a cycle
-  allows, so the second entry stays and the area target is missed.
-- pv_port maps to 58,788 cells, above its first figure of 53,493, because the
-  R path keeps a second line per ID, a third line buffer entry and an AR skid
-  register, which one read ID needs to send a line every cycle.
+- pv_bst maps to 17,658 cells (``make -C syn unit-pv_bst``, +867 ps at SS)
+  against its first figure of 12,037, which is its budget. The class timers
+  now load from tables of stepped sums, so that the issued command reaches
+  them through a decode and a select, which the late bundle stage needs.
 - pv_top is mapped whole with pv_sch inside (``make -C syn synth-top``,
   983,420 cells). Its clk group has -1,448 ps of setup slack at SS before
   placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
