@@ -58,6 +58,9 @@ module pv_que (
     sch_col_valid,
     sch_col_kind,
     sch_col_entry,
+    sch_pick_col_valid,
+    sch_pick_col_wq,
+    sch_pick_col_entry,
     que_rq_valid,
     que_rq_hold,
     que_rq_capped,
@@ -150,6 +153,9 @@ module pv_que (
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
   input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire sch_pick_col_valid;  // column pick register of pv_sch
+  input wire sch_pick_col_wq;
+  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
   output wire [PV_RQ_DEPTH-1:0] que_rq_valid;
   output wire [PV_RQ_DEPTH-1:0] que_rq_hold;
   output wire [PV_RQ_DEPTH-1:0] que_rq_capped;
@@ -293,7 +299,9 @@ module pv_que (
       .rdp_cfifo_ready     (rdp_cfifo_ready),
       .sch_col_valid       (sch_col_valid),
       .sch_col_kind        (sch_col_kind),
-      .sch_col_entry       (sch_col_entry),
+      .sch_pick_col_valid  (sch_pick_col_valid),
+      .sch_pick_col_wq     (sch_pick_col_wq),
+      .sch_pick_col_entry  (sch_pick_col_entry),
       .que_ins_fail        (que_ins_fail),
       .que_ins_wait        (que_ins_wait),
       .que_ins_wait_entry  (que_ins_wait_entry),
@@ -338,9 +346,9 @@ module pv_que (
       .que_wi_scrub_mask   (rdp_scrub_mask),
       .que_wi_scrub_drop   (que_scrub_drop),
       .wdp_wr_stall        (wdp_wr_stall),
-      .sch_col_valid       (sch_col_valid),
-      .sch_col_kind        (sch_col_kind),
-      .sch_col_entry       (sch_col_entry),
+      .sch_pick_col_valid  (sch_pick_col_valid),
+      .sch_pick_col_wq     (sch_pick_col_wq),
+      .sch_pick_col_entry  (sch_pick_col_entry),
       .que_wq_wr_look_line (que_wq_wr_look_line),
       .que_wq_wr_look_hit  (que_wq_wr_look_hit),
       .que_wq_wr_look_entry(que_wq_wr_look_entry),

@@ -40,7 +40,9 @@ module pv_que_rins (
     rdp_cfifo_ready,
     sch_col_valid,
     sch_col_kind,
-    sch_col_entry,
+    sch_pick_col_valid,
+    sch_pick_col_wq,
+    sch_pick_col_entry,
     que_ins_fail,
     que_ins_wait,
     que_ins_wait_entry,
@@ -111,7 +113,9 @@ module pv_que_rins (
   input wire rdp_cfifo_ready;
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
-  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire sch_pick_col_valid;
+  input wire sch_pick_col_wq;
+  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
   output wire que_ins_fail;
   output wire que_ins_wait;
   output wire [PV_WQ_W-1:0] que_ins_wait_entry;
@@ -229,16 +233,16 @@ module pv_que_rins (
   // A read joins an unissued read of its line when no write entry holds the line. The
   // lookup missed the entry written in the previous cycle.
   assign que_ri_join_entry = que_ri_prev_match_s3 ? que_ri_prev_entry_s3 : que_ri_coal_entry_s3;
-  wire que_ri_join_pick = sch_col_valid && (sch_col_kind == PV_KIND_RD) &&
-      (sch_col_entry == que_ri_join_entry);
+  wire que_ri_join_pick = sch_pick_col_valid && !sch_pick_col_wq &&
+      (sch_pick_col_entry == que_ri_join_entry);
   assign que_ri_join_try = que_ri_valid_s3 && que_ri_coal_en &&
       (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
   wire [PV_MASK_W-1:0] que_ri_join_dlv = que_rq_join_dlv | que_ri_mask_s3 | que_ri_pred_s3;
 
   // INSERT OR TURN BACK
-  // A read whose join target is picked in this cycle takes an entry of its own. The view
-  // of this cycle must not depend on sch_col, which pv_sch derives from that view, so
-  // the entry is written now but shown from the next cycle.
+  // A read whose join target is held in the column pick register takes an entry of its own,
+  // whether or not the pick issues. The entry is written now and shown from the next cycle,
+  // which keeps the pick register off the view path.
   wire que_ri_partial = |que_ri_overlap;
   wire que_ri_blocked_join = msk_ins_kill || !rdp_port_room[que_ri_port_s3];
   wire que_ri_blocked_new = que_ri_blocked_join || que_ri_partial || !rdp_free_valid ||

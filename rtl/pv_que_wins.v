@@ -16,9 +16,9 @@ module pv_que_wins (
     que_wi_scrub_mask,
     que_wi_scrub_drop,
     wdp_wr_stall,
-    sch_col_valid,
-    sch_col_kind,
-    sch_col_entry,
+    sch_pick_col_valid,
+    sch_pick_col_wq,
+    sch_pick_col_entry,
     que_wq_wr_look_line,
     que_wq_wr_look_hit,
     que_wq_wr_look_entry,
@@ -69,9 +69,9 @@ module pv_que_wins (
   input wire [PV_MASK_W-1:0] que_wi_scrub_mask;
   output wire que_wi_scrub_drop;
   input wire wdp_wr_stall;
-  input wire sch_col_valid;
-  input wire [PV_KIND_W-1:0] sch_col_kind;
-  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire sch_pick_col_valid;
+  input wire sch_pick_col_wq;
+  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
   output wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   input wire que_wq_wr_look_hit;
   input wire [PV_WQ_W-1:0] que_wq_wr_look_entry;
@@ -145,19 +145,22 @@ module pv_que_wins (
   wire que_wi_hit = que_wi_last_hit || que_wi_hit_s3;
   wire [PV_WQ_W-1:0] que_wi_hit_entry = que_wi_last_hit ? que_wi_last_entry : que_wi_hit_entry_s3;
 
-  // An entry whose write command is picked in this cycle takes no merge.
-  wire que_wi_picked = sch_col_valid && (sch_col_kind == PV_KIND_WR) &&
-      (sch_col_entry[PV_WQ_W-1:0] == que_wi_hit_entry);
-  wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry] && !que_wi_picked;
-  wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && (que_wi_merge || que_wq_free_any);
+  // An entry held in the column pick register takes no merge in its bundle cycle. The write
+  // waits a cycle rather than open a second entry of the line, because the pick may be dropped.
+  // It then merges, or allocates if the entry was issued.
+  wire que_wi_held = que_wi_hit && sch_pick_col_valid && sch_pick_col_wq &&
+      (sch_pick_col_entry[PV_WQ_W-1:0] == que_wi_hit_entry);
+  wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry];
+  wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held &&
+      (que_wi_merge || que_wq_free_any);
 
   // A scrub does not wait for a free entry.
   wire que_wi_scrub_full_s3 = que_wi_valid_s3 && que_wi_scrub_s3 && !que_wi_merge &&
       !que_wq_free_any;
 
-  // The stage behind moves only on a decision that does not wait for the
-  // scheduler, which keeps sch_col off the AW ready path.
-  wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && que_wq_free_any;
+  // The stage behind moves only on a decision made from flops, which keeps the entry selects
+  // off the AW ready path.
+  wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held && que_wq_free_any;
   wire que_wi_move_s2 = que_wi_valid_s2 && (!que_wi_valid_s3 || que_wi_sure_s3);
   wire que_wi_take = !que_wi_valid_s2 || que_wi_move_s2;
 

@@ -133,8 +133,8 @@ module pv_que_wq (
   wire que_wq_rmw_free = (que_wq_rmw_count_q < RMW_LIMIT);
 
   // An RMW read picked in this cycle issues in the next, and one picked in the cycle before may
-  // still raise the count then, so the pick keeps one place free. The bundle stage checks
-  // que_wq_rmw again with the count of its own cycle.
+  // still raise the count then, so the pick keeps one place free. An RMW read in the pick
+  // register therefore always has room in its bundle cycle.
   assign que_wq_rmw_room = (que_wq_rmw_count_q < RMW_PICK_LIMIT);
 
   // ENTRY DECODES
@@ -294,8 +294,10 @@ module pv_que_wq (
       que_wq_ready[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
           (que_wq_want == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
           !que_wq_war_hold[entry] && !que_wq_busy_dec[entry];
+      // A merge in this cycle changes the words wanted from the next, so the entry's RMW read
+      // is not offered to the pick meanwhile.
       que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free;
+          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free && !que_wq_busy_dec[entry];
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
       que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {

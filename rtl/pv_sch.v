@@ -72,6 +72,9 @@ module pv_sch (
     sch_act_valid,
     sch_act_mask,
     sch_pre_row,
+    sch_pick_col_valid,
+    sch_pick_col_wq,
+    sch_pick_col_entry,
     sch_quiet
 );
 
@@ -168,6 +171,9 @@ module pv_sch (
   output wire sch_act_valid;
   output wire [PV_MASK_W-1:0] sch_act_mask;
   output wire [PV_ROW_W-1:0] sch_pre_row;  // to pv_bnk with the PRE of the bundle
+  output wire sch_pick_col_valid;  // column pick register, for the merges and joins of pv_que
+  output wire sch_pick_col_wq;
+  output wire [PV_RQ_W-1:0] sch_pick_col_entry;
   output reg sch_quiet;
 
   wire [PV_WQ_W:0] cfg_wm_high = {1'b0, reg_cfg[PV_CFG_WM_HIGH+:PV_WQ_W]};
@@ -266,6 +272,33 @@ module pv_sch (
     end else begin
       bank_q <= cand_bank;
     end
+  end
+
+  // VIEW OF THE PREVIOUS CYCLE
+  // The bundle stage reads its queue fields from these copies. pv_que changes no entry held in
+  // the pick register, so the copy of a picked entry is exact in its bundle cycle. The PRE mask
+  // misses entries allocated or widened in the bundle cycle, which a second PRE then covers.
+  reg [PV_CANDS-1:0] cand_valid_q;
+  reg [PV_CANDS*PV_ROW_W-1:0] cand_row_q;
+  reg [PV_CANDS*PV_COL_W-1:0] cand_col_q;
+  reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_q;
+  reg [PV_RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;
+  reg [PV_RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= {PV_CANDS{1'b0}};
+    end else begin
+      cand_valid_q <= cand_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_row_q  <= cand_row;
+    cand_col_q  <= cand_col;
+    cand_wide_q <= cand_wide_mask;
+    rq_pred_q   <= que_rq_pred;
+    rq_slot_q   <= que_rq_slot;
   end
 
   // COMMANDS OF THIS CYCLE, FROM THE BUNDLE STAGE
@@ -824,16 +857,13 @@ module pv_sch (
       .pick_pre_index (pick_pre_index),
       .pick_pre_bank  (pick_pre_bank),
       .pick_pre_closed(pick_pre_closed),
-      .cand_valid     (cand_valid),
-      .cand_present   (cand_present),
-      .cand_write     (cand_write),
-      .cand_mask      (cand_mask),
-      .cand_bank      (cand_bank),
-      .cand_row       (cand_row),
-      .cand_col       (cand_col),
-      .cand_wide_mask (cand_wide_mask),
-      .que_rq_slot    (que_rq_slot),
-      .que_rq_pred    (que_rq_pred),
+      .cand_valid_q   (cand_valid_q),
+      .bank_q         (bank_q),
+      .cand_row_q     (cand_row_q),
+      .cand_col_q     (cand_col_q),
+      .cand_wide_q    (cand_wide_q),
+      .rq_pred_q      (rq_pred_q),
+      .rq_slot_q      (rq_slot_q),
       .bnk_open       (bnk_open),
       .bnk_open_mask  (bnk_open_mask),
       .bnk_lat_valid  (bnk_lat_valid),
@@ -881,6 +911,11 @@ module pv_sch (
       .out_pre_mask   (out_pre_mask),
       .out_pre_row    (out_pre_row)
   );
+
+  // COLUMN PICK FOR PV_QUE
+  assign sch_pick_col_valid = pick_col_valid;
+  assign sch_pick_col_wq = (pick_col_index >= PV_WQ_FIRST);
+  assign sch_pick_col_entry = pick_col_index[PV_RQ_W-1:0];
 
   // UPDATE HANDSHAKE
   // The bundle stage issues nothing while the stop is high, so quiet follows it by a cycle.

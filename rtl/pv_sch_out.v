@@ -14,16 +14,13 @@ module pv_sch_out (
     pick_pre_index,
     pick_pre_bank,
     pick_pre_closed,
-    cand_valid,
-    cand_present,
-    cand_write,
-    cand_mask,
-    cand_bank,
-    cand_row,
-    cand_col,
-    cand_wide_mask,
-    que_rq_slot,
-    que_rq_pred,
+    cand_valid_q,
+    bank_q,
+    cand_row_q,
+    cand_col_q,
+    cand_wide_q,
+    rq_pred_q,
+    rq_slot_q,
     bnk_open,
     bnk_open_mask,
     bnk_lat_valid,
@@ -93,17 +90,14 @@ module pv_sch_out (
   input wire [PV_BANK_W-1:0] pick_pre_bank;
   input wire pick_pre_closed;
 
-  // CANDIDATE PAYLOAD
-  input wire [PV_CANDS-1:0] cand_valid;
-  input wire [PV_CANDS-1:0] cand_present;
-  input wire [PV_CANDS-1:0] cand_write;
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;
-  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
-  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
-  input wire [PV_CANDS*PV_COL_W-1:0] cand_col;
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;  // every word the request will move
-  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
-  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;  // predicted words of each read
+  // CANDIDATE PAYLOAD, AS THE PREVIOUS CYCLE SHOWED IT
+  input wire [PV_CANDS-1:0] cand_valid_q;
+  input wire [PV_CANDS*PV_BANK_W-1:0] bank_q;
+  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row_q;
+  input wire [PV_CANDS*PV_COL_W-1:0] cand_col_q;
+  input wire [PV_CANDS*PV_MASK_W-1:0] cand_wide_q;  // every word the request will move
+  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;  // predicted words of each read
+  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
   input wire [PV_BANKS-1:0] bnk_open;
   input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
   input wire [PV_BANKS-1:0] bnk_lat_valid;
@@ -166,13 +160,6 @@ module pv_sch_out (
   // The read queue has a power-of-two depth, so the low bits name the write-queue entry.
   wire [PV_WQ_W-1:0] col_wq_index = pick_col_index[PV_WQ_W-1:0];
   wire col_read = !pick_col_write;
-  // A merge or a coalesced read can change the entry up to the cycle before the bundle,
-  // so the column command is dropped when the entry no longer matches its pick. A read held
-  // for a join tried in this cycle still goes, because pv_que then gives the joining read an
-  // entry of its own. A read held after its join was not pickable a cycle ago.
-  wire col_queued = col_from_wq ? cand_present[pick_col_index] : cand_valid[pick_col_index];
-  wire col_same = col_queued && (cand_write[pick_col_index] == pick_col_write) &&
-      (cand_mask[pick_col_index*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
   // The pick saw the rank and bus rules without the previous bundle, so every command is
   // checked against this cycle's timers and dropped if it does not fit.
   wire [PV_CODE_W-1:0] col_code = code_join(
@@ -182,25 +169,25 @@ module pv_sch_out (
       bst_col_now[{pick_col_write, pick_col_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
   );
   wire [PV_PHASE_W-1:0] col_phase = col_code[PV_PHASE_W-1:0];
-  wire col_go = pick_col_valid && col_code[PV_CODE_OK] && col_same && issue_open &&
+  wire col_go = pick_col_valid && col_code[PV_CODE_OK] && issue_open &&
       rank_open[pick_col_bank[PV_BANK_W-1-:PV_RANK_W]] && !(col_read && phy_rd_pause) &&
       !(col_read && !col_from_wq && rdp_skip_rd);
   wire [PV_KIND_W-1:0] col_kind = pick_col_write ? PV_KIND_WR :
       (col_from_wq ? PV_KIND_RMW : PV_KIND_RD);
-  wire [PV_ROW_W-1:0] col_row = cand_row[pick_col_index*PV_ROW_W+:PV_ROW_W];
-  wire [PV_COL_W-1:0] col_column = cand_col[pick_col_index*PV_COL_W+:PV_COL_W];
-  wire [PV_SLOT_W-1:0] col_slot = que_rq_slot[pick_col_index[PV_RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
+  wire [PV_ROW_W-1:0] col_row = cand_row_q[pick_col_index*PV_ROW_W+:PV_ROW_W];
+  wire [PV_COL_W-1:0] col_column = cand_col_q[pick_col_index*PV_COL_W+:PV_COL_W];
+  wire [PV_SLOT_W-1:0] col_slot = rq_slot_q[pick_col_index[PV_RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
 
   // Words moved: the demand words and the predicted words that are open
   wire [PV_MASK_W-1:0] col_pred = (col_from_wq || pick_col_write) ? {PV_MASK_W{1'b0}} :
-      que_rq_pred[pick_col_index[PV_RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
+      rq_pred_q[pick_col_index[PV_RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
   wire [PV_MASK_W-1:0] col_mask = pick_col_mask |
       (col_pred & bnk_open_mask[pick_col_bank*PV_MASK_W+:PV_MASK_W]);
 
   // ACT SECTORS
   wire [PV_MASK_W-1:0] act_mask = bnk_lat_valid[pick_act_bank] ?
       bnk_lat_mask[pick_act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
-  wire [PV_ROW_W-1:0] act_row = cand_row[pick_act_index*PV_ROW_W+:PV_ROW_W];
+  wire [PV_ROW_W-1:0] act_row = cand_row_q[pick_act_index*PV_ROW_W+:PV_ROW_W];
   reg [PV_COST_W:0] act_sectors;
   integer bit_idx;
 
@@ -229,7 +216,7 @@ module pv_sch_out (
   // from the pair, and its PRE is dropped as before.
   wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed &&
       !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank) &&
-      (cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W] == act_row);
+      (cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W] == act_row);
   wire [PV_CODE_W-1:0] pair_act_code = code_join(
       act_bank_code,
       act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], {PV_COST_W{1'b1}}}*PV_CODE_W+:PV_CODE_W]
@@ -313,9 +300,9 @@ module pv_sch_out (
   end
 
   // PRE MASK
-  // The mask covers every queued request to the bank and row, predicted words included, so the
-  // ACT opens all of them.
-  wire [PV_ROW_W-1:0] pre_row = cand_row[pick_pre_index*PV_ROW_W+:PV_ROW_W];
+  // The mask covers every request to the bank and row that the previous cycle's view held,
+  // predicted words included, so the ACT opens all of them.
+  wire [PV_ROW_W-1:0] pre_row = cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W];
   // Each mask bit is one wide OR, with the words of every request laid out per bit.
   reg [PV_CANDS-1:0] pre_same_row;
   reg [PV_MASK_W*PV_CANDS-1:0] pre_words;  // bit w*PV_CANDS+c: word w of request c
@@ -327,18 +314,18 @@ module pv_sch_out (
 
   always @(*) begin
     for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
-      pre_same_row[cand] = cand_valid[cand] &&
-          (cand_bank[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
-          (cand_row[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
+      pre_same_row[cand] = cand_valid_q[cand] &&
+          (bank_q[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
+          (cand_row_q[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
         pre_words[word*PV_CANDS+cand] = pre_same_row[cand] &&
-            cand_wide_mask[cand*PV_MASK_W+word];
+            cand_wide_q[cand*PV_MASK_W+word];
       end
     end
     for (cand = 0; cand < PV_RQ_DEPTH; cand = cand + 1) begin
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
         pre_pred_words[word*PV_RQ_DEPTH+cand] = pre_same_row[cand] &&
-            que_rq_pred[cand*PV_MASK_W+word];
+            rq_pred_q[cand*PV_MASK_W+word];
       end
     end
     for (word = 0; word < PV_MASK_W; word = word + 1) begin

@@ -26,6 +26,11 @@ module pv_que_chk (
     sch_col_valid,
     sch_col_kind,
     sch_col_entry,
+    sch_pick_col_valid,
+    sch_pick_col_wq,
+    sch_pick_col_entry,
+    que_ri_join_valid,
+    que_ri_join_entry,
     que_wq_valid,
     que_wq_line,
     que_wq_lost,
@@ -65,6 +70,11 @@ module pv_que_chk (
   input logic sch_col_valid;
   input logic [PV_KIND_W-1:0] sch_col_kind;
   input logic [PV_RQ_W-1:0] sch_col_entry;
+  input logic sch_pick_col_valid;
+  input logic sch_pick_col_wq;
+  input logic [PV_RQ_W-1:0] sch_pick_col_entry;
+  input logic que_ri_join_valid;
+  input logic [PV_RQ_W-1:0] que_ri_join_entry;
   input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
   input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
   input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
@@ -168,6 +178,12 @@ module pv_que_chk (
       (que_wq_line[que_wm_entry*PV_LINE_W+:PV_LINE_W] == que_wm_line));
   a_merge_not_picked :
   assert property (que_wm_valid && !que_wm_alloc |-> !(col_wr && (col_entry == que_wm_entry)));
+  a_merge_not_held :
+  assert property (que_wm_valid && !que_wm_alloc |->
+      !(sch_pick_col_valid && sch_pick_col_wq && (sch_pick_col_entry[PV_WQ_W-1:0] == que_wm_entry)));
+  a_join_not_held :
+  assert property (que_ri_join_valid |->
+      !(sch_pick_col_valid && !sch_pick_col_wq && (sch_pick_col_entry == que_ri_join_entry)));
   a_merge_not_stalled :
   assert property (wdp_wr_stall |-> !que_wm_valid);
 
@@ -188,6 +204,8 @@ module pv_que_chk (
   assert property (que_wq_rmw != '0 |-> rmw_count_q < PV_FILL_DEPTH);
   a_rmw_pick_room :
   assert property (que_wq_rmw_room == (rmw_count_q < PV_FILL_DEPTH - 1));
+  a_rmw_issue_room :
+  assert property (col_rmw |-> rmw_count_q < PV_FILL_DEPTH);
   a_rmw_single :
   assert property (col_rmw |-> que_wq_valid[col_entry] && !rmw_open_q[col_entry]);
   a_fill_expected :
@@ -227,6 +245,11 @@ bind pv_que pv_que_chk u_que_chk (
     .sch_col_valid      (sch_col_valid),
     .sch_col_kind       (sch_col_kind),
     .sch_col_entry      (sch_col_entry),
+    .sch_pick_col_valid (sch_pick_col_valid),
+    .sch_pick_col_wq    (sch_pick_col_wq),
+    .sch_pick_col_entry (sch_pick_col_entry),
+    .que_ri_join_valid  (que_ri_join_valid),
+    .que_ri_join_entry  (que_ri_join_entry),
     .que_wq_valid       (que_wq_valid),
     .que_wq_line        (u_wq.que_wq_line_q),
     .que_wq_lost        (u_wq.que_wq_lost_q),

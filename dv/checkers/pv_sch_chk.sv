@@ -45,6 +45,9 @@ module pv_sch_chk (
     sch_act_mask,
     sch_pre_row,
     pick_col_valid,
+    pick_col_index,
+    pick_col_mask,
+    pick_col_write,
     pick_act_valid
 );
 
@@ -52,6 +55,7 @@ module pv_sch_chk (
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
   `include "pv_chk_dfi.svh"
+  `include "pv_sch_cand.vh"
 
   input logic clk;
   input logic rst_n;
@@ -98,6 +102,9 @@ module pv_sch_chk (
   input logic [PV_MASK_W-1:0] sch_act_mask;
   input logic [PV_ROW_W-1:0] sch_pre_row;
   input logic pick_col_valid;  // pick register, the commands offered to this cycle's bundle
+  input logic [PV_CAND_W-1:0] pick_col_index;
+  input logic [PV_MASK_W-1:0] pick_col_mask;
+  input logic pick_col_write;
   input logic pick_act_valid;
 
   // Checks start at the first reset, because the state before it is random.
@@ -257,14 +264,13 @@ module pv_sch_chk (
         ((demand & ~sch_col_mask) == '0) && ((sch_col_mask & ~offered) == '0) &&
         (sch_col_dest == que_rq_slot[rq_entry*PV_SLOT_W+:PV_SLOT_W]);
     rmw_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
-        que_wq_rmw[wq_entry] &&
         (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
         (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
         (que_wq_col[wq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
         (que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == sch_col_mask) &&
         (int'(sch_col_dest) == int'(wq_entry));
     wr_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
-        que_wq_ready[wq_entry] && !que_wq_rmw[wq_entry] &&
+        (que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == '0) &&
         (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
         (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
         (que_wq_col[wq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
@@ -303,6 +309,32 @@ module pv_sch_chk (
   assert property (sch_col_valid && col_on && (sch_col_kind == PV_KIND_WR) |-> wr_entry_ok);
   a_act_entry :
   assert property (act_on |-> act_entry_seen);
+
+  // The bundle stage takes the kind and mask of the column command from the pick register, so
+  // pv_que must not have changed the entry since the view the pick was made from.
+  logic pick_kept;
+  logic [PV_RQ_W-1:0] pick_rq_entry;
+  logic [PV_WQ_W-1:0] pick_wq_entry;
+
+  assign pick_rq_entry = pick_col_index[PV_RQ_W-1:0];
+  assign pick_wq_entry = pick_col_index[PV_WQ_W-1:0];
+
+  always_comb begin
+    if (int'(pick_col_index) < PV_WQ_FIRST) begin
+      pick_kept = !pick_col_write && que_rq_valid[pick_rq_entry] &&
+          (que_rq_mask[pick_rq_entry*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
+    end else if (pick_col_write) begin
+      pick_kept = que_wq_valid[pick_wq_entry] &&
+          (que_wq_rmw_mask[pick_wq_entry*PV_MASK_W+:PV_MASK_W] == '0) &&
+          (que_wq_mask[pick_wq_entry*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
+    end else begin
+      pick_kept = que_wq_valid[pick_wq_entry] &&
+          (que_wq_rmw_mask[pick_wq_entry*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
+    end
+  end
+
+  a_pick_kept :
+  assert property (pick_col_valid |-> pick_kept);
   a_pre_entry :
   assert property (pre_on |-> pre_entry_seen);
 
@@ -422,5 +454,8 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .sch_act_mask   (sch_act_mask),
     .sch_pre_row    (sch_pre_row),
     .pick_col_valid (pick_col_valid),
+    .pick_col_index (pick_col_index),
+    .pick_col_mask  (pick_col_mask),
+    .pick_col_write (pick_col_write),
     .pick_act_valid (pick_act_valid)
 );

@@ -84,8 +84,9 @@ module tb_que;
   logic                   sch_col_valid;
   logic [PV_KIND_W-1:0]   sch_col_kind;
   logic [PV_RQ_W-1:0]     sch_col_entry;
-  logic                   sch_pick_rd_valid;
-  logic [PV_RQ_W-1:0]     sch_pick_rd_entry;
+  logic                   sch_pick_col_valid;
+  logic                   sch_pick_col_wq;
+  logic [PV_RQ_W-1:0]     sch_pick_col_entry;
   wire [PV_RQ_DEPTH-1:0]               que_rq_valid;
   wire [PV_RQ_DEPTH-1:0]               que_rq_hold;
   wire [PV_RQ_DEPTH-1:0]               que_rq_capped;
@@ -144,6 +145,9 @@ module tb_que;
   int read_latency = 6;
   int pred_drop_percent = 30;  // predicted words a column command leaves out
   int pick_target_percent = 0;  // join targets picked in the joining read's entry-write cycle
+  int pick_drop_percent = 0;  // picks held in the pick register that do not issue
+  bit pick_late = 1'b0;  // writes are picked from the previous cycle's view, as pv_sch does
+  bit [PV_WQ_DEPTH-1:0] wq_ready_before;
   int sig_count = 16;  // distinct signatures
   bit one_word_reads = 1'b0;  // every read demands a single word
   bit one_word_writes = 1'b0;  // every write touches a single word
@@ -313,6 +317,8 @@ module tb_que;
   bit target_picked;  // this cycle's RD is on a join target held for the first cycle
   int target_slot;
   int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
+  int picks_dropped;
+  int writes_held;
   int reads_turned_back;
   int joins, joins_on_predicted;  // joins, and those whose demand the entry only predicted
   bit [7:0] pred_s3;  // predicted words of the read in the entry-write stage
@@ -384,14 +390,29 @@ module tb_que;
 
   endfunction
 
-  // One column command a cycle, picked from the settled view
+  // One column command a cycle, picked from the settled view. The pick register never holds
+  // one entry in two cycles in a row, and a dropped pick stays in it without a column command.
   function automatic void drive_pick();
+    bit last_valid = sch_pick_col_valid;
+    bit last_wq = sch_pick_col_wq;
+    bit [PV_RQ_W-1:0] last_entry = sch_pick_col_entry;
     sch_col_valid = 1'b0;
     sch_col_kind = PV_KIND_RD;
     sch_col_entry = '0;
     pick_column();
-    sch_pick_rd_valid = sch_col_valid && sch_col_kind == PV_KIND_RD;
-    sch_pick_rd_entry = sch_col_entry;
+    if (sch_col_valid && last_valid && (last_wq == (sch_col_kind != PV_KIND_RD)) &&
+        (last_entry == sch_col_entry)) begin
+      sch_col_valid = 1'b0;
+      target_picked = 1'b0;
+    end
+    wq_ready_before = que_wq_ready;
+    sch_pick_col_valid = sch_col_valid;
+    sch_pick_col_wq = sch_col_kind != PV_KIND_RD;
+    sch_pick_col_entry = sch_col_entry;
+    if (sch_col_valid && $urandom_range(99, 0) < pick_drop_percent) begin
+      sch_col_valid = 1'b0;
+      picks_dropped++;
+    end
   endfunction
 
   function automatic void pick_column();
@@ -437,7 +458,7 @@ module tb_que;
           sch_col_entry = e;
           return;
         end
-        if (que_wq_ready[e] && !wb_picked[e]) begin
+        if ((pick_late ? wq_ready_before[e] : que_wq_ready[e]) && !wb_picked[e]) begin
           sch_col_valid = 1'b1;
           sch_col_kind = PV_KIND_WR;
           sch_col_entry = e;
@@ -549,7 +570,11 @@ module tb_que;
       end
     end
 
-    else if (target_picked && que_ins_fail) targets_turned_back++;
+    // A kill or a full port turns the read back whether it joins or not
+    else if (target_picked && que_ins_fail && !msk_ins_kill &&
+             rdp_port_room[u_que.u_rins.que_ri_port_s3]) begin
+      targets_turned_back++;
+    end
     if (que_ins_fail) reads_turned_back++;
     for (int e = 0; e < PV_RQ_DEPTH; e++) rq_joined[e] = 1'b0;
     if (que_rins_valid && !que_rins_new) begin
@@ -689,6 +714,8 @@ module tb_que;
                           fill_now.mask, wdp_wr_stall, word_full(e));
       fill_done_entry = e;
     end
+
+    if (u_que.u_wins.que_wi_valid_s3 && u_que.u_wins.que_wi_held) writes_held++;
 
     // Column command of this cycle
     prev_col_wr = 1'b0;
@@ -1024,8 +1051,10 @@ module tb_que;
     sch_col_valid = 1'b0;
     sch_col_kind = '0;
     sch_col_entry = '0;
-    sch_pick_rd_valid = 1'b0;
-    sch_pick_rd_entry = '0;
+    sch_pick_col_valid = 1'b0;
+    sch_pick_col_wq = 1'b0;
+    sch_pick_col_entry = '0;
+    wq_ready_before = '0;
     for (int s = 0; s < PV_SLOTS; s++) begin
       slot_used[s] = 1'b0;
       slot_free_list.push_back(s);
@@ -1155,6 +1184,12 @@ module tb_que;
     $display("%0d joins, %0d of them on a word the entry only predicted", joins, joins_on_predicted);
     if (test_name == "join_on_predicted" && joins_on_predicted == 0)
       fail("no read joined an entry that only predicted its demand word");
+    if (pick_drop_percent > 0) begin
+      $display("%0d picks dropped, %0d cycles of a write held by the pick register", picks_dropped,
+               writes_held);
+      if (picks_dropped == 0) fail("no pick was dropped");
+      if (writes_held == 0) fail("no write waited on the pick register");
+    end
     if (pick_target_percent > 0) begin
       $display("%0d join targets picked in the entry-write cycle, %0d own entries, %0d turned back",
                targets_picked, own_entries, targets_turned_back);
@@ -1264,6 +1299,17 @@ module tb_que;
         one_word_reads = 1'b1;
         pick_read_percent = 15;
         pred_drop_percent = 100;
+      end
+      // Picks held without issue make merges wait on a live entry and joins take their own
+      "pick_dropped": begin
+        line_count = 3;
+        read_percent = 50;
+        partial_percent = 0;
+        pick_late = 1'b1;
+        pick_read_percent = 40;
+        pick_write_percent = 60;
+        pick_target_percent = 50;
+        pick_drop_percent = 30;
       end
       "rq_last_entry": begin
         line_count = PV_RQ_DEPTH;
