@@ -442,13 +442,56 @@ can still be dropped there:
   is dropped.
 - reg_upd_stop rises on an APB write, and the bundle of that cycle is dropped.
   This happens once per update.
-- pv_que can change an entry in the bundle cycle by a merge or a coalesced
-  read, and the bundle stage drops a pick whose kind or mask no longer
-  matches. A read held for a join tried in the bundle cycle is not a change,
-  because pv_que gives the joining read an entry of its own when the target
-  issues in that cycle.
 
 pv_sch_chk counts picks and drops.
+
+Queue fields of the bundle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bundle stage reads nothing from pv_que in its own cycle, because the
+queue view is formed late in the cycle from the insertion stages. The kind
+and mask of the column command come from the pick register. The row, column,
+slot and predicted words of the picked commands are read by their pick
+register index from a copy of the view that pv_sch registers every cycle,
+which is the view the pick was made from. The copy holds the valid bit, row,
+column and moved words of every candidate and the slot and predicted words of
+every read, and the bank is taken from the existing copy ``bank_q``.
+
+The copy is exact for every picked entry, because pv_que changes no entry
+that is held in the column pick register (see "Queue view"), a joined read
+sits out the pick of its join cycle, and a write entry that a write in the
+entry-write stage targets is offered neither as a WR nor as an RMW read. An
+RMW read in the pick register always has room for its fill (see "Queue
+view"), so the bundle stage does not check que_wq_rmw either.
+``a_pick_kept`` in pv_sch_chk asserts in every cycle that the entry in the
+column pick register still has the kind and mask it was picked with.
+
+The PRE mask is the union over the copy, so it leaves out a request that is
+allocated or widened in the bundle cycle itself. Such a request reads the
+latched mask in its readiness and gets a second PRE with the union when its
+words are outside it, as any request that arrives between a PRE and its ACT
+does. A request whose column command issued in the cycle before cannot share
+the PRE's bank, because the pick left that bank out.
+
+The inputs that the bundle stage still takes in its own cycle all come from
+the command group, pv_pwr, pv_rdp, pv_phy and pv_reg:
+
+=================================  =========================================================
+input                              why it is read in the bundle cycle
+=================================  =========================================================
+bnk_col_now, bnk_act_now,          the pick saw the codes of two cycles on without the
+bnk_pre_now, bst_col_now           previous bundle applied, so the placed phase must be
+                                   checked against the timers of this cycle
+act_rrd_now, act_fit_now           the same for tRRD and the activation window, which the
+                                   ACT of the previous bundle changes
+rank_open, issue_open              pwr_rank_block, pwr_cmd_valid and reg_upd_stop of this
+                                   cycle, and the init and table gates
+rdp_skip_rd                        the pick used rdp_skip_next, this is the equal check
+phy_rd_pause                       rises without notice, see above
+pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cycle
+bnk_open, bnk_open_mask,           predicted words that are open, the ACT mask and whether
+bnk_lat_valid, bnk_lat_mask        a PRE goes to a closed bank, all flops of pv_bnk
+=================================  =========================================================
 
 Tables of the timing registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -576,7 +619,9 @@ whole, pv_sch included, to 983,420 cells. Its clk group then has -1,448 ps of
 setup slack at SS, on the path from ``que_ri_prev_match_s3`` in pv_que
 through the queue view and the bundle stage of pv_sch into the class timers
 of pv_bst, which is the bundle stage's input-to-output path of the pv_sch row
-above with the logic on both sides. The five worst paths between units all
+above with the logic on both sides. The bundle stage has since stopped reading the
+queue view (see "Queue fields of the bundle"), which cuts that path, and
+neither mapping has been run again. The five worst paths between units all
 take it, at -1,438 to -1,448 ps. Before that, pv_top was mapped only with
 pv_sch as a black box
 (``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
@@ -1138,17 +1183,34 @@ old mask would leave out the new words.
 The read report (que_rins_*), the copy request (que_cpy_*) and the merge
 (que_wm_*) come out of the entry-write stage combinationally. que_rins_slot
 passes rdp_free_slot through, so two insertions in consecutive cycles never
-take the same slot, and que_wm_* looks at sch_col_* of the same cycle so that
-no merge reaches an entry picked in that cycle. que_rq_both, que_rq_capped,
-que_wq_capped and que_rank_pend are registered and trail by one cycle.
-pv_sch never picks in cycle N+1 the entry it picked in cycle N. The pick and
-the bundle stage have their own room for RMW and scrub reads. que_wq_rmw drops
-once PV_FILL_DEPTH reads are in flight, which the fill FIFO of pv_wdp holds,
-and the bundle stage checks it with the count of its own cycle. The pick takes
-an RMW read only while que_wq_rmw_room is high, which needs fewer than
-PV_FILL_DEPTH-1 in flight, because a read picked in the cycle before may still
-issue and raise the count. Coalescing is done in pv_que at the entry-write
-stage.
+take the same slot. que_rq_both, que_rq_capped, que_wq_capped and
+que_rank_pend are registered and trail by one cycle.
+
+pv_sch never picks in cycle N+1 the entry it picked in cycle N, and it gives
+pv_que its column pick register (sch_pick_col_*) straight from the flops. pv_que
+neither merges into nor joins the entry held there, so that entry keeps the
+kind and mask it was picked with through its bundle cycle. A write or scrub in
+the entry-write stage whose entry is held waits one cycle. A second entry for
+the line is not allocated in its place, because the pick may still be dropped
+and two open entries of one line could issue out of order. In the next cycle
+the write merges, or allocates a new entry if the column command issued. While
+a write waits to merge into an entry, the entry shows neither que_wq_ready nor
+que_wq_rmw, because the merge changes its words from the next cycle and a pick
+made from the old words would be stale in its bundle cycle.
+
+que_wq_rmw drops once PV_FILL_DEPTH reads are in flight, which the fill FIFO of
+pv_wdp holds. The pick takes an RMW read only while que_wq_rmw_room is high,
+which needs fewer than PV_FILL_DEPTH-1 in flight, because a read picked in the
+cycle before may still issue and raise the count. An RMW read in the pick
+register therefore always has room in its bundle cycle. Coalescing is done in
+pv_que at the entry-write stage.
+
+=========================  ========  =========================================================
+sch_pick_col_valid         1         the column pick register holds a command for this
+                                     cycle's bundle, whether or not it issues
+sch_pick_col_wq            1         its entry is in the write queue (RMW or WR)
+sch_pick_col_entry         6         its read-queue or write-queue entry
+=========================  ========  =========================================================
 
 Issued commands, pv_sch to pv_phy and the data path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1230,14 +1292,17 @@ behind it. Replays go one at a time, oldest first, and a read that waits on a
 fill stays parked until the fill completes or its entry is freed.
 
 An entry picked in the CAM cycle is no longer valid in the entry-write cycle,
-so it is never a join target. A read whose join target is picked in its
-entry-write cycle is not joined either. It takes an entry and a slot of its
-own, under the same conditions as any new read. sch_col of that cycle depends
-on the queue view, so the view must not depend on sch_col. The entry is
-therefore written in that cycle but shown from the next, with its que_rq_alloc
-pulse then, which costs the read one cycle. pv_sch issues a picked read whose
-entry is held in the join cycle, so the case can occur at the top level. The
-queue testbench covers it.
+so it is never a join target. A read whose join target is held in pv_sch's
+column pick register in its entry-write cycle is not joined either, whether or
+not that pick issues. It takes an entry and a slot of its own, under the same
+conditions as any new read. The entry is written in that cycle but shown from
+the next, with its que_rq_alloc pulse then, which keeps the compare with the
+pick register off the view path and costs the read one cycle. When the pick
+is dropped, the target stays queued beside the new entry of the same line,
+which the read queue allows. pv_sch issues a picked read whose entry is held
+in the join cycle, so the case can occur at the top level. The queue testbench
+covers it in ``unit_que_join_target_picked`` and, with dropped picks, in
+``unit_que_pick_dropped``.
 
 Inside the command group
 ~~~~~~~~~~~~~~~~~~~~~~~~

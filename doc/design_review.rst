@@ -25,8 +25,9 @@ Plan review
        cycle. The burst either leaves out the new words, which drops a demand
        word, or asks for sectors that are not open and gets poison.
      - high
-     - An entry picked in the CAM cycle or the entry-write cycle is never
-       joined, and a widened entry sits out the next pick.
+     - An entry picked in the CAM cycle or held in the column pick register
+       in the entry-write cycle is never joined, and a widened entry sits out
+       the next pick.
      - ``pv_insert.m`` (weakened form of the join rule fails), ``unit_que_random_traffic``, ``top_model_join_picked_s1`` to ``_s6``, ``top_model_no_hold_s1`` to ``_s5``
    * - 2
      - Writes arrive fast enough to hold the write queue at the high

@@ -363,9 +363,10 @@ case                                                   outcome
 write line to a line with a mergeable write entry      merged byte by byte, newest wins. There is one
                                                        mergeable entry per line.
 write lines of two ports to one line in one cycle      inserted one after the other, in a free order
-write line whose line's entry is picked for its        a new entry is allocated. An entry takes no merge once
-column command in the same cycle                       its column command is picked. Both entries reach DRAM in
-                                                       insertion order.
+write line whose line's entry is picked for its        the write waits one cycle. It then merges when the
+column command                                         column command was not issued, or takes a new entry
+                                                       when it was. Both entries reach DRAM in insertion
+                                                       order, and the line's B is one cycle later.
 read line whose delivered words are all fully          the words come from the write entry, with their poison,
 written by a queued write                              and the read makes no DRAM access
 read line with some words fully written by a           those words come from the write entry and the others

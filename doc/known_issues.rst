@@ -121,8 +121,13 @@ logic outside the unit on every input and output.
   DFI command outputs (``que_wq_rmw`` to ``sch_cmd_addr``). The unit SDC
   leaves such a path 1 ns. Every path from a register to a register has at
   least +250 ps, the pick loop included, and hold at FF is +35 ps. The bundle
-  stage checks the queue view of its own cycle. Registering that check or
-  the DFI command would add a cycle to the 6-cycle idle read latency.
+  stage has since stopped reading the queue view of its own cycle, which
+  removes these paths, but the unit has not been mapped again. A Yosys and
+  OpenSTA run of pv_sch_out alone (ABC with a 2.5 ns target on the SS RVT
+  cells, no buffering, inputs at zero delay) put the queue view's valid,
+  kind and mask bits 1.58 to 1.77 ns from ``sch_cmd_addr`` before the change.
+  The slowest input that remains (``bnk_lat_valid``) is now 1.72 ns from
+  it, against 1.92 ns before.
 - pv_rdp maps to 88,500 cells (``make -C syn unit-pv_rdp``, +577 ps at SS)
   against its budget of 80,000. The read return takes two bursts a cycle and
   keeps line data in flops only in the decoded window, the write stage, the
@@ -138,9 +143,11 @@ logic outside the unit on every input and output.
   placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
   queue view and the bundle stage of pv_sch into the class timers of pv_bst.
   That is the path the unit figure of pv_sch shows as input to output. The
-  five worst paths between units all take it, at -1,438 to -1,448 ps. Hold
-  at FF is -2 ps before placement. The reset nets are unbuffered before
-  placement, so the asynchronous group is not timed.
+  five worst paths between units all take it, at -1,438 to -1,448 ps. The
+  bundle stage no longer reads the queue view, so this path is cut, but
+  pv_top has not been mapped again. Hold at FF is -2 ps before placement.
+  The reset nets are unbuffered before placement, so the asynchronous group
+  is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
   no negative slack (``make pnr``). pv_act has had two attempts. The first
   was stopped in its timing repair after global routing at -145 ps of setup

@@ -87,7 +87,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers. pv_top mapped whole has -1,448 ps on the same path with pv_que and pv_bst around it | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers. pv_top mapped whole has -1,448 ps on the same path with pv_que and pv_bst around it. Both figures predate the bundle stage reading its queue fields from flops, which cuts that path, and have not been measured again | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
 
 ## Continuous integration
