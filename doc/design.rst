@@ -691,6 +691,12 @@ and per-class codes by the candidate's bank (about 530 multiplexers a
 candidate, 33,664 in the read-queue pick), which the budget below placed in
 pv_sch_rdy.
 
+The copy of the view that the bundle stage reads (see "Queue fields of the
+bundle") adds 4,544 flops to pv_sch itself, 112 of them with reset. On the
+same tree the whole unit went from 255,928 to 259,234 generic cells, pv_sch
+itself from 7,771 to 12,331 and pv_sch_out from 21,691 to 20,437. The table
+above predates that change.
+
 Scheduler budget
 ~~~~~~~~~~~~~~~~
 
