@@ -479,15 +479,14 @@ the command group, pv_pwr, pv_rdp, pv_phy and pv_reg:
 =================================  =========================================================
 input                              why it is read in the bundle cycle
 =================================  =========================================================
-bnk_col_now, bnk_act_now,          the pick saw the codes of two cycles on without the
-bnk_pre_now, bst_col_now           previous bundle applied, so the placed phase must be
-                                   checked against the timers of this cycle
-act_rrd_now, act_fit_now           the same for tRRD and the activation window, which the
-                                   ACT of the previous bundle changes
+bnk_col_now, bnk_act_now,          the pick saw the rank and bus rules without the previous
+bnk_pre_now, bst_col_now           bundle, so every command is checked against the timers
+                                   of this cycle and placed in its phase
+act_rrd_now, act_fit_now           the same for tRRD and the activation window
 rank_open, issue_open              pwr_rank_block, pwr_cmd_valid and reg_upd_stop of this
                                    cycle, and the init and table gates
-rdp_skip_rd                        the pick used rdp_skip_next, this is the equal check
-phy_rd_pause                       rises without notice, see above
+rdp_skip_rd                        the pick used rdp_skip_next, so this check only repeats it
+phy_rd_pause                       rises without notice (see above)
 pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cycle
 bnk_open, bnk_open_mask,           predicted words that are open, the ACT mask and whether
 bnk_lat_valid, bnk_lat_mask        a PRE goes to a closed bank, all flops of pv_bnk
