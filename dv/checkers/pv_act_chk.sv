@@ -248,6 +248,43 @@ module pv_act_chk (
   assert property (sch_act_valid && (act_cost > 0) |->
       code_allows(act_fit_now[(act_rank*PV_MASK_W+act_cost-1)*PV_CODE_W+:PV_CODE_W], act_phase));
 
+  // FIT CODES
+  // Each cost's code names the first phase of this cycle at which the shadow window has room for
+  // it, or no phase. Checked only while the rank's window was filled under one tFAW.
+  int fit_used[PV_RANKS][PV_PHASES];
+  logic [PV_CODE_W-1:0] fit_expected[PV_RANKS][PV_MASK_W];
+  logic [PV_RANKS-1:0] fit_wrong;
+
+  always_comb begin
+    for (int rank = 0; rank < PV_RANKS; rank++) begin
+      for (int phase = 0; phase < PV_PHASES; phase++) begin
+        fit_used[rank][phase] = 0;
+        for (int slot = 0; slot < PV_ACT_BUDGET; slot++) begin
+          if (win_time_q[rank][slot] + win_faw_q[rank][slot] > PV_PHASES * cycle_q + phase)
+            fit_used[rank][phase] += win_cost_q[rank][slot];
+        end
+      end
+      fit_wrong[rank] = 1'b0;
+      for (int cost = 1; cost <= PV_MASK_W; cost++) begin
+        fit_expected[rank][cost-1] = '0;
+        for (int phase = PV_PHASES - 1; phase >= 0; phase--) begin
+          if (fit_used[rank][phase] + cost <= PV_ACT_BUDGET)
+            fit_expected[rank][cost-1] = {1'b1, PV_PHASE_W'(phase)};
+        end
+        if (act_fit_now[(rank*PV_MASK_W+cost-1)*PV_CODE_W+:PV_CODE_W] != fit_expected[rank][cost-1])
+          fit_wrong[rank] = 1'b1;
+      end
+    end
+  end
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < PV_RANKS; gf = gf + 1) begin : g_fit_chk
+      a_fit_window :
+      assert property (faw_same[gf] |-> !fit_wrong[gf]);
+    end
+  endgenerate
+
   // STARVATION GUARD
   // The guard of each rank follows its naming by one cycle.
   logic [PV_RANKS-1:0] starve_named;
