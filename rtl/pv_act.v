@@ -31,6 +31,8 @@ module pv_act (
   localparam TIME_W = 12;
   localparam USED_W = 6;
   localparam HEADS = 4;  // releases that can fall before the end of the cycle after next
+  localparam READS = HEADS + 2;  // the heads of the next cycle after two pops
+  localparam ROOM_W = 2 * PV_MASK_W;  // room for a cost plus the ACT of this cycle
 
   input wire clk;
   input wire rst_n;
@@ -59,12 +61,22 @@ module pv_act (
   output reg [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;  // per {rank, bg}
   output wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
   output reg [PV_RANKS*AHEAD_COSTS*PV_CODE_W-1:0] act_fit_ahead;  // per {rank, cost - 1}
-  output wire [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;  // per {rank, cost - 1}
+  output reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;  // per {rank, cost - 1}
   output reg [PV_RANKS-1:0] act_hold;
 
   wire [PV_TIMER_W-1:0] cfg_trrd_s = {2'b00, reg_cfg[PV_CFG_TRRD_S+:PV_T_W]};
   wire [PV_TIMER_W-1:0] cfg_trrd_l = {2'b00, reg_cfg[PV_CFG_TRRD_L+:PV_T_W]};
   wire [TIME_W-1:0] cfg_tfaw = {4'd0, reg_cfg[PV_CFG_TFAW+:PV_T_W]};
+
+  // Code of the first phase that fits, zero when none does
+  function automatic [PV_CODE_W-1:0] first_fit;
+    input [PV_PHASES-1:0] fits;
+    begin
+      first_fit[PV_CODE_OK] = |fits;
+      first_fit[1] = !fits[0] && !fits[1] && (fits[2] || fits[3]);
+      first_fit[0] = !fits[0] && (fits[1] || (!fits[2] && fits[3]));
+    end
+  endfunction
 
   // ACT OF THE BUNDLE
   reg act_valid;
@@ -73,8 +85,9 @@ module pv_act (
   reg [PV_TIMER_W-1:0] act_phase;
   reg [PV_OP_W-1:0] op;
   reg [COST_W-1:0] act_cost;
+  reg [COST_W-1:0] mask_pairs[PV_MASK_W/2];
   integer ph;
-  integer bit_idx;
+  integer pair;
 
   always @(*) begin
     act_valid = 1'b0;
@@ -90,10 +103,13 @@ module pv_act (
         act_phase = ph[PV_TIMER_W-1:0];
       end
     end
-    act_cost = {COST_W{1'b0}};
-    for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
-      act_cost = act_cost + {{(COST_W - 1) {1'b0}}, sch_act_mask[bit_idx]};
+
+    // Sector count as an adder tree
+    for (pair = 0; pair < PV_MASK_W / 2; pair = pair + 1) begin
+      mask_pairs[pair] = {{(COST_W - 1) {1'b0}}, sch_act_mask[2*pair]} +
+          {{(COST_W - 1) {1'b0}}, sch_act_mask[2*pair+1]};
     end
+    act_cost = (mask_pairs[0] + mask_pairs[1]) + (mask_pairs[2] + mask_pairs[3]);
   end
 
   // ACT TO ACT SPACING
@@ -157,28 +173,40 @@ module pv_act (
       reg [WIN_PTR_W-1:0] tail_q;
       reg [WIN_PTR_W:0] count_q;
       reg [USED_W-1:0] used_q;
-      reg [TIME_W-1:0] head_left[HEADS];  // device clocks from phase 0 to the release
-      reg [COST_W-1:0] head_cost[HEADS];
-      reg [HEADS-1:0] head_present;
-      reg [HEADS-1:0] head_gone;  // release already passed
+      reg [TIME_W-1:0] head_left[READS];  // device clocks from phase 0 to the release
+      reg [COST_W-1:0] head_cost[READS];
+      reg [READS-1:0] head_present;
+      reg [READS-1:0] head_gone;  // release already passed
+      reg [TIME_W-1:0] next_left[READS];  // from phase 0 of the next cycle
       reg [1:0] pops;
       reg [USED_W-1:0] pop_cost;
-      reg [USED_W-1:0] used_now[PV_PHASES];
+      reg [COST_W-1:0] ahead_cost[HEADS];
       reg [USED_W-1:0] used_ahead[PV_PHASES];
-      reg [PV_CODE_W-1:0] fit_now[PV_MASK_W];
+      reg [PV_PHASES-1:0] fits_ahead[AHEAD_COSTS];
       reg [PV_CODE_W-1:0] fit_ahead[AHEAD_COSTS];
+      reg [COST_W-1:0] leave_cost[READS];
+      reg [USED_W-1:0] used_next[PV_PHASES];  // without the ACT of this cycle
+      reg [ROOM_W-1:0] room_next[PV_PHASES];  // bit s - 1: room for s sectors
+      reg [ROOM_W-1:0] room_after[PV_PHASES];  // room_next less the cost of this cycle's ACT
+      reg [PV_PHASES-1:0] push_kept[PV_PHASES];  // per ACT phase, still counted at each phase
+      reg [PV_PHASES-1:0] push_charged;
+      reg [PV_PHASES-1:0] fits_next[PV_MASK_W];
+      reg [PV_CODE_W-1:0] fit_next[PV_MASK_W];
       wire push = act_valid && (act_rank == gr);
+      wire [WIN_PTR_W:0] push_slot = count_q - {{(WIN_PTR_W - 1) {1'b0}}, pops};
       integer head;
       integer phase;
       integer cost;
       integer slot;
+      integer size;
 
       always @(*) begin
-        for (head = 0; head < HEADS; head = head + 1) begin
+        for (head = 0; head < READS; head = head + 1) begin
           head_present[head] = (count_q > head[WIN_PTR_W:0]);
           head_left[head] = release_q[head_q+head[WIN_PTR_W-1:0]] - now_q;
           head_gone[head] = head_left[head][TIME_W-1];
           head_cost[head] = cost_q[head_q+head[WIN_PTR_W-1:0]];
+          next_left[head] = head_left[head] - PV_PHASES;
         end
 
         // Entries leaving before the next cycle
@@ -195,43 +223,72 @@ module pv_act (
 
       end
 
-      // Sectors in the window at each phase of this cycle
+      // Sectors in the window at each phase of the next cycle, before this cycle's ACT. The
+      // heads of the next cycle are the entries behind the pops, and the popped entries leave
+      // with them, so each entry is either popped or tested as a head.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-          used_now[phase] = used_q;
-          for (head = 0; head < HEADS; head = head + 1) begin
-            if (head_present[head] && (head_gone[head] || (head_left[head] <= phase[TIME_W-1:0]))) begin
-              used_now[phase] = used_now[phase] - {2'b00, head_cost[head]};
+          for (slot = 0; slot < READS; slot = slot + 1) begin
+            leave_cost[slot] = {COST_W{1'b0}};
+            if (({1'b0, pops} > slot[2:0]) ||
+                (head_present[slot] && ({1'b0, pops} + HEADS > slot[2:0]) &&
+                 (next_left[slot][TIME_W-1] || (next_left[slot] <= phase[TIME_W-1:0])))) begin
+              leave_cost[slot] = head_cost[slot];
             end
           end
-        end
-        for (cost = 1; cost <= PV_MASK_W; cost = cost + 1) begin
-          fit_now[cost-1] = {PV_CODE_W{1'b0}};
-          for (phase = PV_PHASES - 1; phase >= 0; phase = phase - 1) begin
-            if (used_now[phase] + cost[USED_W-1:0] <= PV_ACT_BUDGET) begin
-              fit_now[cost-1] = {1'b1, phase[PV_PHASE_W-1:0]};
-            end
+          used_next[phase] = used_q -
+              (({2'b00, leave_cost[0]} + {2'b00, leave_cost[1]}) +
+               ({2'b00, leave_cost[2]} + {2'b00, leave_cost[3]}) +
+               ({2'b00, leave_cost[4]} + {2'b00, leave_cost[5]}));
+          for (size = 1; size <= ROOM_W; size = size + 1) begin
+            room_next[phase][size-1] = (used_next[phase] + size[USED_W-1:0] <= PV_ACT_BUDGET);
           end
         end
       end
 
-      // Sectors in the window at each phase of the cycle after next
+      // This cycle's ACT is applied last, because the issued command arrives late. It takes its
+      // cost from the room at every phase of the next cycle before its own release.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-          used_ahead[phase] = used_q + (push ? {2'b00, act_cost} : {USED_W{1'b0}});
-          for (head = 0; head < HEADS; head = head + 1) begin
-            if (head_present[head] && (head_gone[head] || (head_left[head] <= 2 * PV_PHASES + phase[TIME_W-1:0]))) begin
-              used_ahead[phase] = used_ahead[phase] - {2'b00, head_cost[head]};
-            end
+          for (slot = 0; slot < PV_PHASES; slot = slot + 1) begin
+            push_kept[slot][phase] = (push_slot >= HEADS) ||
+                (cfg_tfaw + slot[TIME_W-1:0] > PV_PHASES + phase[TIME_W-1:0]);
           end
         end
-        for (cost = 1; cost <= AHEAD_COSTS; cost = cost + 1) begin
-          fit_ahead[cost-1] = {PV_CODE_W{1'b0}};
-          for (phase = PV_PHASES - 1; phase >= 0; phase = phase - 1) begin
-            if (used_ahead[phase] + cost[USED_W-1:0] <= PV_ACT_BUDGET) begin
-              fit_ahead[cost-1] = {1'b1, phase[PV_PHASE_W-1:0]};
+        for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+          room_after[phase]   = room_next[phase] >> act_cost;
+          push_charged[phase] = push && push_kept[act_phase[PV_PHASE_W-1:0]][phase];
+        end
+        for (cost = 1; cost <= PV_MASK_W; cost = cost + 1) begin
+          for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+            fits_next[cost-1][phase] = push_charged[phase] ? room_after[phase][cost-1] :
+                room_next[phase][cost-1];
+          end
+          fit_next[cost-1] = first_fit(fits_next[cost-1]);
+        end
+      end
+
+      // Sectors in the window at each phase of the cycle after next. This cycle's ACT is added
+      // last, because it arrives late.
+      always @(*) begin
+        for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+          for (head = 0; head < HEADS; head = head + 1) begin
+            ahead_cost[head] = {COST_W{1'b0}};
+            if (head_present[head] && (head_gone[head] ||
+                (head_left[head] <= 2 * PV_PHASES + phase[TIME_W-1:0]))) begin
+              ahead_cost[head] = head_cost[head];
             end
           end
+          used_ahead[phase] = used_q -
+              (({2'b00, ahead_cost[0]} + {2'b00, ahead_cost[1]}) +
+               ({2'b00, ahead_cost[2]} + {2'b00, ahead_cost[3]})) +
+              (push ? {2'b00, act_cost} : {USED_W{1'b0}});
+        end
+        for (cost = 1; cost <= AHEAD_COSTS; cost = cost + 1) begin
+          for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+            fits_ahead[cost-1][phase] = (used_ahead[phase] + cost[USED_W-1:0] <= PV_ACT_BUDGET);
+          end
+          fit_ahead[cost-1] = first_fit(fits_ahead[cost-1]);
         end
       end
 
@@ -248,6 +305,10 @@ module pv_act (
           for (cost = 0; cost < AHEAD_COSTS; cost = cost + 1) begin
             act_fit_ahead[(gr*AHEAD_COSTS+cost)*PV_CODE_W+:PV_CODE_W] <= {PV_CODE_W{1'b0}};
           end
+          // An empty window fits every cost from phase 0
+          for (cost = 0; cost < PV_MASK_W; cost = cost + 1) begin
+            act_fit_now[(gr*PV_MASK_W+cost)*PV_CODE_W+:PV_CODE_W] <= {1'b1, {PV_PHASE_W{1'b0}}};
+          end
         end else begin
           head_q  <= head_q + {{(WIN_PTR_W - 2) {1'b0}}, pops};
           count_q <= count_q - {{(WIN_PTR_W - 1) {1'b0}}, pops} + {{WIN_PTR_W{1'b0}}, push};
@@ -260,12 +321,10 @@ module pv_act (
           for (cost = 0; cost < AHEAD_COSTS; cost = cost + 1) begin
             act_fit_ahead[(gr*AHEAD_COSTS+cost)*PV_CODE_W+:PV_CODE_W] <= fit_ahead[cost];
           end
+          for (cost = 0; cost < PV_MASK_W; cost = cost + 1) begin
+            act_fit_now[(gr*PV_MASK_W+cost)*PV_CODE_W+:PV_CODE_W] <= fit_next[cost];
+          end
         end
-      end
-
-      genvar gk;
-      for (gk = 0; gk < PV_MASK_W; gk = gk + 1) begin : g_fit
-        assign act_fit_now[(gr*PV_MASK_W+gk)*PV_CODE_W+:PV_CODE_W] = fit_now[gk];
       end
     end
   endgenerate

@@ -196,10 +196,10 @@ module pv_act_prop #(
 
   // WINDOW INVARIANTS
   // The window of rank 0 holds exactly the ACTs of the history that have not left, oldest at
-  // the head, with their release times and costs. An ACT released before the end of its own
-  // cycle still sits in the window for one cycle. The costs are bounded too, because a sum
-  // past the budget would wrap in the six-bit counts of pv_act. The window check closes by
-  // k-induction only with these.
+  // the head, with their release times and costs, and its registered fit codes are those of
+  // these ACTs. An ACT released before the end of its own cycle still sits in the window for
+  // one cycle. The costs are bounded too, because a sum past the budget would wrap in the
+  // six-bit counts of pv_act. The window check closes by k-induction only with these.
   localparam TIME_W = 12;
   localparam [TIME_W-1:0] PHASES_T = PV_PHASES;
 
@@ -233,12 +233,39 @@ module pv_act_prop #(
     end
   end
 
+  // Fit code of each cost for the live window, which the registered codes of rank 0 must hold
+  reg [USED_W-1:0] live_at[PV_PHASES];
+  reg [PV_MASK_W*PV_CODE_W-1:0] live_fit;
+  integer phase;
+  integer cost;
+
+  always @(*) begin
+    for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+      live_at[phase] = live_used;
+      for (slot = 0; slot < HISTORY; slot = slot + 1) begin
+        if ((slot < live_count) &&
+            (live_left[slot][TIME_W-1] || (live_left[slot] <= phase[TIME_W-1:0]))) begin
+          live_at[phase] = live_at[phase] - {3'd0, live_cost[slot]};
+        end
+      end
+    end
+    for (cost = 1; cost <= PV_MASK_W; cost = cost + 1) begin
+      live_fit[(cost-1)*PV_CODE_W+:PV_CODE_W] = {PV_CODE_W{1'b0}};
+      for (phase = PV_PHASES - 1; phase >= 0; phase = phase - 1) begin
+        if (live_at[phase] + cost[USED_W-1:0] <= PV_ACT_BUDGET) begin
+          live_fit[(cost-1)*PV_CODE_W+:PV_CODE_W] = {1'b1, phase[PV_PHASE_W-1:0]};
+        end
+      end
+    end
+  end
+
   reg window_held;
 
   always @(*) begin
     window_held = (u_act.g_win[0].count_q == {3'd0, live_count}) &&
         (u_act.g_win[0].tail_q == u_act.g_win[0].head_q + u_act.g_win[0].count_q[4:0]) &&
-        (u_act.g_win[0].used_q == live_used[5:0]) && (live_used <= PV_ACT_BUDGET);
+        (u_act.g_win[0].used_q == live_used[5:0]) && (live_used <= PV_ACT_BUDGET) &&
+        (act_fit_now[PV_MASK_W*PV_CODE_W-1:0] == live_fit);
     for (age = 1; age <= HISTORY; age = age + 1) begin
       if (hist_valid_q[age]) begin
         window_held = window_held && (hist_cost_q[age] != 4'd0) && (hist_cost_q[age] <= PV_MASK_W);
