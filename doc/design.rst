@@ -563,7 +563,8 @@ pv_rdp    88,500   13,845      577         0           -2          ``port_lrd_va
 pv_sch    322,918  33,419      -283        -110,924    35          ``que_wq_rmw`` through the bundle stage to
                                                                    ``sch_cmd_addr``
 pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
-pv_act    32,541   3,741       261         0           39          window head to ``act_fit_now``
+pv_act    41,796   4,693       342         0           28          ``sch_cmd_addr`` (ACT phase) to the
+                                                                   tRRD timers
 pv_bst    12,037   1,247       194         0           37          ``sch_cmd_addr`` to the class timers
 pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
 pv_pwr    3,485    421         1,024       0           31          ``reg_cfg`` (tREFI) to the sequencer
@@ -596,6 +597,14 @@ selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
 recomputed from the issued command word in front of every timer adder). pv_que
 was at -52 ps until its view took the fields of a new entry on a select that
 waits only on flops.
+
+pv_act was 32,541 cells with +261 ps while ``act_fit_now`` was formed from
+the window heads in its own cycle, 1.49 ns from the flops to the output. The
+registered codes take it to 41,796 cells (``make -C syn unit-pv_act``). The
+output is now 89 ps from the clock at SS. The issued ACT reaches the new
+flops 0.97 ns after its input delay, with +742 ps of slack, and the worst path
+into them from flops has +581 ps.
+
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
 bundle one after another, and at 41,603 cells and 757 ps with the parallel
 update before the ACT mask lookup and the column compare were shared across
@@ -752,7 +761,9 @@ machine for CI. The second ended that repair at -152 ps and -10.8 ns of TNS
 with +46 ps of hold, and was killed for memory in detailed routing with 60%
 done and 2,917 violations left, while synthesis and CI ran on the same
 machine. The worst paths of both end in ``act_fit_now``, the window-fit codes
-that pv_act hands to the bundle stage in the same cycle. pv_phy, pv_bnk,
+that pv_act hands to the bundle stage in the same cycle. Both attempts
+predate the registered ``act_fit_now``, and the layout has not been run
+since. pv_phy, pv_bnk,
 pv_msk, pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not started.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
@@ -1250,7 +1261,7 @@ bnk_col/act/pre_ahead      64x3      earliest phase two cycles on, code {legal, 
 bnk_col/act/pre_now        64x3      earliest phase in this cycle (combinational from flops)
 bst_col_ahead, _now        32x3      per {kind, rank, bank group}
 act_rrd_ahead, _now        16x3      tRRD per {rank, bank group}
-act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}
+act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}, both from flops
 act_hold                   4         per rank: held by the starvation guard, sch_starve of
                                      the cycle before
 sch_starve                 4         per rank: the rank's first age-capped request in pick
@@ -1298,6 +1309,16 @@ ACT's bank comes in an earlier phase, the ACT opens the mask that PRE latches.
 The tables lag the registers by one cycle, which is safe because nothing
 issues in the cycle after a shadow update. The bound checker asserts the
 bundle shape and that rule.
+
+pv_act keeps the ACTs of each rank in a FIFO with their release times and
+costs. Both of its window-fit codes are registered. ``act_fit_now`` is formed
+a cycle ahead from the FIFO heads of the next cycle, that is the six oldest
+entries less those that pop, as a per-phase thermometer of room for 1 to 16
+sectors. The issued ACT arrives late from the bundle stage, so it is applied
+last. At each phase of the next cycle before its own release it shifts its
+rank's room by its cost, and each code takes the first phase with room.
+``act_fit_ahead`` adds the issued cost after the heads are taken off.
+``act_rrd_now`` is decoded from the tRRD timer flops and is two gates deep.
 
 pv_bst drives both of its
 codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
