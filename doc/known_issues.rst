@@ -142,7 +142,8 @@ logic outside the unit on every input and output.
   at FF is -2 ps before placement. The reset nets are unbuffered before
   placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
-  no negative slack (``make pnr``). pv_act has had two attempts. The first
+  no negative slack (``make pnr``). pv_act has had two attempts, both before
+  ``act_fit_now`` became a register output, and none since. The first
   was stopped in its timing repair after global routing at -145 ps of setup
   slack, its best figure. The second reached -152 ps there and was killed for
   memory in detailed routing. The other units have no layout yet, see the
@@ -157,19 +158,35 @@ Verification not closed
   drives no AXI traffic, and the smoke test runs our flop models in place of
   the library's UDP flops.
 - ``make formal`` passes all ten tasks, but stays outside CI. It took 290 s
-  with two jobs on the shared machine. It ran on a tree whose proof harnesses
-  and proved units (pv_act, pv_bnk, the predictor, SECDED, pv_fifo and
+  with two jobs on the shared machine. The three pv_act tasks were run again
+  on their own after ``act_fit_now`` became a register, and pass (act_window
+  in 85 s, act_spacing in 40 s, act_reach in 16 s). The other seven ran on a
+  tree whose harnesses and units (pv_bnk, the predictor, SECDED, pv_fifo and
   pv_arb_rr) are unchanged in the landed tree. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
-  that tie the window FIFO of pv_act to the harness history, and these are
-  proved in the same assertion. ``pv_act_chk`` carries them as concurrent
-  assertions (``a_win_*``) for every rank, checked only while every ACT of the
-  rank since reset used one tFAW. They were run only on a scratch bench of
-  pv_act alone outside the repository (random legal ACTs to every rank, tFAW
-  from 1 to 255 and two changes without reset, 14,670 ACTs, none fired). The
-  sch unit bench and the top-level bench were not rebuilt with them.
+  that tie the window FIFO of pv_act and its registered fit codes to the
+  harness history, and these are proved in the same assertion.
+  ``pv_act_chk`` carries them as concurrent assertions (``a_win_*``) for every
+  rank, with ``a_fit_window``, which compares every fit code with the
+  checker's own window. They are checked only while every ACT of the rank
+  since reset used one tFAW. They first ran on a scratch bench of pv_act alone
+  outside the repository (random legal ACTs to every rank, tFAW from 1 to 255
+  and two changes without reset, 14,670 ACTs, none fired). With the registered
+  codes they ran in every test of the sch unit bench, whose logs match those
+  of the combinational codes line for line, and in 13 top-level tests
+  (latency, perf_seq, perf_act, act_once and cov_act_count with seed 1, and
+  mix_util, inv_act_budget, pick_guard_write_mode and pick_wide_act_guard
+  with seeds 1 and 2), whose figures are unchanged. None fired. The rest of
+  the top-level list was not run with them.
+- The registered ``act_fit_now`` and the reordered ``act_fit_ahead`` were
+  compared with the versions they replace on a scratch bench of the two
+  pv_act copies side by side, outside the repository. It ran 8.3 million
+  cycles with 4,563,849 random ACTs to every rank, each within the old codes,
+  tFAW from 1 to 255 with changes while the window was not empty, and resets,
+  and found no difference in any output. A bounded proof of the same pair in
+  SymbiYosys did not get past depth 6 in about ten minutes and was stopped.
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
