@@ -1312,13 +1312,14 @@ bundle shape and that rule.
 
 pv_act keeps the ACTs of each rank in a FIFO with their release times and
 costs. Both of its window-fit codes are registered. ``act_fit_now`` is formed
-a cycle ahead from the FIFO heads of the next cycle, that is the six oldest
-entries less those that pop, as a per-phase thermometer of room for 1 to 16
-sectors. The issued ACT arrives late from the bundle stage, so it is applied
-last. At each phase of the next cycle before its own release it shifts its
-rank's room by its cost, and each code takes the first phase with room.
-``act_fit_ahead`` adds the issued cost after the heads are taken off.
-``act_rrd_now`` is decoded from the tRRD timer flops and is two gates deep.
+a cycle ahead from the four FIFO heads of the next cycle, as a per-phase
+thermometer of room for 1 to 16 sectors. Up to two entries pop in a cycle, so
+these heads are taken from the six oldest entries. The issued ACT arrives
+late from the bundle stage, so it is applied last. At each phase of the next
+cycle before its own release it shifts its rank's room by its cost, and each
+code takes the first phase with room. ``act_fit_ahead`` adds the issued cost
+after the heads are taken off. ``act_rrd_now`` is decoded from the tRRD timer
+flops and is two gates deep.
 
 pv_bst drives both of its
 codes from its timer flops, so ``bst_col_ahead`` is exact for two cycles on
