@@ -670,13 +670,68 @@ module tb_sch;
     end
   endfunction
 
+  // A request past ISSUE_BOUND ends the test, because a livelocked pick would otherwise run
+  // the bench into the wall-clock time-out
   function automatic void check_starvation();
     for (int e = 0; e < PV_RQ_DEPTH; e++)
-      if (rq[e].valid && cycle - rq[e].alloc_at == ISSUE_BOUND)
-        fail($sformatf("read entry %0d waited %0d cycles", e, ISSUE_BOUND));
+      if (rq[e].valid && cycle - rq[e].alloc_at == ISSUE_BOUND) begin
+        fail($sformatf("read entry %0d waited %0d cycles, %s", e, ISSUE_BOUND, pending_text()));
+        hung = 1'b1;
+      end
     for (int e = 0; e < PV_WQ_DEPTH; e++)
-      if (wq[e].valid && cycle - wq[e].alloc_at == ISSUE_BOUND)
-        fail($sformatf("write entry %0d waited %0d cycles", e, ISSUE_BOUND));
+      if (wq[e].valid && cycle - wq[e].alloc_at == ISSUE_BOUND) begin
+        fail($sformatf("write entry %0d waited %0d cycles, %s", e, ISSUE_BOUND, pending_text()));
+        hung = 1'b1;
+      end
+  endfunction
+
+  // HANG WATCHDOG
+  // Counts the cycles with a request queued, the issue gates open and no command on the bundle,
+  // and ends the test at STALL_BOUND. Cycles with a gate up pause the count without clearing it.
+  // The longest wait any one rule can set is tRFC or tXS at their 12-bit maximum of 4,095 nCK,
+  // which is 1,024 cycles. Every other rule is an 8-bit field, and the longest chain of them
+  // between two commands (CWL + 4 + tWR or tWTR) stays under 130 cycles, so the bound is four
+  // times the refresh wait.
+  localparam int STALL_BOUND = 4096;
+  int stall_cycles = 0;
+  bit hung = 1'b0;  // a watchdog ended the test
+
+  function automatic string entry_text(entry_t entry, int index, string queue);
+    return $sformatf("%s entry %0d (bank %0d row %h mask %02h%s%s) waiting %0d cycles", queue,
+                     index, entry.bank, entry.row, entry.mask, entry.capped ? " capped" : "",
+                     entry.ready ? "" : " not ready", cycle - entry.alloc_at);
+  endfunction
+
+  function automatic string pending_text();
+    int oldest_read = -1, oldest_write = -1;
+    string text;
+    for (int e = 0; e < PV_RQ_DEPTH; e++)
+      if (rq[e].valid && (oldest_read < 0 || rq[e].alloc_at < rq[oldest_read].alloc_at))
+        oldest_read = e;
+    for (int e = 0; e < PV_WQ_DEPTH; e++)
+      if (wq[e].valid && (oldest_write < 0 || wq[e].alloc_at < wq[oldest_write].alloc_at))
+        oldest_write = e;
+    text = $sformatf("%0d reads and %0d writes queued", rq_count(), wq_count());
+    if (oldest_read >= 0)
+      text = {text, ", oldest ", entry_text(rq[oldest_read], oldest_read, "read")};
+    if (oldest_write >= 0)
+      text = {text, ", oldest ", entry_text(wq[oldest_write], oldest_write, "write")};
+    if (u_sch.guard_valid)
+      text = {text, $sformatf(", guard on %s entry %0d", u_sch.guard_write ? "write" : "read",
+                              u_sch.guard_index)};
+    return text;
+  endfunction
+
+  function automatic void check_stall();
+    bit gated = reg_upd_stop || pwr_cmd_valid || (pwr_rank_block != '0) || rdp_skip_rd ||
+        phy_rd_pause;
+    if (sch_cmd_valid != '0 || (rq_count() == 0 && wq_count() == 0)) stall_cycles = 0;
+    else if (!gated) stall_cycles++;
+    if (stall_cycles == STALL_BOUND && !hung) begin
+      fail($sformatf("no command for %0d cycles with the gates open, %s", STALL_BOUND,
+                     pending_text()));
+      hung = 1'b1;
+    end
   endfunction
 
   // PICK REFERENCE MODEL
@@ -997,6 +1052,7 @@ module tb_sch;
       if (model_on) model_step();
       if (rst_n && pwr_init_done) begin
         check_bundle();
+        check_stall();
         edge_update();
       end
       fill_update();
@@ -1040,6 +1096,7 @@ module tb_sch;
     act_window_peak = 0;
     rd_latency_max = 0;
     wr_latency_max = 0;
+    stall_cycles = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -1497,13 +1554,33 @@ module tb_sch;
 
   `include "dv/unit/sch/tb_sch_rules.svh"
 
+  // CYCLE LIMIT
+  // Each test may run its fixed stimulus plus two ISSUE_BOUND waits. A directed test without a
+  // fixed stimulus gets the two waits alone, several times what any of them needs.
+  function automatic int stimulus_cycles(string name);
+    case (name)
+      "timing_random", "open_sector_random", "pred_random", "pick_model_random": return 20000;
+      "fullrow_pre_mask": return 10000;
+      "issue_gates", "act_window_full_masks", "two_ranks_starving": return 12000;
+      "age_capped_read_under_writes": return 24000;
+      "wide_act_behind_narrow": return 15000;
+      "seq_read_bandwidth", "act_applied_once": return 6000;
+      "sector_act_rate": return 16000;
+      "guard_either_mode": return 7200;
+      "capped_turns": return 2760;
+      "rmw_and_capped_write_under_reads": return 2048;
+      default: return 0;
+    endcase
+  endfunction
+
   // MAIN
   initial begin
-    automatic int max_cycles = 400000;
+    automatic int cycle_limit;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "timing_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     timing_defaults();
+    cycle_limit = stimulus_cycles(test_name) + 2 * ISSUE_BOUND;
     $display("tb_sch test %s seed %0d", test_name, seed);
     fork
       begin
@@ -1541,8 +1618,9 @@ module tb_sch;
         endcase
       end
       begin
-        while (cycle < max_cycles) @(negedge clk);
-        fail("watchdog expired");
+        while (cycle < cycle_limit && !hung) @(negedge clk);
+        if (!hung) fail($sformatf("test still running at its limit of %0d cycles, %s", cycle_limit,
+                                  pending_text()));
       end
     join_any
     foreach (rule_count[rule]) $display("rule %s: %0d violations", rule, rule_count[rule]);
