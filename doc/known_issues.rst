@@ -77,14 +77,12 @@ because each costs a unit bench build that the two-core CI time has no room
 for.
 
 - ``mutant_70``: the reset value of the PRE winner's index in the pick
-  register. The index is read only with ``pick_pre_valid``, which resets to
-  zero. It survived ``unit_sch_update_stop_both_queues`` and no proof was run.
-- ``mutant_71``: every live candidate is usable whatever the bank in the
-  pick register, the issue gate and the rank claim. It survived
-  ``unit_sch_update_stop_both_queues``, because the bundle stage still drops
-  every pick while issue is stopped. The pick model of
-  ``unit_sch_pick_model_random`` compares every pick and should fail on it,
-  but that test did not finish within the unit time-out on the loaded machine.
+  register. It survived ``unit_sch_update_stop_both_queues``. We take it as
+  equivalent from reading the RTL, and no proof was run. The register is
+  loaded in every cycle after reset, so the reset value lasts one cycle, in
+  which ``pick_pre_valid`` is low. Every reader of the index (the PRE and ACT
+  pair check of the bundle stage and the PRE row to pv_sch_st and pv_bnk)
+  uses it only with a PRE in the pick register or on the bundle.
 
 Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
 the guard and the tRRD tables of pv_sch_sel, one in the per-candidate sets of
@@ -93,15 +91,65 @@ filled with the wrong sign, is killed by ``unit_sch_act_applied_once`` and
 runs in CI. Row 68, the ACT placed a phase after the column command when
 their phases differ instead of when they match, survived
 ``unit_sch_act_behind_col_phase3`` and is killed by
-``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Rows 67
-(the guard never released), 69 (a guard taken only when both queues have an
-ACT winner) and 73 (the age pick inverted) ran out of wall-clock time, on a
-loaded machine and again on a quiet one, which is no kill, so they have no
-verdict. Each fault seems to stop the scheduler in a way that the test's own
-cycle limits do not catch, which is a gap in those tests. A first run of rows 67 to 73 against
-``unit_sch_pick_model_random`` timed out the same way on rows 67 to 69 and was
-stopped. Row 66, the refresh credit started at the end of init, is killed by
+``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Row 66,
+the refresh credit started at the end of init, is killed by
 ``unit_pwr_staggered_init`` and runs in CI.
+
+Rows 67 (the guard never released), 69 (a guard taken only when both queues
+have an ACT winner) and 73 (the age pick inverted) twice ran out of wall-clock
+time. The sch bench then had only a whole-test limit of 400,000 cycles, which
+a copy compiled at -O0 does not reach in 300 s. The bench now ends a test at
+the first of these:
+
+- no command for 4,096 cycles with a request queued and the issue gates open,
+  four times the longest wait that tRFC or tXS can set at 4,095 nCK,
+- a request queued for 6,000 cycles (``ISSUE_BOUND``),
+- the test's fixed stimulus plus 12,000 cycles,
+- 1,000 errors.
+
+Row 67 is now killed by ``unit_sch_wide_act_behind_narrow``, whose pick model
+fails from cycle 73. Row 69 is killed by the same test when no command issues
+for 4,096 cycles. Row 73 is killed by ``unit_sch_tier_masks``, where the
+first opening read does not issue in 2,000 cycles and no command issues for
+4,096. Row 71 (every live candidate usable whatever the
+bank in the pick register, the issue gate and the rank claim) survived
+``unit_sch_update_stop_both_queues``, because the bundle stage still drops
+every pick while issue is stopped. It is killed by
+``unit_sch_pick_model_random`` (seed 1) through ``a_col_open`` and the pick
+model, which is now its test. Every sch test still passes with the new limits,
+except the known failure of ``unit_sch_guard_either_mode``.
+
+Rows 74 to 78 each remove one fix of the pick review (items 21 to 25 of
+``design_review.rst``) and were run one at a time against the item's own test.
+Rows 75 and 77 run in CI.
+
+===  ====  =============================================  ====================================  ========
+row  item  fix removed                                    test                                  result
+===  ====  =============================================  ====================================  ========
+74   21    the guard's own hold of its rank               ``top_pick_guard_write_mode_s1``      survived
+74   21    the guard's own hold of its rank               ``unit_sch_wide_act_behind_narrow``   killed
+75   22    turns between two capped winners               ``top_pick_capped_turns_s1``          survived
+75   22    turns between two capped winners               ``unit_sch_capped_turns``             killed
+76   23    admission of a capped request over budget      ``top_pick_wide_act_guard_s1``        killed
+77   24    each candidate's column phase (0 assumed)      ``unit_sch_rank_switch_phases``       killed
+78   25    the check of the column winner's last phase    ``unit_sch_act_behind_col_phase3``    killed
+===  ====  =============================================  ====================================  ========
+
+``top_pick_guard_write_mode_s1`` is weak for the rank hold of item 21. Every
+rank-0 ACT in that test costs eight sectors, as the probe does, so no other
+rank-0 ACT fits while the probe's window bit is clear, and act_hold already
+keeps the rank closed while the probe fits in no phase. The test needs
+narrower ACTs to rank 0 to show the hold. The pick model of
+``unit_sch_wide_act_behind_narrow`` catches the fault, so row 74 runs against
+that test. ``unit_sch_guard_either_mode`` has narrower ACTs but is a known
+failure and was not run against row 74.
+
+``top_pick_capped_turns_s1`` is weak for the turns of item 22. Without them
+its reads still end within its bound of 4 x ``SCHED.AGE_CAP`` (worst 43
+cycles against 64), so the test does not show that a capped read gets every
+other turn. ``unit_sch_capped_turns`` bounds the wait at 30 cycles and fails.
+Row 76 is killed by the response watchdog of the top-level bench, because the
+probe never gets its ACT. Row 78 was not run against ``top_perf_act_s1``.
 
 Missed targets
 --------------
@@ -270,7 +318,9 @@ Weaknesses
   every cycle the ACT of the latched row is never picked. Seed 3 of
   ``unit_sch_pick_model_random`` shows it (three capped requests on bank 3
   wait past 6,000 cycles), with the per-queue pick and with the pick it
-  replaced. Seed 1, the one in the list, does not reach it. The fix we intend
+  replaced. The sch bench ends that run at cycle 25,816, when a read to bank
+  54 has been queued for 6,000 cycles with a write to another row of the same
+  bank behind it. Seed 1, the one in the list, does not reach it. The fix we intend
   is that a capped request does not replace a latch set for another capped
   request.
 - The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold

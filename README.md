@@ -195,18 +195,21 @@ in the mutant stage, which we put down to the load.
 
 ### Mutant table
 
-CI runs 17 rows of the table, at least one killed row for each of the 14 units
+CI runs 19 rows of the table, at least one killed row for each of the 14 units
 that the table names (the 12 units of `doc/design.rst`, `pv_fifo` and
-`pv_arb_rr`). Eleven of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39,
-52, 61, 66 and 72) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
+`pv_arb_rr`). Thirteen of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39,
+52, 61, 66, 72, 75 and 77) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
 survive are listed in `doc/known_issues.rst` and do not run in CI. The other
 rows run only in `make mutants`, among them the killed rows 46, 58 to 60 and
-62 to 65 drawn for the new readiness stage and read return, which the two-core
-CI time has no room for.
+62 to 65 drawn for the new readiness stage and read return, and rows 76 and 78
+drawn for the pick review, which the two-core CI time has no room for. Rows 75
+and 77 joined CI after the CI runs timed above, so each adds a unit-bench
+build that those times do not include.
 
 The whole table has not been run on the current tree in one `make mutants`
-run. Rows 67 to 73, drawn for the per-queue pick, were run as a small table;
-their verdicts are in the table's note column and in the known issues. On 2026-12-21 the rows drawn for the reworked units (46 to 65), rows 2,
+run. Rows 67 to 78, drawn for the per-queue pick and for the fixes of its
+review, were run one row at a time through `scripts/mutants.py run`. Their
+verdicts are in the table's note column and in the known issues. On 2026-12-21 the rows drawn for the reworked units (46 to 65), rows 2,
 42, 47 and 55 (killed or proved equivalent) and the unit-bench CI rows were
 run one by one or in small tables through `scripts/mutants.py run`, the
 proofs through `make -C dv/formal/miter` and `make -C dv/formal/mutant16`,
