@@ -193,9 +193,17 @@ module tb_sch;
   int seed;
   int rule_count[string];
 
+  // A test that has failed this often is ended, so a broken pick does not run out the clock
+  localparam int ERROR_LIMIT = 1000;
+  bit stop_test = 1'b0;  // a watchdog or the error limit ended the test
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 25) $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors == ERROR_LIMIT) begin
+      $display("ERROR cycle %0d: %0d errors, test ended", cycle, ERROR_LIMIT);
+      stop_test = 1'b1;
+    end
   endfunction
 
   function automatic void violation(string rule, string detail);
@@ -676,12 +684,12 @@ module tb_sch;
     for (int e = 0; e < PV_RQ_DEPTH; e++)
       if (rq[e].valid && cycle - rq[e].alloc_at == ISSUE_BOUND) begin
         fail($sformatf("read entry %0d waited %0d cycles, %s", e, ISSUE_BOUND, pending_text()));
-        hung = 1'b1;
+        stop_test = 1'b1;
       end
     for (int e = 0; e < PV_WQ_DEPTH; e++)
       if (wq[e].valid && cycle - wq[e].alloc_at == ISSUE_BOUND) begin
         fail($sformatf("write entry %0d waited %0d cycles, %s", e, ISSUE_BOUND, pending_text()));
-        hung = 1'b1;
+        stop_test = 1'b1;
       end
   endfunction
 
@@ -694,12 +702,13 @@ module tb_sch;
   // times the refresh wait.
   localparam int STALL_BOUND = 4096;
   int stall_cycles = 0;
-  bit hung = 1'b0;  // a watchdog ended the test
 
   function automatic string entry_text(entry_t entry, int index, string queue);
-    return $sformatf("%s entry %0d (bank %0d row %h mask %02h%s%s) waiting %0d cycles", queue,
-                     index, entry.bank, entry.row, entry.mask, entry.capped ? " capped" : "",
-                     entry.ready ? "" : " not ready", cycle - entry.alloc_at);
+    string state = "";
+    if (entry.capped) state = {state, " capped"};
+    if (!entry.ready) state = {state, " not ready"};
+    return $sformatf("%s entry %0d (bank %0d row %h mask %02h%s) waiting %0d cycles", queue, index,
+                     entry.bank, entry.row, entry.mask, state, cycle - entry.alloc_at);
   endfunction
 
   function automatic string pending_text();
@@ -716,9 +725,10 @@ module tb_sch;
       text = {text, ", oldest ", entry_text(rq[oldest_read], oldest_read, "read")};
     if (oldest_write >= 0)
       text = {text, ", oldest ", entry_text(wq[oldest_write], oldest_write, "write")};
-    if (u_sch.guard_valid)
-      text = {text, $sformatf(", guard on %s entry %0d", u_sch.guard_write ? "write" : "read",
-                              u_sch.guard_index)};
+    if (u_sch.guard_valid && u_sch.guard_write)
+      text = {text, $sformatf(", guard on write entry %0d", u_sch.guard_index)};
+    else if (u_sch.guard_valid)
+      text = {text, $sformatf(", guard on read entry %0d", u_sch.guard_index)};
     return text;
   endfunction
 
@@ -727,10 +737,10 @@ module tb_sch;
         phy_rd_pause;
     if (sch_cmd_valid != '0 || (rq_count() == 0 && wq_count() == 0)) stall_cycles = 0;
     else if (!gated) stall_cycles++;
-    if (stall_cycles == STALL_BOUND && !hung) begin
+    if (stall_cycles == STALL_BOUND && !stop_test) begin
       fail($sformatf("no command for %0d cycles with the gates open, %s", STALL_BOUND,
                      pending_text()));
-      hung = 1'b1;
+      stop_test = 1'b1;
     end
   endfunction
 
@@ -1618,8 +1628,8 @@ module tb_sch;
         endcase
       end
       begin
-        while (cycle < cycle_limit && !hung) @(negedge clk);
-        if (!hung) fail($sformatf("test still running at its limit of %0d cycles, %s", cycle_limit,
+        while (cycle < cycle_limit && !stop_test) @(negedge clk);
+        if (!stop_test) fail($sformatf("test still running at its limit of %0d cycles, %s", cycle_limit,
                                   pending_text()));
       end
     join_any
