@@ -108,10 +108,12 @@ the first of these:
 - 1,000 errors.
 
 Row 67 is now killed by ``unit_sch_wide_act_behind_narrow``, whose pick model
-fails from cycle 73. Row 69 is killed by the same test when no command issues
-for 4,096 cycles. Row 73 is killed by ``unit_sch_tier_masks``, where the
-first opening read does not issue in 2,000 cycles and no command issues for
-4,096. Row 71 (every live candidate usable whatever the
+fails from cycle 73, and the test ends at 1,000 errors in cycle 1,072. Row 69
+is killed by the same test, where no ACT is picked and the pick model fails
+from cycle 6. A run before the error limit ended it at the hang watchdog, with
+no command for 4,096 cycles. Row 73 is killed by ``unit_sch_tier_masks``,
+where the first opening read does not issue in 2,000 cycles and the hang
+watchdog ends the test in cycle 4,100. Row 71 (every live candidate usable whatever the
 bank in the pick register, the issue gate and the rank claim) survived
 ``unit_sch_update_stop_both_queues``, because the bundle stage still drops
 every pick while issue is stopped. It is killed by
