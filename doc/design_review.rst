@@ -363,5 +363,5 @@ the rework review.
      - An ACT or PRE whose only legal phase is that of the column winner is
        neither picked nor fed back. The check is made ahead of the pick
        register.
-     - ``unit_sch_act_behind_col_phase3`` (fails with mutant row 78),
-       ``top_perf_act_s1``
+     - ``unit_sch_act_behind_col_phase3`` (fails with mutant row 78, which
+       ``top_perf_act_s1`` passes), ``top_perf_act_s1``

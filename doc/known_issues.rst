@@ -134,6 +134,7 @@ row  item  fix removed                                    test                  
 75   22    turns between two capped winners               ``unit_sch_capped_turns``             killed
 76   23    admission of a capped request over budget      ``top_pick_wide_act_guard_s1``        killed
 77   24    each candidate's column phase (0 assumed)      ``unit_sch_rank_switch_phases``       killed
+78   25    the check of the column winner's last phase    ``top_perf_act_s1``                   survived
 78   25    the check of the column winner's last phase    ``unit_sch_act_behind_col_phase3``    killed
 ===  ====  =============================================  ====================================  ========
 
@@ -151,7 +152,10 @@ its reads still end within its bound of 4 x ``SCHED.AGE_CAP`` (worst 43
 cycles against 64), so the test does not show that a capped read gets every
 other turn. ``unit_sch_capped_turns`` bounds the wait at 30 cycles and fails.
 Row 76 is killed by the response watchdog of the top-level bench, because the
-probe never gets its ACT. Row 78 was not run against ``top_perf_act_s1``.
+probe never gets its ACT. ``top_perf_act_s1`` measures a rate and does not
+show the fix of item 25. Without it the test dropped 17 of 5,735 ACT picks,
+which its limit on dropped column picks does not count, and the rate ratio
+was 2.32 against the limit of 2.
 
 Missed targets
 --------------
