@@ -68,7 +68,7 @@ an entry is free. Rows 40 and 41 are killed by ``top_pred_off_s1``
 checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
 56 and 57 are killed. Row 46 is killed by ``unit_sch_seq_read_bandwidth``,
-where sequential full-line reads reach half of the data bus. Rows 7, 9, 19, 24, 25, 31, 35, 38, 43 and 54 left the table
+where sequential full-line reads reach half of the data bus. Rows 7, 9, 19, 24, 25, 31, 35, 38, 43, 44 and 54 left the table
 because their lines are gone, and row 49 because it does not build. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
 eight are killed by ``unit_rdp_random_traffic``. Row 61, the take of the
