@@ -62,6 +62,14 @@
     return -1;
   endfunction
 
+  // Writes known to be in the write queue in a cycle: B taken and no WR on the DFI yet
+  function int writes_queued(pv_axi_txn writes[$], longint wr_cycle[$], longint cycle);
+    int count = 0;
+    foreach (writes[i])
+      if (writes[i].t_done >= 0 && writes[i].t_done <= cycle && (wr_cycle[i] < 0 || wr_cycle[i] > cycle)) count++;
+    return count;
+  endfunction
+
   function int write_commands_between(longint from, longint to);
     int count = 0;
     foreach (burst_log[i])
@@ -125,14 +133,19 @@
   // cap. Port 3 writes to new rows of rank 0, one below WM_HIGH, from 30 cycles after the probe to
   // 60 cycles ahead of it, so they reach their own cap around the probe's. Three more writes push
   // the queue past WM_HIGH just after the probe's cap. The bound is that of the specification for
-  // a single outstanding read. A probe counts as the case under test when a capped write to rank 0
-  // is queued while the probe, past its cap and refused by a full window, waits for its ACT.
+  // a single outstanding read, and every write must complete. A probe counts as the case under
+  // test when a capped write to rank 0 is queued while the probe, past its cap and refused by a
+  // full window, waits for its ACT, and at least WM_HIGH writes are queued meanwhile, which puts
+  // the scheduler in write mode. The queue count is a lower bound from the ports and the DFI:
+  // writes whose B was taken and whose WR has not yet been issued.
   task test_pick_guard_write_mode();
     int probes = 16;
     int bound;
     int held = 0;
     int capped_meet = 0;
+    int write_mode = 0;
     int wr_during = 0;
+    pv_axi_txn sent[$];
     int write_row = 20000;
     longint worst = 0;
     tm.ref_en = 0;
@@ -169,6 +182,7 @@
       int sectors;
       int full_at_cap;
       int writes;
+      int queued_max = 0;
       bit meet = 0;
 
       // Writes below the watermark and the probe, in either order
@@ -179,6 +193,7 @@
         last_write = make_write(3, addr_of(0, bank / 4, bank % 4, write_row, rand_range(0, 127)), 1, 5);
         send(last_write);
         batch.push_back(last_write);
+        sent.push_back(last_write);
         write_row++;
       end
       repeat (lead > 0 ? lead : 0) @(posedge vif.clk);
@@ -193,6 +208,7 @@
         last_write = make_write(3, addr_of(0, bank / 4, bank % 4, write_row, rand_range(0, 127)), 1, 5);
         send(last_write);
         batch.push_back(last_write);
+        sent.push_back(last_write);
         write_row++;
       end
 
@@ -224,21 +240,37 @@
               meet = 1;
           end
           capped_meet += meet;
+
+          // Writes queued while the probe waited
+          foreach (batch[i]) wait_done(batch[i], 10 * bound);
+          begin
+            longint wr_cycle[$];
+            foreach (sent[i]) wr_cycle.push_back(column_cycle_of(sent[i].addr, 0, sent[i].t_addr));
+            for (longint c = t_cap; c <= t_act / 4; c++) begin
+              int queued = writes_queued(sent, wr_cycle, c);
+              if (queued > queued_max) queued_max = queued;
+            end
+          end
+          if (meet && queued_max >= tm.wm_high) write_mode++;
         end
       end
-      $display("NOTE  probe %0d: write lead %0d cycles, ACT %0d and RLAST %0d cycles after AR, %s, %0d WR meanwhile, capped write waiting %0d",
-               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, cap_note(t_cap, t_act), writes, meet);
+      $display("NOTE  probe %0d: write lead %0d cycles, ACT %0d and RLAST %0d cycles after AR, %s, %0d WR meanwhile, capped write waiting %0d, up to %0d writes queued",
+               k, lead, t_act < 0 ? -1 : t_act / 4 - probe.t_addr, latency, cap_note(t_cap, t_act), writes, meet, queued_max);
 
-      wait_done(last_write, 10 * bound);
+      foreach (batch[i]) wait_done(batch[i], 10 * bound);
       repeat (rand_range(50, 150)) @(posedge vif.clk);
     end
 
     pick_feed_on = 0;
     wait_idle();
-    $display("MEASURE pick_guard_write_mode %0d probes, worst AR to RLAST %0d cycles (bound %0d), %0d held by a full window past the cap, %0d of them with a capped write to rank 0 queued, %0d WR issued while they were held",
-             probes, worst, bound, held, capped_meet, wr_during);
+    foreach (sent[i])
+      if (sent[i].t_done < 0) tb_fail("test", $sformatf("write %0d to %09x never completed", i, sent[i].addr));
+    $display("MEASURE pick_guard_write_mode %0d probes, worst AR to RLAST %0d cycles (bound %0d), %0d held by a full window past the cap, %0d of them with a capped write to rank 0 queued, %0d of those with WM_HIGH writes queued, %0d WR issued while they were held, %0d writes completed",
+             probes, worst, bound, held, capped_meet, write_mode, wr_during, sent.size());
     if (capped_meet == 0)
       tb_fail("test", "no probe met a capped write while held by a full window past its cap, so the case was not reached");
+    if (write_mode == 0)
+      tb_fail("test", "no held probe saw WM_HIGH writes queued with a capped write among them, so write mode was not reached");
     settle(500);
   endtask
 
@@ -248,14 +280,22 @@
   // at 1.5 lines a cycle and the data bus drains one, so the write queue stays full, a write can
   // issue in nearly every cycle and every write passes the small age cap. Port 3 keeps one
   // full-line read outstanding to a row of bank group 0, which no write touches, so every read hits.
+  // The bound is the specification's 4 x AGE_CAP from AR to RLAST for a single outstanding read.
+  // It holds here because no other read is queued, so once capped the read waits for at most
+  // one capped write by the turn rule, then the write-to-read turnaround and its own burst. A read
+  // counts as the case under test when its RD came after its cap while a capped write (B taken
+  // more than AGE_CAP cycles before) was still waiting for its WR.
   task test_pick_capped_turns();
     int reads = 150;
     int bound;
     int capped_writes = 0;
     int drained = 0;
     int wr_during = 0;
+    int met = 0;
+    longint write_wr[$];
     longint worst = 0;
     longint total = 0;
+    pv_axi_txn probes[$];
     longint ar_wait_worst = 0;
     longint write_wait_worst = 0;
     tm.ref_en = 0;
@@ -288,6 +328,7 @@
       longint offered = now_cycle;
       longint latency;
       send(txn);
+      probes.push_back(txn);
       wait_done(txn, 10 * bound);
       if (txn.t_done < 0) break;
       if (txn.t_addr - offered > ar_wait_worst) ar_wait_worst = txn.t_addr - offered;
@@ -302,15 +343,29 @@
     wait_idle(400000);
 
     // Queue time of the writes, from B (every line inserted) to their WR on the DFI
+    foreach (pick_writes[i]) write_wr.push_back(column_cycle_of(pick_writes[i].addr, 0, pick_writes[i].t_addr));
     foreach (pick_writes[i]) begin
-      longint wr = column_cycle_of(pick_writes[i].addr, 0, pick_writes[i].t_addr);
+      longint wr = write_wr[i];
       if (wr < 0 || pick_writes[i].t_done < 0) continue;
       drained++;
       if (wr - pick_writes[i].t_done > tm.age_cap) capped_writes++;
       if (wr - pick_writes[i].t_done > write_wait_worst) write_wait_worst = wr - pick_writes[i].t_done;
     end
-    $display("MEASURE pick_capped_turns %0d row-hit reads under a write flood: mean %0.1f, worst %0d cycles AR to RLAST (bound %0d), AR waited up to %0d",
-             reads, real'(total) / real'(reads), worst, bound, ar_wait_worst);
+    // Reads issued past their cap with a capped write waiting
+    foreach (probes[i]) begin
+      longint rd = column_cycle_of(probes[i].addr, 1, probes[i].t_addr);
+      if (rd < 0 || rd <= probes[i].t_addr + tm.age_cap + 6) continue;
+      foreach (pick_writes[j]) begin
+        longint wr = write_wr[j];
+        if (pick_writes[j].t_done >= 0 && pick_writes[j].t_done + tm.age_cap < rd && (wr < 0 || wr > rd)) begin
+          met++;
+          break;
+        end
+      end
+    end
+    $display("MEASURE pick_capped_turns %0d row-hit reads under a write flood: mean %0.1f, worst %0d cycles AR to RLAST (bound %0d), AR waited up to %0d, %0d issued past their cap with a capped write waiting",
+             reads, real'(total) / real'(reads), worst, bound, ar_wait_worst, met);
+    if (met == 0) tb_fail("test", "no read issued past its cap while a capped write waited, so the case was not reached");
     $display("MEASURE pick_capped_turns %0d writes drained, %0d waited past the age cap of %0d from B to WR, longest %0d cycles, %0d WR during the reads",
              drained, capped_writes, tm.age_cap, write_wait_worst, wr_during);
     if (capped_writes == 0) tb_fail("test", "no write waited past the age cap, so capped reads never met capped writes");
