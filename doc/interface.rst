@@ -307,7 +307,11 @@ too, in which case the two queues take turns. Neither class nor QoS can
 therefore starve a port. With no refresh or update due, a
 master that keeps one single-line read outstanding and takes its R beats at
 once receives RLAST within ``4 x SCHED.AGE_CAP`` cycles of its AR handshake,
-whatever the other ports do.
+provided the older capped reads served ahead of it, its own bank and bus
+timing and its data return take at most ``3 x SCHED.AGE_CAP`` cycles after it
+reaches the cap. Capped writes delay a capped read by one turn at a time,
+while many older reads that miss on one rank under a long tFAW can break the
+condition.
 
 Flow control
 ~~~~~~~~~~~~

@@ -278,7 +278,8 @@ Weaknesses
   window, because the read queue can then hold up to 64 older capped reads
   that drain at one tFAW per four 8-sector ACTs. The top-level tests of the
   bound keep the competing traffic to a fixed number in flight. The
-  specification needs a condition on the bound.
+  specification now states the bound with that condition, but gives no
+  number of older reads at which it holds.
 - When a widening PRE is picked with the ACT of its bank, the next ACT pick
   assumes the pair, with the ACT in the last phase and eight sectors, whether
   or not the bundle stage forms it. This can delay an ACT by a cycle and is
