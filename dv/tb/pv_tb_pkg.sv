@@ -34,6 +34,17 @@ package pv_tb_pkg;
   pv_rd_cmd rd_cmd_log[$];
   bit [7:0] rd_lanes[longint];
 
+  // Every DFI command, kept only while log_cmds is set
+  typedef struct {
+    longint    t;
+    int        rank;
+    bit [3:0]  op;
+    int        bank;              // {rank, bg, ba}, for the commands that name a bank
+    bit [23:0] address;
+  } pv_cmd_rec;
+  bit        log_cmds;
+  pv_cmd_rec cmd_log[$];
+
   // Beat positions the controller must enable, from its own RDLAT and WRLAT
   bit rd_en_due[longint];
   bit wr_en_due[longint];

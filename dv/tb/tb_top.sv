@@ -269,6 +269,8 @@ module tb_top;
           automatic bit [3:0] op = address[3:0];
           if (trace_dfi) $display("DFI   cycle %0d phase %0d rank %0d opcode %0d address %06x", cycle, ph, rank, op, address);
           dev.command(t, rank, address);
+          if (log_cmds)
+            cmd_log.push_back('{t, rank, op, 16 * rank + 4 * address[PV_DA_BG_LSB+:2] + address[PV_DA_BA_LSB+:2], address});
           if (op == PV_OP_RD || op == PV_OP_WR) begin
             automatic int k = 0;
             if (op == PV_OP_RD && first_rd_cmd_cycle < 0) first_rd_cmd_cycle = cycle;
