@@ -2375,6 +2375,7 @@ class pv_tests;
 `include "pv_tb_tests_gap.svh"
 `include "pv_tb_tests_close.svh"
 `include "pv_tb_tests_pick.svh"
+`include "pv_tb_tests_phase.svh"
 
   task run_test(input string name);
     case (name)
@@ -2482,6 +2483,9 @@ class pv_tests;
       "pick_capped_turns":     test_pick_capped_turns();
       "pick_wide_act_guard":   test_pick_wide_act_guard();
       "pick_rmw_under_reads":  test_pick_rmw_under_reads();
+      "pick_rank_switch_phases": test_pick_rank_switch_phases();
+      "pick_act_behind_col":   test_pick_act_behind_col();
+      "pick_capped_rows_one_bank": test_pick_capped_rows_one_bank();
       default: run_cov_test(name);
     endcase
   endtask
