@@ -321,16 +321,16 @@ the rework review.
      - While a guard is held on a rank, every other ACT candidate of that
        rank is left out of the picks of both queues. The guarded request wins
        the ACT choice in either mode once its window bit sets.
-     - ``top_pick_guard_write_mode_s1``, ``unit_sch_guard_either_mode``
-       (fails its own check that the write mode was shown under the guard,
-       see ``known_issues.rst``)
+     - ``top_pick_guard_write_mode_s1`` and ``_s2``,
+       ``unit_sch_guard_either_mode`` (fails its own check that the write
+       mode was shown under the guard, see ``known_issues.rst``)
    * - 22
      - Three ports stream writes faster than they drain, so write mode never
        ends and every winner of the write queue is capped. A capped row-hit
        read loses the two-way choice every cycle.
      - high
      - When the winners of both queues are capped, the queues take turns.
-     - ``top_pick_capped_turns_s1``, ``unit_sch_capped_turns``
+     - ``top_pick_capped_turns_s1`` and ``_s2``, ``unit_sch_capped_turns``
    * - 23
      - The guard shares the ACT pick. If the window bit of a capped wide ACT is
        part of the pick, the ACT is never picked, never refused and never
@@ -341,7 +341,7 @@ the rework review.
        guard is held, and becomes the guard when it wins. The guarded request
        stays out of the pick until its window bit sets, and the other ranks
        keep issuing.
-     - ``top_pick_wide_act_guard_s1``
+     - ``top_pick_wide_act_guard_s1`` and ``_s2``
    * - 24
      - With the phase formed after the pick from the winner's bank, the loop
        holds an age pick, the queue choice, a 112-to-1 select and a 64-way
@@ -351,7 +351,8 @@ the rework review.
      - Rules whose phase the feedback of the next pick needs exactly keep a
        2-bit phase per candidate, and the winner's phase comes from the same
        one-hot select as its bank. The other rules shrink to one legal bit.
-     - ``unit_sch_rank_switch_phases``
+     - ``unit_sch_rank_switch_phases``, ``top_pick_rank_switch_phases_s1``
+       and ``_s2``
    * - 25
      - A read and an ACT C are both legal only at phase 3. Both win, the read
        takes phase 3 and C is dropped, but the next pick was fed C as issued,
@@ -360,4 +361,5 @@ the rework review.
      - An ACT or PRE whose only legal phase is that of the column winner is
        neither picked nor fed back. The check is made ahead of the pick
        register.
-     - ``unit_sch_act_behind_col_phase3``, ``top_perf_act_s1``
+     - ``unit_sch_act_behind_col_phase3``, ``top_pick_act_behind_col_s1``
+       and ``_s2``, ``top_perf_act_s1`` (no ACT pick dropped)

@@ -272,7 +272,11 @@ Weaknesses
   wait past 6,000 cycles), with the per-queue pick and with the pick it
   replaced. Seed 1, the one in the list, does not reach it. The fix we intend
   is that a capped request does not replace a latch set for another capped
-  request.
+  request. At the top level, ``top_pick_capped_rows_one_bank`` holds two
+  capped reads of two ports on two rows of one closed bank in each of eight
+  rounds, and at seeds 1 and 2 both complete within 4 x AGE_CAP (worst 162
+  of 192 cycles) after at most three PREs to the bank, so two capped rows
+  alone do not show the trade there.
 - The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold
   when other ports keep many older misses to one rank queued with a slow
   window, because the read queue can then hold up to 64 older capped reads
