@@ -268,11 +268,15 @@ pick register is the one single-cycle loop of the command path.
 
 Each of the 112 candidates keeps the status of its bank in flops in
 pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
-valid, the latched mask, and whether the latch was set for the candidate's
-row. The status is written by one lookup of pv_bnk's state when the entry is
-allocated, with the commands of that cycle applied, and is then kept up to date
-by comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
-bank and row. Only issued commands are applied, so a refused or dropped ACT
+valid, the latched mask, whether the latch was set for the candidate's row,
+and whether it was set for an age-capped request with no column command to the
+bank since. The status is written by one
+lookup of pv_bnk's state when the entry is allocated, with the commands of that
+cycle applied, and is then kept up to date by comparing every issued ACT, PRE,
+PREA, REF and SRE against the candidate's bank and row. pv_bnk does not keep
+the capped bit, so pv_sch_st keeps one per bank for the lookup, written from
+the capped bit of the PRE's request at every PRE and cleared by every column
+command. Only issued commands are applied, so a refused or dropped ACT
 leaves its request closed. The masks are kept rather than hit bits, so a join,
 a merge or the change from RMW read to write needs no new lookup. Each queue
 has one lookup port. An entry that finds its port taken by another entry of
@@ -349,6 +353,17 @@ Pick rules
   another row sends a PRE to it only when no request in the current mode is to
   the latched row, or at the age cap, so two rows never trade PREs on one
   bank.
+- An age-capped request does not replace a latch set for another age-capped
+  request, nor close the row opened from it before a column command has gone
+  to the bank, while a request in the current mode wants that row. Capped
+  requests to different rows of one bank therefore take their ACTs and column
+  commands in turn, also when tRAS is shorter than tRCD. A capped request may
+  still replace a latch set for a request below the cap.
+- The starvation guard's PRE needs no bank guard. A PRE to a closed bank adds
+  to the latched mask, so the guard normally keeps fitting its latch, but a
+  join or a merge can widen the guard past a latch set for another capped
+  request. That request's ACT cannot be picked while the guard holds their
+  rank, so the guard must be able to replace its latch.
 
 Starvation guard
 ~~~~~~~~~~~~~~~~

@@ -284,6 +284,7 @@ module pv_sch (
   wire [PV_PHASE_W-1:0] out_pre_phase;
   wire [PV_MASK_W-1:0] out_pre_mask;
   wire [PV_ROW_W-1:0] out_pre_row;
+  wire out_pre_capped;
 
   // BANK STATUS PER REQUEST
   wire [PV_CANDS-1:0] st_known;
@@ -293,37 +294,42 @@ module pv_sch (
   wire [PV_CANDS-1:0] st_lat_valid;
   wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
   wire [PV_CANDS-1:0] st_lat_own;
+  wire [PV_CANDS-1:0] st_lat_capped;
 
   pv_sch_st u_st (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cand_valid   (cand_valid),
-      .cand_alloc   (cand_alloc),
-      .cand_bank    (cand_bank),
-      .cand_row     (cand_row),
-      .bnk_open     (bnk_open),
-      .bnk_row      (bnk_row),
-      .bnk_open_mask(bnk_open_mask),
-      .bnk_lat_valid(bnk_lat_valid),
-      .bnk_lat_mask (bnk_lat_mask),
-      .bnk_lat_row  (bnk_lat_row),
-      .out_act_valid(out_act_valid),
-      .out_act_bank (out_act_bank),
-      .out_act_row  (out_act_row),
-      .out_pre_valid(out_pre_valid),
-      .out_pre_bank (out_pre_bank),
-      .out_pre_mask (out_pre_mask),
-      .out_pre_row  (out_pre_row),
-      .pwr_cmd_valid(pwr_cmd_valid),
-      .pwr_cmd_rank (pwr_cmd_rank),
-      .pwr_cmd_op   (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
-      .st_known     (st_known),
-      .st_open      (st_open),
-      .st_row_open  (st_row_open),
-      .st_open_mask (st_open_mask),
-      .st_lat_valid (st_lat_valid),
-      .st_lat_mask  (st_lat_mask),
-      .st_lat_own   (st_lat_own)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cand_valid    (cand_valid),
+      .cand_alloc    (cand_alloc),
+      .cand_bank     (cand_bank),
+      .cand_row      (cand_row),
+      .bnk_open      (bnk_open),
+      .bnk_row       (bnk_row),
+      .bnk_open_mask (bnk_open_mask),
+      .bnk_lat_valid (bnk_lat_valid),
+      .bnk_lat_mask  (bnk_lat_mask),
+      .bnk_lat_row   (bnk_lat_row),
+      .out_col_valid (out_col_valid),
+      .out_col_bank  (out_col_bank),
+      .out_act_valid (out_act_valid),
+      .out_act_bank  (out_act_bank),
+      .out_act_row   (out_act_row),
+      .out_pre_valid (out_pre_valid),
+      .out_pre_bank  (out_pre_bank),
+      .out_pre_mask  (out_pre_mask),
+      .out_pre_row   (out_pre_row),
+      .out_pre_capped(out_pre_capped),
+      .pwr_cmd_valid (pwr_cmd_valid),
+      .pwr_cmd_rank  (pwr_cmd_rank),
+      .pwr_cmd_op    (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
+      .st_known      (st_known),
+      .st_open       (st_open),
+      .st_row_open   (st_row_open),
+      .st_open_mask  (st_open_mask),
+      .st_lat_valid  (st_lat_valid),
+      .st_lat_mask   (st_lat_mask),
+      .st_lat_own    (st_lat_own),
+      .st_lat_capped (st_lat_capped)
   );
 
   // COLUMN EFFECT TABLES
@@ -394,6 +400,7 @@ module pv_sch (
       .st_lat_valid     (st_lat_valid),
       .st_lat_mask      (st_lat_mask),
       .st_lat_own       (st_lat_own),
+      .st_lat_capped    (st_lat_capped),
       .bnk_open         (bnk_open),
       .bnk_col_ahead    (bnk_col_ahead),
       .bnk_act_ahead    (bnk_act_ahead),
@@ -809,6 +816,9 @@ module pv_sch (
   );
 
   // BUNDLE STAGE
+  // The PRE of the bundle is the one in the pick register, and its capped bit marks the latch.
+  assign out_pre_capped = prio_capped_q[pick_pre_index];
+
   pv_sch_out u_out (
       .pick_col_valid (pick_col_valid),
       .pick_col_index (pick_col_index),

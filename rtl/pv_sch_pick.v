@@ -215,11 +215,13 @@ module pv_sch_pick #(
       act_phases[entry*PV_PHASE_W+:PV_PHASE_W] = act_code[PV_PHASE_W-1:0];
 
       // PRE rules. A PRE to a closed bank has no timing, except that one for predicted words
-      // waits while the ACT could not issue anyway.
+      // waits while the ACT could not issue anyway. A join or merge can widen the starvation
+      // guard past a latch set for another capped request, whose ACT then waits for the guard,
+      // so the guard's PRE ignores the bank guard.
       pre_timed = rdy_pre_closed[entry] ? (!rdy_pre_pred[entry] || !bank_code[PV_CODE_OK]) :
           rdy_bank_pre_ok[bank];
       pre_set[entry] = usable && rdy_pre[entry] && pre_timed &&
-          (rdy_pre_free[entry] || !rdy_bank_guard[bank]);
+          (rdy_pre_free[entry] || guard_hot[entry] || !rdy_bank_guard[bank]);
     end
   end
 

@@ -18,6 +18,7 @@ module pv_sch_rdy (
     st_lat_valid,
     st_lat_mask,
     st_lat_own,
+    st_lat_capped,
     bnk_open,
     bnk_col_ahead,
     bnk_act_ahead,
@@ -96,6 +97,7 @@ module pv_sch_rdy (
   input wire [PV_CANDS-1:0] st_lat_valid;
   input wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
   input wire [PV_CANDS-1:0] st_lat_own;
+  input wire [PV_CANDS-1:0] st_lat_capped;
 
   // BANK TIMERS AND BUS RULES, TWO CYCLES ON
   input wire [PV_BANKS-1:0] bnk_open;
@@ -134,7 +136,7 @@ module pv_sch_rdy (
   output reg [PV_CANDS-1:0] rdy_act;
   output reg [PV_CANDS-1:0] rdy_pre;
   output reg [PV_CANDS-1:0] rdy_pre_closed;  // the PRE widens the latched mask of a closed bank
-  output reg [PV_CANDS-1:0] rdy_pre_free;  // needs no bank guard (own row or age cap)
+  output reg [PV_CANDS-1:0] rdy_pre_free;  // needs no bank guard (own row, or age cap)
   output reg [PV_CANDS-1:0] rdy_pre_pred;  // widens for predicted words, only while ACT waits
   output reg [PV_CANDS*PV_COST_W-1:0] rdy_cost;  // ACT cost minus one
   output reg [PV_CANDS*CLOCKS_W-1:0] rdy_clocks;  // burst clocks of the column command, minus one
@@ -404,11 +406,14 @@ module pv_sch_rdy (
 
       // A PRE to a closed bank widens the latch. A request of another row may replace the
       // latch only when no request in the current mode wants the latched row, or at the age
-      // cap, so two rows never trade PREs. The pick applies that guard per bank.
+      // cap, so two rows never trade PREs. The pick applies that guard per bank. A capped
+      // request leaves alone a latch set for another capped request, and the row opened from
+      // it until a column command has gone to the bank, because two capped rows would
+      // otherwise trade PREs without an ACT or a column command in between.
       pre_d[cand] = ready && (st_open[cand] ? (sector_miss || row_conflict) :
                               (!pred_fits || !fits_latched));
       pre_closed_d[cand] = !st_open[cand];
-      pre_free_d[cand] = cand_capped[cand] ||
+      pre_free_d[cand] = (cand_capped[cand] && !st_lat_capped[cand]) ||
           (st_open[cand] ? st_row_open[cand] : st_lat_own[cand]);
       pre_pred_d[cand] = fits_latched;
 

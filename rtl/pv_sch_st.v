@@ -12,6 +12,8 @@ module pv_sch_st (
     bnk_lat_valid,
     bnk_lat_mask,
     bnk_lat_row,
+    out_col_valid,
+    out_col_bank,
     out_act_valid,
     out_act_bank,
     out_act_row,
@@ -19,6 +21,7 @@ module pv_sch_st (
     out_pre_bank,
     out_pre_mask,
     out_pre_row,
+    out_pre_capped,
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_op,
@@ -28,20 +31,22 @@ module pv_sch_st (
     st_open_mask,
     st_lat_valid,
     st_lat_mask,
-    st_lat_own
+    st_lat_own,
+    st_lat_capped
 );
 
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
   `include "pv_sch_cand.vh"
 
-  localparam STATUS_W = 4 + 2 * PV_MASK_W;  // {lat_own, lat_mask, lat_valid, open_mask, row_open, open}
+  localparam STATUS_W = 5 + 2 * PV_MASK_W;  // {lat_capped, lat_own, lat_mask, lat_valid, open_mask, ...}
   localparam ST_OPEN = 0;
   localparam ST_ROW_OPEN = 1;
   localparam ST_OPEN_MASK = 2;
   localparam ST_LAT_VALID = ST_OPEN_MASK + PV_MASK_W;
   localparam ST_LAT_MASK = ST_LAT_VALID + 1;
   localparam ST_LAT_OWN = ST_LAT_MASK + PV_MASK_W;
+  localparam ST_LAT_CAPPED = ST_LAT_OWN + 1;
   localparam PORTS = 2;  // one lookup for each queue
   localparam GROUP = 8;  // find-first in groups of eight entries
 
@@ -63,6 +68,8 @@ module pv_sch_st (
   input wire [PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
 
   // ISSUED COMMANDS OF THIS CYCLE
+  input wire out_col_valid;
+  input wire [PV_BANK_W-1:0] out_col_bank;
   input wire out_act_valid;
   input wire [PV_BANK_W-1:0] out_act_bank;
   input wire [PV_ROW_W-1:0] out_act_row;
@@ -70,6 +77,7 @@ module pv_sch_st (
   input wire [PV_BANK_W-1:0] out_pre_bank;
   input wire [PV_MASK_W-1:0] out_pre_mask;
   input wire [PV_ROW_W-1:0] out_pre_row;
+  input wire out_pre_capped;  // issued for an age-capped request
   input wire pwr_cmd_valid;
   input wire [PV_RANK_W-1:0] pwr_cmd_rank;
   input wire [PV_OP_W-1:0] pwr_cmd_op;
@@ -82,6 +90,7 @@ module pv_sch_st (
   output wire [PV_CANDS-1:0] st_lat_valid;
   output wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
   output wire [PV_CANDS-1:0] st_lat_own;  // the latch was set for the request's row
+  output wire [PV_CANDS-1:0] st_lat_capped;  // set for a capped request, no column since
 
   // RANK COMMANDS
   wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
@@ -105,6 +114,10 @@ module pv_sch_st (
       if (pwr_clear && rank_here) begin
         next[ST_LAT_VALID] = 1'b0;
         next[ST_LAT_OWN] = 1'b0;
+        next[ST_LAT_CAPPED] = 1'b0;
+      end
+      if (out_col_valid && (out_col_bank == bank)) begin
+        next[ST_LAT_CAPPED] = 1'b0;
       end
       if (out_pre_valid && (out_pre_bank == bank)) begin
         next[ST_OPEN] = 1'b0;
@@ -112,6 +125,7 @@ module pv_sch_st (
         next[ST_LAT_VALID] = 1'b1;
         next[ST_LAT_MASK+:PV_MASK_W] = out_pre_mask;
         next[ST_LAT_OWN] = (out_pre_row == row);
+        next[ST_LAT_CAPPED] = out_pre_capped;
       end
       if (out_act_valid && (out_act_bank == bank)) begin
         next[ST_OPEN] = 1'b1;
@@ -122,6 +136,25 @@ module pv_sch_st (
       status_apply = next;
     end
   endfunction
+
+  // CAPPED LATCH PER BANK
+  // pv_bnk does not keep whether a latch was set for a capped request, so the lookup reads it
+  // here. It is read only with pv_bnk's latch valid. The column command and the PRE of one
+  // bundle never share a bank.
+  reg [PV_BANKS-1:0] bank_lat_capped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_lat_capped_q <= {PV_BANKS{1'b0}};
+    end else begin
+      if (out_col_valid) begin
+        bank_lat_capped_q[out_col_bank] <= 1'b0;
+      end
+      if (out_pre_valid) begin
+        bank_lat_capped_q[out_pre_bank] <= out_pre_capped;
+      end
+    end
+  end
 
   // LOOKUP PORTS
   // The read queue and the write queue each write at most one entry a cycle, so one lookup of
@@ -190,6 +223,7 @@ module pv_sch_st (
       wire open = bnk_open[bank];
       wire lat_valid = bnk_lat_valid[bank];
       wire [STATUS_W-1:0] found = {
+        lat_valid && bank_lat_capped_q[bank],
         lat_valid && (bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row),
         bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W],
         lat_valid,
@@ -246,6 +280,7 @@ module pv_sch_st (
       assign st_lat_valid[ge] = status_d[ge][ST_LAT_VALID];
       assign st_lat_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_LAT_MASK+:PV_MASK_W];
       assign st_lat_own[ge] = status_d[ge][ST_LAT_OWN];
+      assign st_lat_capped[ge] = status_d[ge][ST_LAT_CAPPED];
     end
   endgenerate
 
