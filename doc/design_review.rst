@@ -290,8 +290,11 @@ Items are numbered on from the plan review.
      - medium
      - A latch belongs to its row. A request to another row replaces it only
        when no queued request of the current mode is to the latched row, or
-       at the age cap.
-     - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``
+       at the age cap. A capped request does not replace a latch set for
+       another capped request, nor close the row opened from it before a
+       column command, except for the starvation guard.
+     - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``,
+       ``unit_sch_capped_rows_one_bank``
 
 Review of the scheduler pick by queue
 -------------------------------------

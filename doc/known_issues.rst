@@ -264,15 +264,6 @@ Weaknesses
   that is legal only in the last phase waits a cycle when the column command
   takes that phase, and so does an ACT whose window has room only from a
   later phase, because the window bit of the pick means room from phase 0.
-- Age-capped requests of one closed bank that want different rows can trade
-  PREs without end. A capped request may replace another row's latch, and a
-  PRE in the pick register keeps its bank out of the next pick, so with a PRE
-  every cycle the ACT of the latched row is never picked. Seed 3 of
-  ``unit_sch_pick_model_random`` shows it (three capped requests on bank 3
-  wait past 6,000 cycles), with the per-queue pick and with the pick it
-  replaced. Seed 1, the one in the list, does not reach it. The fix we intend
-  is that a capped request does not replace a latch set for another capped
-  request.
 - The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold
   when other ports keep many older misses to one rank queued with a slow
   window, because the read queue can then hold up to 64 older capped reads

@@ -354,6 +354,10 @@ module tb_sch;
   bit [7:0]  bank_sectors  [PV_BANKS];
   bit        bank_lat_valid[PV_BANKS];
   bit [7:0]  bank_lat_mask [PV_BANKS];
+  bit [15:0] bank_lat_row  [PV_BANKS];  // row of the request the PRE was picked for
+  bit        bank_lat_capped[PV_BANKS];  // that request was age-capped, and no column since
+  bit [15:0] model_pre_row = '0;  // row of the PRE in the pick register, from the pick model
+  bit        model_pre_capped = 1'b0;  // its request was capped when the PRE issued
   int        bank_act_at   [PV_BANKS];
   int        bank_close_at [PV_BANKS];
   int        bank_rd_at    [PV_BANKS];
@@ -383,6 +387,7 @@ module tb_sch;
     for (int b = 0; b < PV_BANKS; b++) begin
       bank_open[b] = 1'b0;
       bank_lat_valid[b] = 1'b0;
+      bank_lat_capped[b] = 1'b0;
       bank_act_at[b] = NEVER;
       bank_close_at[b] = NEVER;
       bank_rd_at[b] = NEVER;
@@ -493,6 +498,8 @@ module tb_sch;
         bank_open[bank] = 1'b0;
         bank_lat_valid[bank] = 1'b1;
         bank_lat_mask[bank] = mask;
+        bank_lat_row[bank] = model_pre_row;
+        bank_lat_capped[bank] = model_pre_capped;
         pre_count++;
       end
 
@@ -522,6 +529,7 @@ module tb_sch;
           end
         end
         check_burst(time_at, rank, read, mask);
+        bank_lat_capped[bank] = 1'b0;
 
         // Against the queue entry it came from
         if (sch_col_valid && sch_col_kind == (read ? PV_KIND_RD : PV_KIND_WR)) begin
@@ -847,10 +855,21 @@ module tb_sch;
                    (window[c] || (model_capped[c] && !model_guard_valid));
       act_phase[c] = act_code[1:0];
 
+      // A PRE needs no bank guard for its own open or latched row, at the age cap, or for the
+      // starvation guard. A capped request does not take a latch set for another row's capped
+      // request, nor close the row opened from it before a column command has gone to the bank.
+      // The bank state is the device model's after the last bundle.
       pre_timed = u_sch.rdy_pre_closed[c] ? (!u_sch.rdy_pre_pred[c] || !bank_code[2]) :
                   u_sch.rdy_bank_pre_ok[bank];
-      pre_set[c] = usable && u_sch.rdy_pre[c] && pre_timed &&
-                   (u_sch.rdy_pre_free[c] || !u_sch.rdy_bank_guard[bank]);
+      begin
+        bit [15:0] row = (c < PV_WQ_FIRST) ? rq[c].row : wq[c-PV_WQ_FIRST].row;
+        bit own = bank_open[bank] ? (bank_row[bank] == row) :
+                  (bank_lat_valid[bank] && bank_lat_row[bank] == row);
+        bit taken = bank_lat_valid[bank] && bank_lat_capped[bank];
+        bit free = own || (model_capped[c] && !taken) || guarded;
+        pre_set[c] = usable && u_sch.rdy_pre[c] && pre_timed &&
+                     (free || !u_sch.rdy_bank_guard[bank]);
+      end
     end
 
     // Queue winners and the choice
@@ -941,6 +960,10 @@ module tb_sch;
     if (exp_act_valid) model_prev_cost = model_next_cost;
     if (exp_act_valid) model_prev_placed = model_next_placed;
     if (exp_col_valid) model_prev_clocks = model_next_clocks;
+    if (exp_pre_valid) begin
+      model_pre_row = (exp_pre < PV_WQ_FIRST) ? rq[exp_pre].row : wq[exp_pre-PV_WQ_FIRST].row;
+      model_pre_capped = model_capped[exp_pre];
+    end
     model_evaluate();
     model_expect = 1'b1;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
@@ -1530,6 +1553,7 @@ module tb_sch;
           "self_refresh_queued": test_self_refresh_queued();
           "act_applied_once": test_act_applied_once();
           "latch_keeps_row": test_latch_keeps_row();
+          "capped_rows_one_bank": test_capped_rows_one_bank();
           "rank_switch_phases": test_rank_switch_phases();
           "act_behind_col_phase3": test_act_behind_col_phase3();
           "rmw_and_capped_write_under_reads": test_rmw_and_capped_write_under_reads();
@@ -2074,6 +2098,109 @@ module tb_sch;
       if (pre_seen[bank] - pres != 2 || act_seen[bank] - acts != 2)
         fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected 2 and 2", round,
                        pre_seen[bank] - pres, act_seen[bank] - acts));
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // Capped reads to two or three rows of one bank, each with a word outside the others' masks.
+  // tRAS is below tRCD, so a PRE for another row is legal before the column command of the row
+  // just opened. A capped read leaves the latch and the row of another capped read alone until a
+  // column command has gone to the bank, and the bank sees one PRE and one ACT per row. A capped
+  // read still takes a latch set for a plain read. The starvation guard takes a latch it no
+  // longer fits from a capped read, whose ACT waits for the guard.
+  task automatic test_capped_rows_one_bank();
+    qos_random = 1'b0;
+    t_rcd = 30;
+    t_ras = 20;
+    t_rp = 120;
+    t_rc = t_ras + t_rp;
+    t_faw = 200;
+    reset_dut();
+    repeat (4) step();
+
+    // Capped rows on one bank
+    for (int round = 0; round < 6; round++) begin
+      int bank = 16 * (1 + round % 3) + 4 + round / 3;
+      int count = 2 + round % 2;
+      int opener, pres, acts;
+      int waiting[3];
+      opener = add_predicted(bank, 16'h10, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+      for (int n = 0; n < count; n++) begin
+        waiting[n] = add_predicted(bank, 16'h20 + 16'(16 * n), 7'(2 + n), 8'h01 << n, 8'd0);
+        rq[waiting[n]].capped = 1'b1;
+      end
+      for (int n = 0; n < count; n++) wait_issued(waiting[n], $sformatf("capped read %0d", n));
+      $display("round %0d: %0d capped rows, %0d PREs and %0d ACTs to bank %0d", round, count,
+               pre_seen[bank] - pres, act_seen[bank] - acts, bank);
+      if (pre_seen[bank] - pres != count || act_seen[bank] - acts != count)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs for %0d capped rows", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts, count));
+    end
+
+    // A capped read takes the latch of a plain read, whose ACT waits for tRP
+    for (int round = 0; round < 2; round++) begin
+      int bank = 16 * (2 + round) + 9;
+      int opener, plain, capped, pres, acts, start;
+      opener = add_predicted(bank, 16'h10, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+      plain = add_predicted(bank, 16'h20, 7'd2, 8'h01, 8'd0);
+      start = cycle;
+      while (pre_seen[bank] == pres && cycle - start < 400) step();
+      capped = add_predicted(bank, 16'h30, 7'd3, 8'h02, 8'd0);
+      rq[capped].capped = 1'b1;
+      wait_issued(capped, "capped read");
+      if (!rq[plain].valid)
+        fail($sformatf("round %0d: the plain read issued before the capped one", round));
+      wait_issued(plain, "plain read");
+      $display("round %0d: %0d PREs and %0d ACTs to bank %0d", round, pre_seen[bank] - pres,
+               act_seen[bank] - acts, bank);
+      if (pre_seen[bank] - pres != 3 || act_seen[bank] - acts != 2)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected 3 and 2", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts));
+    end
+
+    // The guard's latch. A capped read latches 0x0F on bank 5 of rank 0, four 8-sector ACTs fill
+    // the rank's window, and a capped read of the high class with 0x03 to another row wins the
+    // ACT choice and becomes the guard. A join then adds 0x30 to the guard.
+    begin
+      int bank = 5;
+      int opener, owner, guard, pres, start;
+      int fill[4];
+      opener = add_predicted(bank, 16'h10, 7'd1, 8'hFF, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (t_faw / 4 + 8) step();
+      pres = pre_seen[bank];
+      owner = add_predicted(bank, 16'h20, 7'd2, 8'h0F, 8'd0);
+      rq[owner].capped = 1'b1;
+      start = cycle;
+      while (pre_seen[bank] == pres && cycle - start < 400) step();
+      for (int n = 0; n < 4; n++) fill[n] = add_predicted(8 + n, 16'h100, 7'd4, 8'h01, 8'd0);
+      start = cycle;
+      while (act_seen[11] == 0 && cycle - start < 400) step();
+      guard = add_predicted(bank, 16'h30, 7'd3, 8'h03, 8'd0);
+      rq[guard].capped = 1'b1;
+      rq[guard].qos = 4'd15;
+      start = cycle;
+      while (!act_hold[0] && cycle - start < 400) step();
+      if (!act_hold[0]) fail("the capped read of 0x03 did not become the guard");
+      pres = pre_seen[bank];
+      rq[guard].mask |= 8'h30;
+      rq_hold_until[guard] = cycle;
+      wait_issued(guard, "guarded read");
+      $display("guard: %0d PREs to bank %0d between the join and the guard's ACT",
+               pre_seen[bank] - pres, bank);
+      if (pre_seen[bank] - pres != 1)
+        fail($sformatf("%0d PREs between the join and the guard's ACT, expected 1",
+                       pre_seen[bank] - pres));
+      wait_issued(owner, "capped read that set the latch");
+      for (int n = 0; n < 4; n++) wait_issued(fill[n], "read that filled the window");
     end
     drain(ISSUE_BOUND);
   endtask
