@@ -325,8 +325,6 @@ the rework review.
        rank is left out of the picks of both queues. The guarded request wins
        the ACT choice in either mode once its window bit sets.
      - ``top_pick_guard_write_mode_s1``, ``unit_sch_guard_either_mode``
-       (fails its own check that the write mode was shown under the guard,
-       see ``known_issues.rst``)
    * - 22
      - Three ports stream writes faster than they drain, so write mode never
        ends and every winner of the write queue is capped. A capped row-hit

@@ -9,14 +9,7 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``unit_sch_guard_either_mode``: the test checks its own scenario and
-  fails on it, not on a rule. It wants the write mode shown while a guard is
-  held in at least two of its eight rounds, with a WR issued under the guard.
-  With the per-queue pick the guard ends 2 to 22 cycles after it is taken,
-  and a WR went under it in one round only (seed 1). The guarded ACT issued
-  within the test's bound in every round, and no other rank-0 ACT was picked
-  under the guard. The stimulus needs a longer guard (a fuller window on
-  rank 0 when the capped read arrives) to show the write mode again.
+No test is known to fail.
 
 Surviving mutants
 -----------------

@@ -326,6 +326,25 @@
   // Every ACT to ranks 1 to 3 needs a PRE and tRP first, and the mode switch holds back those of
   // the other mode, so a short hold can pass without one. A round is judged from 16 held cycles,
   // and the rounds together must show some.
+  // The capped read arrives when rank 0's window will not have room for eight sectors for at
+  // least GUARD_ROOM_WAIT device clocks, so that the guard lasts long enough for write mode.
+  localparam int GUARD_ROOM_WAIT = 80;
+
+  // Device clocks until rank 0's window has room for eight more sectors, if no ACT is added
+  function automatic int rank0_room_wait();
+    int now = 4 * cycle;
+    int held = 0;
+    foreach (act_history[0][i])
+      if (act_history[0][i].time_at > now - t_faw) held += act_history[0][i].cost;
+    foreach (act_history[0][i]) begin
+      if (held + 8 <= PV_ACT_BUDGET) break;
+      if (act_history[0][i].time_at <= now - t_faw) continue;
+      held -= act_history[0][i].cost;
+      if (held + 8 <= PV_ACT_BUDGET) return act_history[0][i].time_at + t_faw - now;
+    end
+    return 0;
+  endfunction
+
   function automatic int add_rank0_write(bit capped);
     int bank = $urandom_range(11, 0);
     int e;
@@ -368,7 +387,7 @@
                             8'd1 << $urandom_range(7, 0)));
           end
         end
-        if (n == 300) begin
+        if (wide < 0 && n >= 300 && (rank0_room_wait() >= GUARD_ROOM_WAIT || n == 600)) begin
           wide = add_read(wide_bank, next_row[wide_bank], 7'd9, 8'hFF);
           next_row[wide_bank]++;
           rq[wide].capped = 1'b1;
