@@ -291,8 +291,11 @@ Items are numbered on from the plan review.
      - medium
      - A latch belongs to its row. A request to another row replaces it only
        when no queued request of the current mode is to the latched row, or
-       at the age cap.
-     - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``
+       at the age cap. A capped request does not replace a latch set for
+       another capped request, nor close the row opened from it before a
+       column command, except for the starvation guard.
+     - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``,
+       ``unit_sch_capped_rows_one_bank``
 
 Review of the scheduler pick by queue
 -------------------------------------
@@ -323,10 +326,9 @@ the rework review.
        rank is left out of the picks of both queues. The guarded request wins
        the ACT choice in either mode once its window bit sets.
      - ``top_pick_guard_write_mode_s1`` and ``_s2``,
-       ``unit_sch_guard_either_mode`` (fails its own check that the write
-       mode was shown under the guard, see ``known_issues.rst``). Mutant row
-       74, the rank hold removed, survives ``top_pick_guard_write_mode_s1``
-       and fails the pick model of ``unit_sch_wide_act_behind_narrow``
+       ``unit_sch_guard_either_mode``. Mutant row 74, the rank hold removed,
+       survives ``top_pick_guard_write_mode_s1`` and fails the pick model of
+       ``unit_sch_wide_act_behind_narrow``
    * - 22
      - Three ports stream writes faster than they drain, so write mode never
        ends and every winner of the write queue is capped. A capped row-hit

@@ -9,14 +9,7 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``unit_sch_guard_either_mode``: the test checks its own scenario and
-  fails on it, not on a rule. It wants the write mode shown while a guard is
-  held in at least two of its eight rounds, with a WR issued under the guard.
-  With the per-queue pick the guard ends 2 to 22 cycles after it is taken,
-  and a WR went under it in one round only (seed 1). The guarded ACT issued
-  within the test's bound in every round, and no other rank-0 ACT was picked
-  under the guard. The stimulus needs a longer guard (a fuller window on
-  rank 0 when the capped read arrives) to show the write mode again.
+No test is known to fail.
 
 Surviving mutants
 -----------------
@@ -345,21 +338,6 @@ Weaknesses
   that is legal only in the last phase waits a cycle when the column command
   takes that phase, and so does an ACT whose window has room only from a
   later phase, because the window bit of the pick means room from phase 0.
-- Age-capped requests of one closed bank that want different rows can trade
-  PREs without end. A capped request may replace another row's latch, and a
-  PRE in the pick register keeps its bank out of the next pick, so with a PRE
-  every cycle the ACT of the latched row is never picked. Seed 3 of
-  ``unit_sch_pick_model_random`` shows it (three capped requests on bank 3
-  wait past 6,000 cycles), with the per-queue pick and with the pick it
-  replaced. The sch bench ends that run at cycle 25,816, when a read to bank
-  54 has been queued for 6,000 cycles with a write to another row of the same
-  bank behind it. Seed 1, the one in the list, does not reach it. The fix we intend
-  is that a capped request does not replace a latch set for another capped
-  request. At the top level, ``top_pick_capped_rows_one_bank`` holds two
-  capped reads of two ports on two rows of one closed bank in each of eight
-  rounds, and at seeds 1 and 2 both complete within 4 x AGE_CAP (worst 162
-  of 192 cycles) after at most three PREs to the bank, so two capped rows
-  alone do not show the trade there.
 - The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold
   when other ports keep many older misses to one rank queued with a slow
   window, because the read queue can then hold up to 64 older capped reads
