@@ -111,8 +111,7 @@ bank in the pick register, the issue gate and the rank claim) survived
 ``unit_sch_update_stop_both_queues``, because the bundle stage still drops
 every pick while issue is stopped. It is killed by
 ``unit_sch_pick_model_random`` (seed 1) through ``a_col_open`` and the pick
-model, which is now its test. Every sch test still passes with the new limits,
-except the known failure of ``unit_sch_guard_either_mode``.
+model, which is now its test. Every sch test passes with the new limits.
 
 Rows 74 to 78 each remove one fix of the pick review (items 21 to 25 of
 ``design_review.rst``) and were run one at a time against the item's own test.
@@ -137,8 +136,8 @@ rank-0 ACT fits while the probe's window bit is clear, and act_hold already
 keeps the rank closed while the probe fits in no phase. The test needs
 narrower ACTs to rank 0 to show the hold. The pick model of
 ``unit_sch_wide_act_behind_narrow`` catches the fault, so row 74 runs against
-that test. ``unit_sch_guard_either_mode`` has narrower ACTs but is a known
-failure and was not run against row 74.
+that test. ``unit_sch_guard_either_mode`` has narrower ACTs and was not run
+against row 74.
 
 ``top_pick_capped_turns_s1`` is weak for the turns of item 22. Without them
 its reads still end within its bound of 4 x ``SCHED.AGE_CAP`` (worst 43
@@ -147,8 +146,10 @@ other turn. ``unit_sch_capped_turns`` bounds the wait at 30 cycles and fails.
 Row 76 is killed by the response watchdog of the top-level bench, because the
 probe never gets its ACT. ``top_perf_act_s1`` measures a rate and does not
 show the fix of item 25. Without it the test dropped 17 of 5,735 ACT picks,
-which its limit on dropped column picks does not count, and the rate ratio
-was 2.32 against the limit of 2.
+which its limit on dropped column picks did not count, and the rate ratio
+was 2.32 against the limit of 2. Its list line now also sets a limit of zero
+dropped ACT picks, and ``top_pick_act_behind_col_s1`` checks the item's case
+at the DFI. Row 78 has not been run against either since.
 
 Missed targets
 --------------
