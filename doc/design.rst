@@ -853,7 +853,16 @@ attempt at pv_phy stopped that way in its clock-tree stage, at -271 ps of
 hold on the flops that take ``dfi_rddata``, after 7,343 hold buffers. Its tree
 has 227 to 397 ps of insertion delay at SS. Synthesis runs keep a latency of
 zero, so their figures are unchanged. pv_bnk has 4,822 pins, which do not fit
-on the edge of a die at the common 40% utilization, so it is placed at 34%.
+on the edge of a die at the common 40% utilization (its first attempt stopped
+in pin placement), so it is placed at 34%.
+
+The second attempt at pv_phy, with the port clock latency, placed the unit
+and built its clock tree with no setup or hold violation left after the
+repair that follows. Global routing with its nine macros at 40% utilization
+then still had overflow after nine of its 30 extra iterations, and we
+stopped it there to run the synthesis of pv_top. The next attempt needs a
+lower utilization or a macro placement that leaves routing channels. pv_bnk
+and pv_msk were queued behind it and did not start.
 
 ========  ========  ========  =====  ======  ========  ======  =======  =====  =========
 unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time
