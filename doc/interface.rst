@@ -533,10 +533,9 @@ reached the age cap. An age-capped request does not replace a mask latched
 for another age-capped request, nor precharge the row opened with that mask
 before a RD or WR has been issued to the bank, unless it is the one request
 whose wait for room in the activation window holds back the other ACTs of its
-rank. Two rows
-that wait on one closed bank therefore never trade PREs. Starting from row C open, with reads to rows A and B queued before
-the first PRE, the bank sees one PRE for A and, once A has been served, one
-for B.
+rank. Two rows that wait on one closed bank therefore never trade PREs.
+Starting from row C open, with reads to rows A and B queued before the first
+PRE, the bank sees one PRE for A and, once A has been served, one for B.
 
 A request is a row hit when its bank is open in its row and its mask is a
 subset of the open sectors. Otherwise the bank is precharged with a mask
