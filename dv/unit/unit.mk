@@ -50,9 +50,10 @@ UNIT_ARGS := sch.timing_random=+SCH_DROP_LIMIT_PCT=1
 
 unit_args = $$(for arg in $(UNIT_ARGS); do case $$arg in $(1).$(2)=*) echo $${arg\#*=};; esac; done)
 
-# The benches unpack wide buses into fields on purpose, and include the whole configuration
+# The benches unpack wide buses into fields on purpose, and include the whole configuration.
+# UNOPTFLAT only slows the simulation (coverage builds raise it on the beat aligner of pv_rdp).
 UNIT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-                -Wno-CASEINCOMPLETE -Wno-PINCONNECTEMPTY
+                -Wno-CASEINCOMPLETE -Wno-PINCONNECTEMPTY -Wno-UNOPTFLAT
 
 # Bench loops stay rolled, which keeps the generated C++ small enough to compile quickly.
 # The mutant copies compile the fast path at -O0 (UNIT_OPT_FAST), as the top-level copies do.
