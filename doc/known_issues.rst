@@ -248,14 +248,10 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make coverage`` has not been run whole in one go, on this tree or before.
-  The last figures, from runs in parts, are listed under Coverage below. A
-  later run of the register, coverage and reset tests alone on the
-  instrumented top-level bench took pv_reg to 224 of 224 lines, with the new
-  waivers of ``dv/coverage_waivers.txt``.
-- ``make model`` passes both models: ``pv_order.m`` with 3,091,672 states in
-  357 s and ``pv_insert.m`` with 264,552 states in 573 s, wall-clock time on a
-  loaded machine with two threads each. The models do not depend on the RTL.
+- ``make model`` passes both models on the merged tree: ``pv_order.m`` with
+  3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
+  The models do not depend on the RTL, and ``pv_insert.m`` does not model a
+  write that waits a cycle while its entry is in the pick register.
 - The CI time on two cores was measured end to end before the last merges
   (73.3 minutes), not on this tree (see the README). The run on this tree used
   all eight cores of a machine that also ran synthesis and layout.
@@ -263,70 +259,47 @@ Verification not closed
 Coverage
 --------
 
-The last coverage run was made in parts on a shared machine, so there is no
-run time for ``make coverage`` as a whole. The target built the instrumented
-top-level bench in 32 minutes with three build jobs, and the que, rdp, bst and
-pred unit benches. The sch unit bench had not finished building when the
-target was stopped to free its build slot, so it has no data. The tests of the
-list and of the four unit benches then ran on those builds outside the target,
-with its commands and plusargs, and the data files were merged and summarized
-with the commands at the end of the target.
-
-The five tests added last (``cov_reg_logs``, ``cov_act_count``,
-``cov_qos_low``, ``cov_pred_five`` and ``cov_pwr_update``) have not run. Their
-bench waited for a build slot and did not build in the time.
-
-The merged data come from 217 of the 219 top-level runs of the list and all
-35 tests of the four unit benches. A test that ends on a failed assertion
-leaves no data, which is the case for ``top_mix_util_s1`` and
-``top_mix_util_s2``. ``top_cov_ref_credit_s1`` and ``top_ref_force_hit_s1``
-failed and left their data, and ``top_cov_ref_credit_s1`` ran at its old
-tREFI of 64 nCK.
+``make coverage`` ran whole in one go on the merged tree with ``JOBS=6``, in
+516 s of wall time and 1,719 s of processor time, on a machine that was also
+synthesizing pv_top. The instrumented top-level bench and the que and bst
+benches were up to date from a run of the same target ten minutes earlier
+(561 s), which stopped when the rdp bench did not build with coverage
+(Verilator's UNOPTFLAT on the beat aligner, now waived in the unit benches as
+in the top-level bench). Every top-level test of the list and every unit
+test ran and left data.
 
 =======  =======================  =======================
 unit     lines                    branches
 =======  =======================  =======================
 pv_port  398 of 398 (100.0%)      208 of 208 (100.0%)
 pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
-pv_que   325 of 326 (99.7%)       100 of 101 (99.0%)
+pv_que   325 of 325 (100.0%)      99 of 99 (100.0%)
 pv_wdp   122 of 122 (100.0%)      52 of 52 (100.0%)
-pv_rdp   314 of 314 (100.0%)      105 of 105 (100.0%)
-pv_sch   541 of 541 (100.0%)      123 of 123 (100.0%)
+pv_rdp   275 of 275 (100.0%)      117 of 117 (100.0%)
+pv_sch   628 of 628 (100.0%)      216 of 216 (100.0%)
 pv_bnk   210 of 210 (100.0%)      29 of 29 (100.0%)
-pv_act   99 of 99 (100.0%)        26 of 26 (100.0%)
-pv_bst   94 of 94 (100.0%)        26 of 26 (100.0%)
-pv_phy   217 of 217 (100.0%)      56 of 56 (100.0%)
-pv_pwr   303 of 304 (99.7%)       157 of 158 (99.4%)
-pv_reg   209 of 226 (92.5%)       84 of 90 (93.3%)
+pv_act   128 of 128 (100.0%)      24 of 24 (100.0%)
+pv_bst   177 of 177 (100.0%)      17 of 17 (100.0%)
+pv_phy   218 of 218 (100.0%)      56 of 56 (100.0%)
+pv_pwr   372 of 372 (100.0%)      181 of 181 (100.0%)
+pv_reg   224 of 224 (100.0%)      88 of 88 (100.0%)
 common   41 of 41 (100.0%)        27 of 27 (100.0%)
-all      3,029 of 3,048 (99.4%)   1,037 of 1,045 (99.2%)
+all      3,274 of 3,274 (100.0%)  1,158 of 1,158 (100.0%)
 =======  =======================  =======================
 
-The requirements ask 90% of lines and branches over the RTL and the plan 95%
-of lines in every unit. Both hold over the whole RTL (99.4% and 99.2%), and
-every unit meets the plan except pv_reg at 92.5%. Its missing lines are those
-that ``cov_act_count`` and ``cov_reg_logs`` are written for and the counter
-saturation, listed below.
+The counts leave out the lines waived in ``dv/coverage_waivers.txt``, each
+with its reason there: wiring-only files, the saturation of a 32-bit event
+counter (more than 500 million cycles away) and the owed scrub-drop count of
+``pv_que_wins.v`` saturating at seven, which cannot exceed one.
 
-The run hit 356 of the 364 cover bins. Three are waived in
-``dv/coverage_waivers.txt``: the two INCR crosses of more than 128 beats of
-32 bytes, which cross 4 KB, and ``cg_pred`` train and decay in one cycle,
-which the history cannot produce because a read either finds its line and
-trains or enters as a new line and decays the oldest. The five bins missed are
-the low QoS class on port 0 reads and on the writes of every port.
-``cov_qos_low`` is written for them and has not run.
-
-Uncovered lines, each with its reason:
-
-- ``pv_reg_file.v`` 167-169 and 405-419, the ACT_CNT decode and the reads
-  of CE_ADDR, CE_INFO, UE_ADDR and UE_INFO. ``cov_act_count`` and
-  ``cov_reg_logs`` are written for them and have not run.
-- ``pv_reg_file.v`` 337-338, the saturation of a 32-bit counter. It is
-  unreachable in simulation time.
-- ``pv_pwr_ref.v`` 436, the saturation of a rank's idle counter at 65,535
-  cycles. A test is still to write.
-- ``pv_que_wins.v`` 232, the owed scrub-drop count saturating at seven. A test
-  is still to write.
+The run hit 361 of the 364 cover bins, and the other three are waived: the
+two INCR crosses of more than 128 beats of 32 bytes, which cross 4 KB, and
+``cg_pred`` train and decay in one cycle, which the history cannot produce
+because a read either finds its line and trains or enters as a new line and
+decays the oldest. The first run of the day missed ``cg_ref`` forced
+refresh, because the bench bound the gap input of that covergroup to the same
+signal as the forced one. With the gap taken from the rank's time since its
+last REF, the second run counts 2,811 debt-forced and 810 gap-forced REFs.
 
 Weaknesses
 ----------
