@@ -640,14 +640,19 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 pv_port is instantiated four times. ``make -C syn synth-top`` maps pv_top
-whole, pv_sch included, to 983,420 cells. Its clk group then has -1,448 ps of
-setup slack at SS, on the path from ``que_ri_prev_match_s3`` in pv_que
-through the queue view and the bundle stage of pv_sch into the class timers
-of pv_bst, which is the bundle stage's input-to-output path of the pv_sch row
-above with the logic on both sides. The bundle stage has since stopped reading the
-queue view (see "Queue fields of the bundle"), which cuts that path, and
-neither mapping has been run again. The five worst paths between units all
-take it, at -1,438 to -1,448 ps. Before that, pv_top was mapped only with
+whole, pv_sch included, to 974,439 cells. Its clk group has -716 ps of setup
+slack at SS and -1.7 ps of hold at FF. The worst path runs from
+``que_ri_prev_match_s3`` in pv_que through the entry logic of the read queue
+(1.35 ns) into the queue view, and on through pv_sch's pick into the column
+effect of the pick register (``pick_col_effect``). The five worst paths
+between units all take it, at -701 to -716 ps. The first mapping with pv_sch
+inside, before the bundle stage stopped reading the queue view (see "Queue
+fields of the bundle") and before the load tables of pv_bst and the
+registered fit codes of pv_act, had -1,448 ps on the same start point through
+the bundle stage into the class timers of pv_bst, and 983,420 cells. The pick
+takes the queue view of its own cycle, so the next step is a view that pv_que
+drives from flops, with the changes of its insertion stages applied in pv_sch
+as a late mask on the candidate sets. Before that, pv_top was mapped only with
 pv_sch as a black box
 (``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
 ``SYNTH_MINIMUM_KEEP_SIZE`` empty, because the flow's keep-hierarchy step
@@ -772,6 +777,14 @@ pv_sch_out           21,000    21,691   26,516   unchanged
 pv_sch itself        7,500     7,771    7,048    candidate muxes, mode, class and the gate inputs
 total                200,000   244,313  322,918
 ===================  ========  =======  =======  ==================================================
+
+Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
+hierarchy with the same script, pv_sch came to 317,122 cells at the first
+mapping of the per-queue pick and to 295,766 with the folds above and the
+bundle-stage and livelock changes. Of these, the two picks with their
+pv_sch_win instances hold 155,711 (183,601 before), pv_sch_st 43,606,
+pv_sch_rdy 38,254, pv_sch_out 24,625, the two age triangles 13,445 and
+pv_sch itself 11,991, of which about 4,500 are the flops of the view copy.
 
 The mapped pick rows include their three pv_sch_win instances (22,791 and
 20,985 cells). Mapping made the unit 1.27 times larger than its generic

@@ -158,27 +158,24 @@ The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
 unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
 logic outside the unit on every input and output.
 
-- pv_sch maps to 322,918 cells (``make -C syn unit-pv_sch``, submodules
-  kept) against its budget of 200,000. ABC mapped every submodule in under
-  two minutes and the whole run took 22 minutes. The split is in the
-  Synthesis section of ``design.rst``. The two per-queue picks hold 146,000
-  of the cells, most of them the selects of the per-bank and per-class codes
-  by each candidate's bank. This is the first mapping of the per-queue pick.
-  Its generic count has since gone from 255,928 to 244,313 cells, with the
-  read class and the tRRD phase joined into per-bank codes, and the unit has
-  not been mapped again.
-- pv_sch has -283 ps of setup slack at SS under ``syn/unit.sdc`` (TNS
-  -110,924 ps), on paths from the queue view through the bundle stage to the
-  DFI command outputs (``que_wq_rmw`` to ``sch_cmd_addr``). The unit SDC
-  leaves such a path 1 ns. Every path from a register to a register has at
-  least +250 ps, the pick loop included, and hold at FF is +35 ps. The bundle
-  stage has since stopped reading the queue view of its own cycle, which
-  removes these paths, but the unit has not been mapped again. A Yosys and
-  OpenSTA run of pv_sch_out alone (ABC with a 2.5 ns target on the SS RVT
-  cells, no buffering, inputs at zero delay) put the queue view's valid,
-  kind and mask bits 1.58 to 1.77 ns from ``sch_cmd_addr`` before the change.
-  The slowest input that remains (``bnk_lat_valid``) is now 1.72 ns from
-  it, against 1.92 ns before.
+- pv_sch misses its budget of 200,000 cells after two attempts. The first
+  mapping of the per-queue pick gave 322,918 cells on its own (``make -C syn
+  unit-pv_sch``, submodules kept, every submodule in under two minutes of
+  ABC, 22 minutes in all) and 317,122 inside pv_top (``make -C syn
+  synth-top``). The second, with the read class and the tRRD phase joined
+  into per-bank codes, gives 295,766 cells inside pv_top, its best figure,
+  and 244,313 generic cells. The split is in the Synthesis section of
+  ``design.rst``. Most of the picks' cells are the selects of the per-bank
+  codes by each candidate's bank, and the ways left to shrink them lengthen
+  the pick loop. The unit has not been mapped on its own since the first
+  attempt.
+- pv_sch had -283 ps of setup slack at SS under ``syn/unit.sdc`` at its first
+  mapping (TNS -110,924 ps), on paths from the queue view through the bundle
+  stage to the DFI command outputs. The bundle stage has since stopped
+  reading the queue view of its own cycle, which removes those paths, and
+  the unit has not been mapped on its own again. Every path from a register
+  to a register had at least +250 ps, the pick loop included, and hold at FF
+  was +35 ps.
 - pv_act maps to 41,796 cells (``make -C syn unit-pv_act``, +342 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
@@ -188,24 +185,32 @@ logic outside the unit on every input and output.
   against its first figure of 12,037, which is its budget. The class timers
   now load from tables of stepped sums, so that the issued command reaches
   them through a decode and a select, which the late bundle stage needs.
-- pv_top is mapped whole with pv_sch inside (``make -C syn synth-top``,
-  983,420 cells). Its clk group has -1,448 ps of setup slack at SS before
-  placement, on the path from ``que_ri_prev_match_s3`` in pv_que through the
-  queue view and the bundle stage of pv_sch into the class timers of pv_bst.
-  That is the path the unit figure of pv_sch shows as input to output. The
-  five worst paths between units all take it, at -1,438 to -1,448 ps. The
-  bundle stage no longer reads the queue view, so this path is cut, and
-  pv_bst's part of it has fallen from about 1.5 ns to 0.85 ns in the unit
-  mapping, still above the 0.6 ns that the late bundle leaves it. pv_top has
-  not been mapped again. Hold at FF is -2 ps before placement. The reset nets
-  are unbuffered before placement, so the asynchronous group is not timed.
+- pv_top misses the clock after two attempts. Mapped whole with pv_sch
+  inside (``make -C syn synth-top``, 974,439 cells), its clk group has
+  -716 ps of setup slack at SS before placement, its best figure, on the path
+  from ``que_ri_prev_match_s3`` in pv_que through the read queue's entry
+  logic and the queue view into the pick of pv_sch (``pick_col_effect``).
+  The five worst paths between units all take it, at -701 to -716 ps. The
+  first attempt had -1,448 ps on the same start point through the bundle
+  stage into the class timers of pv_bst. pv_que spends 1.35 ns of the path
+  before its output, so the fix is a queue view driven from flops, with the
+  changes of the insertion stages applied as a late mask in the pick. Hold at
+  FF is -1.7 ps before placement. The reset nets are unbuffered before
+  placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
   no negative slack (``make pnr``). pv_act has had two attempts, both before
   ``act_fit_now`` became a register output, and none since. The first
   was stopped in its timing repair after global routing at -145 ps of setup
   slack, its best figure. The second reached -152 ps there and was killed for
-  memory in detailed routing. The other units have no layout yet, see the
-  layout table in ``design.rst``.
+  memory in detailed routing. pv_phy has had two attempts: the first failed
+  hold in its clock-tree stage before the port clock latency was added to
+  the layout SDC, and the second placed it and built its tree with no setup
+  or hold violation but was stopped in global routing, with overflow left
+  after nine of 30 extra iterations at 40% utilization with nine macros.
+  pv_bnk's first attempt stopped in pin placement (more pins than its die
+  edge holds at 40%), and it is now set to 34%. pv_msk, pv_wdp, pv_port,
+  pv_que, pv_rdp and pv_sch have no layout yet, see the layout table in
+  ``design.rst``.
 
 Verification not closed
 -----------------------

@@ -70,7 +70,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
-| `make pnr` | layout of each unit on its own in the OpenROAD flow, timed from its parasitics at both corners, outside CI |
+| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF, before the port clock latency of the layout SDC. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. pv_phy was placed with its clock tree and no setup or hold violation, and stopped in global routing with overflow left. pv_bnk stopped in pin placement at 40% utilization. The other units were not laid out |
 | `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
 
 ## Measured results
@@ -87,7 +87,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own. pv_sch maps to 322,918 cells with -283 ps on paths from the queue view through its bundle stage to the DFI command outputs, and +250 ps on every path between its registers. pv_top mapped whole has -1,448 ps on the same path with pv_que and pv_bst around it. Both figures predate the bundle stage reading its queue fields from flops, which cuts that path, and have not been measured again | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own, and pv_sch had -283 ps at its last mapping alone, on the bundle-stage paths since removed. pv_top mapped whole (974,439 cells) has -716 ps, from pv_que's insertion stage through the queue view into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
 
 ## Continuous integration
@@ -128,7 +128,7 @@ Their last results, all from 2026-12-21:
 | `make formal` | all 10 proofs pass on the merged tree of the bundle-stage, pv_act and pv_bst changes, in 73 s with two jobs: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | passes on the merged tree: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 516 s with six jobs on instrumented benches partly built by an earlier run of the target (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the same tree, `pv_order.m` passes (3,091,672 states in 105 s) and `pv_insert.m` passes (264,552 states in 89 s), in 221 s in all. `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
-| `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch maps to 322,918 cells against its budget of 200,000, with -283 ps on input-to-output paths through its bundle stage and +35 ps of hold at FF. pv_rdp is 88,500 cells against its 90,000 and pv_bst 17,658 against 12,037. pv_top mapped whole is 983,420 cells with -1,448 ps at SS on the path from pv_que through the bundle stage of pv_sch into pv_bst |
+| `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch mapped on its own to 322,918 cells at its first attempt, against its budget of 200,000, and has not been mapped on its own since. pv_rdp is 88,500 cells against its 90,000, pv_act 41,796 against 32,541 and pv_bst 17,658 against 12,037. pv_top mapped whole (`make -C syn synth-top`) is 974,439 cells, 295,766 of them in pv_sch, with -716 ps at SS on the path from pv_que through the queue view into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
 | `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. The other units were not laid out |
 | `make gls` | the X check and the smoke test pass on the pv_reg netlist (`GLS_UNIT=pv_reg`). They have not run on the whole pv_top netlist |
 
