@@ -639,8 +639,10 @@ pv_reg    8,396    1,154       1,353       0           31          core reset sy
                                                                    transfer acknowledge
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
-pv_port is instantiated four times. ``make -C syn synth-top`` maps pv_top
-whole, pv_sch included, to 974,439 cells. Its clk group has -716 ps of setup
+pv_port is instantiated four times. The pv_sch row is the first mapping of
+the per-queue pick, before the bundle stage stopped reading the queue view,
+and the unit has not been mapped on its own since. ``make -C syn synth-top``
+maps pv_top whole, pv_sch included, to 974,439 cells. Its clk group has -716 ps of setup
 slack at SS and -1.7 ps of hold at FF. The worst path runs from
 ``que_ri_prev_match_s3`` in pv_que through the entry logic of the read queue
 (1.35 ns) into the queue view, and on through pv_sch's pick into the column
