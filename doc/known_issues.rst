@@ -257,9 +257,9 @@ Verification not closed
   3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
   The models do not depend on the RTL, and ``pv_insert.m`` does not model a
   write that waits a cycle while its entry is in the pick register.
-- The CI time on two cores was measured end to end before the last merges
-  (73.3 minutes), not on this tree (see the README). The run on this tree used
-  all eight cores of a machine that also ran synthesis and layout.
+- The CI time on two cores (43.0 minutes, 352 passed, 0 failed) was
+  measured on the tree before its last document commits, with nothing else
+  running on the machine (see the README).
 
 Coverage
 --------

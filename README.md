@@ -152,46 +152,22 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree as it was before the last merges of 2026-12-21, while other builds
-ran on the machine's other six cores. It took 73.3 minutes and ended with
-288 passed and 0 failed. The figures come from `build/ci_times.txt`.
-Processor time is user plus system time. Lint, elab and the two bench builds
-run side by side, so their wall times overlap.
+the tree before its last document commits, with nothing else running on the
+machine. It took 43.0 minutes and ended with 352 passed and 0 failed, and
+every one of the 19 CI mutant rows was killed. The figures come from
+`build/ci_times.txt`. Processor time is user plus system time. Lint, elab
+and the two bench builds run side by side, so their wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 15.8 min | 4.7 min |
-| elab | 7.7 min | 1.6 min |
-| unit benches, build | 28.5 min | 21.0 min |
-| top-level bench, build | 31.2 min | 19.6 min |
-| unit tests | 4.1 min | 5.8 min |
-| top-level tests | 7.4 min | 13.1 min |
-| mutants (14 CI rows) | 34.7 min | 66.6 min |
-| whole run | 73.3 min | |
-
-The two-core run was not repeated on the current tree. The current tree,
-before its last commits (which add mutant row 72 to CI and change only
-documents and the table's notes otherwise), was run with
-`HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone, on eight cores that
-also carried a synthesis and a mutant run. It took 14.8 minutes and ended with
-340 passed and 0 failed (one known failure). Every one of the 16 CI mutant
-rows was killed.
-
-| stage | wall time, eight shared cores | processor time |
-|---|---|---|
-| lint | 1.9 min | 1.4 min |
-| elab | 1.0 min | 0.8 min |
-| unit benches, build | 5.5 min | 9.3 min |
-| top-level bench, build | 5.5 min | 8.7 min |
-| unit tests | 2.1 min | 5.2 min |
-| top-level tests | 2.6 min | 9.2 min |
-| mutants (16 CI rows) | 6.7 min | 38.6 min |
-| whole run | 14.8 min | |
-
-The processor time adds up to 73 minutes, so two cores need at least 37
-minutes, within the 90. An earlier run of the same stages on a machine loaded
-with layout as well took 40.8 minutes and 137 processor-minutes, 103 of them
-in the mutant stage, which we put down to the load.
+| lint | 3.3 min | 1.5 min |
+| elab | 1.7 min | 0.8 min |
+| unit benches, build | 11.7 min | 9.9 min |
+| top-level bench, build | 12.0 min | 11.3 min |
+| unit tests | 4.7 min | 6.6 min |
+| top-level tests | 8.3 min | 9.9 min |
+| mutants (19 CI rows) | 22.7 min | 45.0 min |
+| whole run | 43.0 min | |
 
 ### Mutant table
 
@@ -202,9 +178,7 @@ that the table names (the 12 units of `doc/design.rst`, `pv_fifo` and
 survive are listed in `doc/known_issues.rst` and do not run in CI. The other
 rows run only in `make mutants`, among them the killed rows 46, 58 to 60 and
 62 to 65 drawn for the new readiness stage and read return, and rows 76 and 78
-drawn for the pick review, which the two-core CI time has no room for. Rows 75
-and 77 joined CI after the CI runs timed above, so each adds a unit-bench
-build that those times do not include.
+drawn for the pick review, which the two-core CI time has no room for.
 
 The whole table has not been run on the current tree in one `make mutants`
 run. Rows 67 to 78, drawn for the per-queue pick and for the fixes of its
