@@ -220,12 +220,8 @@ Verification not closed
   (``GLS_UNIT=pv_reg``), see the Layout section of ``design.rst``. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
   the library's UDP flops.
-- ``make formal`` passes all ten tasks, but stays outside CI. It took 290 s
-  with two jobs on the shared machine. The three pv_act tasks were run again
-  on their own after ``act_fit_now`` became a register, and pass (act_window
-  in 85 s, act_spacing in 40 s, act_reach in 16 s). The other seven ran on a
-  tree whose harnesses and units (pv_bnk, the predictor, SECDED, pv_fifo and
-  pv_arb_rr) are unchanged in the landed tree. No harness covers pv_sch.
+- ``make formal`` passes all ten tasks on the merged tree, in 73 s with two
+  jobs, but stays outside CI. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -241,8 +237,8 @@ Verification not closed
   of the combinational codes line for line, and in 13 top-level tests
   (latency, perf_seq, perf_act, act_once and cov_act_count with seed 1, and
   mix_util, inv_act_budget, pick_guard_write_mode and pick_wide_act_guard
-  with seeds 1 and 2), whose figures are unchanged. None fired. The rest of
-  the top-level list was not run with them.
+  with seeds 1 and 2), whose figures are unchanged. None fired, nor in the
+  whole ``make test`` and CI runs of the merged tree.
 - The registered ``act_fit_now`` and the reordered ``act_fit_ahead`` were
   compared with the versions they replace on a scratch bench of the two
   pv_act copies side by side, outside the repository. It ran 8.3 million
@@ -257,9 +253,11 @@ Verification not closed
   3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
   The models do not depend on the RTL, and ``pv_insert.m`` does not model a
   write that waits a cycle while its entry is in the pick register.
-- The CI time on two cores (43.0 minutes, 352 passed, 0 failed) was
-  measured on the tree before its last document commits, with nothing else
-  running on the machine (see the README).
+- ``make mutants`` has not run the whole table in one go on this tree. The
+  19 CI rows were killed in the two-core CI run, and the rows drawn for the
+  per-queue pick were run one at a time. Rows 36 (redrawn on the current
+  issue gate) and 78 (against the top-level tests that now limit dropped ACT
+  picks) have not run since their last change.
 
 Coverage
 --------
