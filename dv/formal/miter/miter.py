@@ -71,7 +71,12 @@ def induct_harness(work, include, module, target, guard):
         lines.append(f"  {module}_{copy} u_{copy} ({', '.join(conns)});")
     lines += ["  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
               "  always @(*) if (!started) assume (!rst_n);", "  always @(*) begin"]
-    lines += [f"    assert (gold_{n} == gate_{n});" for n in outputs]
+    # An output driven by the row's register is compared only under the guard, as its readers do
+    for n in outputs:
+        check = f"gold_{n} == gate_{n}"
+        if n == target:
+            check = f"!u_gold.{guard} || ({check})"
+        lines.append(f"    assert ({check});")
     for reg in registers:
         check = f"u_gold.{reg} == u_gate.{reg}"
         if reg == target:
