@@ -80,7 +80,8 @@ summary:
 	$(SUMMARY)
 
 # One top-level test for a mutant run: mutant-test-top_<test>_s<seed>, with the plusargs of its list line.
-# A wall-clock time-out is reported apart from a failing test, because it is never a kill.
+# A wall-clock time-out is reported apart from a failing test, because it is never a kill. MUTANT_ARGS
+# picks the row of a copy that holds several.
 mutant-test-top_%:
 	@mkdir -p $(BUILD); name=$$(echo $* | sed 's/_s[0-9]*$$//'); seed=$$(echo $* | sed 's/.*_s//'); \
 	args=$$(awk -v t=$$name -v s=$$seed '$$1 == t && $$2 == s { for (i = 3; i <= NF; i++) print $$i }' $(TB_LIST)); \
@@ -88,7 +89,7 @@ mutant-test-top_%:
 	  echo MUTANT-BUILD-ERROR; exit 1; \
 	fi; \
 	timeout -k 10 $(TB_TIMEOUT) $(TB_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-	  +verilator+rand+reset+2 $$args > $(BUILD)/mutant_test.log 2>&1; status=$$?; \
+	  +verilator+rand+reset+2 $$args $(MUTANT_ARGS) > $(BUILD)/mutant_test.log 2>&1; status=$$?; \
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	  echo MUTANT-TIMEOUT; exit 1; \
 	elif [ $$status -eq 0 ] && grep -q '^PASS' $(BUILD)/mutant_test.log; then \
@@ -106,19 +107,16 @@ model:
 	$(MAKE) -k -C model
 
 # MUTANTS
-# The unmutated benches are built first, so every copy finds the objects of its unchanged files in the cache
-mutants:
-	-$(MAKE) --no-print-directory tb-build
-	-$(MAKE) --no-print-directory -k -j 2 unit-build
-	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) \
-	  --jobs $(MUTANT_JOBS)
+# Every row of the table: each bench is built once, in a copy that holds all of its rows, and each
+# row's test picks its own row. Proof rows run their equivalence proof instead of a test.
+MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
-# Each mutant copy verilates and compiles the whole design, so at most six run at once to stay within memory
-MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 6 ] && n=6; echo $$n)
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) \
+	  --jobs $(MUTANT_JOBS) --build-jobs 2
 
 mutants-ci:
-	$(call timed,mutants,python3 scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS) --ci \
-	  --jobs $(MUTANT_JOBS))
+	$(call timed,mutants,$(MAKE) --no-print-directory mutants)
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

@@ -115,7 +115,8 @@ unit-run.%:
 	  echo FAIL >> $$log; echo "FAIL unit_$${tb}_$$test"; \
 	fi
 
-# One test of one bench for a mutant run: mutant-test-unit_<bench>_<test>
+# One test of one bench for a mutant run: mutant-test-unit_<bench>_<test>. MUTANT_ARGS picks the row
+# of a copy that holds several.
 mutant-test-unit_%:
 	@tb=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
 	mkdir -p $(UNIT_BUILD)/$$tb; \
@@ -124,7 +125,7 @@ mutant-test-unit_%:
 	fi; \
 	log=$(BUILD)/mutant_test.log; \
 	timeout -k 10 $(UNIT_TIMEOUT) $(UNIT_BUILD)/$$tb/Vtb_$$tb +TEST=$$test +SEED=$(UNIT_SEED) \
-	  $(call unit_args,$$tb,$$test) +verilator+quiet > $$log 2>&1; status=$$?; \
+	  $(call unit_args,$$tb,$$test) +verilator+quiet $(MUTANT_ARGS) > $$log 2>&1; status=$$?; \
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	  echo MUTANT-TIMEOUT; exit 1; \
 	elif [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \

@@ -113,8 +113,12 @@ def main():
     with open(os.path.join(args.root, row["file"])) as handle:
         lines = handle.read().splitlines()
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        sys.exit(f"row {args.row}: line {row['line']} of {row['file']} no longer matches")
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that has moved is taken where it is found once
+        found = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            sys.exit(f"row {args.row}: line {row['line']} of {row['file']} no longer matches")
+        index = found[0]
 
     # Both copies are renamed, and the second one takes the row
     os.makedirs(args.work, exist_ok=True)
