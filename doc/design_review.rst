@@ -134,8 +134,10 @@ Plan review
        group was withdrawn in the rework below. The loop starts from
        registers, and the column winner carries the code it leaves each
        column relation of the next pick.
-     - open. ``make synth`` of pv_sch has not finished, so the loop has no
-       measured figure (``known_issues.rst``).
+     - open, with its reason in ``known_issues.rst``. ``make -C syn
+       synth-top`` maps pv_top whole with -716 ps at the slow corner, on the
+       path from pv_que's insertion stage through the queue view into the
+       pick, so the loop does not yet meet 2.5 ns.
    * - 14
      - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
        bits, 50,000 to 80,000 cells in one unit.

@@ -14,29 +14,46 @@ No test is known to fail.
 Surviving mutants
 -----------------
 
-Each of these rows of ``dv/mutants/mutants.tsv`` survived its test. Rows that
-survive do not run in CI.
+CI runs every row of ``dv/mutants/mutants.tsv`` through ``make mutants``.
+A row of status ``test`` that survives its test fails the run unless it is
+listed here. Rows of status ``proof`` run their equivalence proof instead of
+a test, and a row of status ``waived`` passes whether or not it is killed.
 
-- ``mutant_42``: proved equivalent. The reset value of the delivered mask in
-  the predictor history's update stage is read only with its valid, which
-  resets to zero. ``make -C dv/formal/miter induct-42 GUARD=hist_valid_s5``
-  pairs every register of the two copies of pv_msk_hist, with the row's
-  register paired only while ``hist_valid_s5`` is set, and proves the outputs
-  and the pairs equal by k-induction (yices, depth 2). The earlier whole-module
-  pdr run (``prove-42``) was undecided at frame 11.
-- ``mutant_47``: proved equivalent. The row costs an ACT with no latched mask
-  as zero sectors instead of eight, but the cost is kept as sectors minus one
-  in three bits, so both give seven. ``make -C dv/formal/miter prove-47``
-  proves the whole of pv_sch_rdy equal to the mutant by abc pdr. The same
-  miter finds row 46 not equivalent at step 1, which shows that it can fail.
-  The row stays in the table and survives ``unit_sch_timing_random``.
-- ``mutant_55``: proved equivalent where the log is read. The reset value of
-  the UE log's line register in pv_rdp shows on ``rdp_ue_line`` until the
-  first uncorrectable error, but pv_reg_file loads the line and info only with
-  ``rdp_ue_valid``. ``make -C dv/formal/mutant16 valid ROW=55`` compares the
-  valids always and each line and info only with its valid, and proves them
-  equal by abc pdr and by k-induction (yices, depth 4). The same miter
-  comparing every output fails at once, as expected for this row.
+Five rows are proved equivalent, and their proofs run in CI:
+
+===  ====================================================  ===============================================================
+row  fault                                                 proof
+===  ====================================================  ===============================================================
+16   default word index of the CE log in pv_rdp            ``make -C dv/formal/mutant16``
+42   reset value of the delivered mask in pv_msk_hist      ``make -C dv/formal/miter induct-42 GUARD=hist_valid_s5``
+47   cost of an ACT with no latched mask in pv_sch_rdy     ``make -C dv/formal/miter prove-47``
+55   reset value of the UE log's line in pv_rdp            ``make -C dv/formal/mutant16 valid ROW=55``
+70   reset value of the PRE winner's index in pv_sch_sel   ``make -C dv/formal/miter induct-70 GUARD=pick_pre_valid``
+===  ====================================================  ===============================================================
+
+The default CE word index of row 16 is used only when no word has a
+corrected error, and then the log is not loaded. The mutant16 harness proves
+the two error-event blocks equal by abc pdr and by k-induction (yices, depth
+4), with a cover check that a logged corrected error is reachable. Row 42's
+mask is read only with its valid, which resets to zero. The k-induction
+(yices, depth 2) pairs every register of the two copies of pv_msk_hist, the
+row's register only while ``hist_valid_s5`` is set, and proves the outputs and
+the pairs equal. Row 47 costs an ACT with no latched mask as zero sectors
+instead of eight, but the cost is kept as sectors minus one in three bits, so
+both give seven. The pdr run proves the whole of pv_sch_rdy equal to the
+mutant, and the same miter finds row 46 not equivalent at step 1. Row 55's
+line register shows on ``rdp_ue_line`` until the first uncorrectable error,
+but pv_reg_file loads the line and info only with ``rdp_ue_valid``, so the
+harness compares the valids always and each line and info only under its
+valid (pdr and k-induction, depth 4). The same miter comparing every output
+fails at once. Row 70's index is loaded in every cycle after reset, so its
+reset value lasts one cycle, in which ``pick_pre_valid`` is low. The
+k-induction (yices, depth 2) pairs the 32 registers of the two copies of
+pv_sch_sel and compares the index, as register and as output, only while
+``pick_pre_valid`` is set. That every reader of the index uses it only with
+a PRE in the pick register or on the bundle was found by reading pv_sch_out,
+pv_sch_st and pv_bnk, not by a proof.
+
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (``make -C dv/formal/miter row-11``, smtbmc
@@ -45,12 +62,6 @@ survive do not run in CI.
   rank 0. The row is therefore not equivalent, but the difference is only
   which due rank is refreshed first, and the specification leaves that order
   free. We have no test from the specification that can fail it.
-- ``mutant_16``: proved equivalent. The default word index of the CE log in
-  pv_rdp is used only when no word has a corrected error, and then the log is
-  not loaded. ``make -C dv/formal/mutant16`` proves the two error-event
-  blocks equal by abc pdr and by k-induction (yices, depth 4), with a cover
-  check that a logged corrected error is reachable. The row stays in the
-  table because a row leaves only when it does not build or its line is gone.
 
 Row 2 (the read-entry reservation of pv_que also made without a read in the
 entry-write stage) is killed by ``unit_que_rq_last_entry``, which fills the
@@ -61,32 +72,19 @@ an entry is free. Rows 40 and 41 are killed by ``top_pred_off_s1``
 checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
 56 and 57 are killed. Row 46 is killed by ``unit_sch_seq_read_bandwidth``,
-where sequential full-line reads reach half of the data bus. Rows 7, 9, 19, 24, 25, 31, 35, 38, 43, 44 and 54 left the table
-because their lines are gone, and row 49 because it does not build. Rows 58
+where sequential full-line reads reach half of the data bus. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
-eight are killed by ``unit_rdp_random_traffic``. Row 61, the take of the
-first hold entry, runs in CI, and the others run in ``make mutants`` only,
-because each costs a unit bench build that the two-core CI time has no room
-for.
-
-- ``mutant_70``: the reset value of the PRE winner's index in the pick
-  register. It survived ``unit_sch_update_stop_both_queues``. We take it as
-  equivalent from reading the RTL, and no proof was run. The register is
-  loaded in every cycle after reset, so the reset value lasts one cycle, in
-  which ``pick_pre_valid`` is low. Every reader of the index (the PRE and ACT
-  pair check of the bundle stage and the PRE row to pv_sch_st and pv_bnk)
-  uses it only with a PRE in the pick register or on the bundle.
+eight are killed by ``unit_rdp_random_traffic``.
 
 Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
 the guard and the tRRD tables of pv_sch_sel, one in the per-candidate sets of
 pv_sch_pick and one in the age pick of pv_sch_win. Row 72, the tRRD_S table
-filled with the wrong sign, is killed by ``unit_sch_act_applied_once`` and
-runs in CI. Row 68, the ACT placed a phase after the column command when
+filled with the wrong sign, is killed by ``unit_sch_act_applied_once``. Row 68, the ACT placed a phase after the column command when
 their phases differ instead of when they match, survived
 ``unit_sch_act_behind_col_phase3`` and is killed by
 ``unit_sch_act_applied_once``, which fails on any dropped ACT pick. Row 66,
 the refresh credit started at the end of init, is killed by
-``unit_pwr_staggered_init`` and runs in CI.
+``unit_pwr_staggered_init``.
 
 Rows 67 (the guard never released), 69 (a guard taken only when both queues
 have an ACT winner) and 73 (the age pick inverted) twice ran out of wall-clock
@@ -114,8 +112,7 @@ every pick while issue is stopped. It is killed by
 model, which is now its test. Every sch test passes with the new limits.
 
 Rows 74 to 78 each remove one fix of the pick review (items 21 to 25 of
-``design_review.rst``) and were run one at a time against the item's own test.
-Rows 75 and 77 run in CI.
+``design_review.rst``) and were first run one at a time against the item's own test.
 
 ===  ====  =============================================  ====================================  ========
 row  item  fix removed                                    test                                  result

@@ -49,9 +49,10 @@ and its tests are in `doc/design_review.rst`.
 ## Running
 
 The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
-`make formal` also needs SymbiYosys, and `make model` needs rumur, which it
-installs through apt when it is missing. `make synth` and `make pnr` run the
-OpenROAD flow scripts found through `FLOW_HOME`.
+`make mutants` (in CI) and `make formal` also need SymbiYosys with Yices, and
+`make model` needs rumur, which it installs through apt when it is missing.
+`make synth` and `make pnr` run the OpenROAD flow scripts found through
+`FLOW_HOME`.
 
 Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
 of the top-level bench and the number of top-level tests run at once. The unit
@@ -59,13 +60,13 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 
 | command | what it does |
 |---|---|
-| `make ci` | lint, elab and tests side by side, then the CI rows of the mutant table, with one summary line |
+| `make ci` | lint, elab and tests side by side, then the whole mutant table, with one summary line |
 | `make lint` | Verilator `-Wall` and slang, with warnings as errors, over `rtl/pv_top.f` |
 | `make test` | every unit test and every top-level test of `dv/tests/top.list`, then the summary line |
 | `make tb-run TEST=smoke SEED=1` | one top-level test, after building the bench when needed. The plusargs of the test's line in `dv/tests/top.list` are not added |
 | `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
-| `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
 | `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
 | `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
@@ -94,7 +95,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 
 `.ci/run` installs those of the Debian packages that the checks use (make,
 g++, python3, git, ccache and time) that are missing, checks that Verilator,
-slang and Yosys are on the path, and runs `make ci` with `JOBS` set to the
+slang, Yosys, SymbiYosys and Yices are on the path, and runs `make ci` with `JOBS` set to the
 number of cores. Every check leaves a log in `build/results` that ends in PASS
 or FAIL, and the run ends with the line `N passed, N failed`. A check that
 cannot run is counted as failed, whether a tool or file is missing, a table
@@ -107,14 +108,12 @@ These checks run in CI:
 - `make lint` and `make elab`
 - every unit test and every top-level test of `dv/tests/top.list`, as in
   `make test`
-- the rows of `dv/mutants/mutants.tsv` whose ci column is `yes`, which keep at
-  least one killed row for every unit
+- every row of the mutant table `dv/mutants/mutants.tsv` (`make mutants`),
+  which ends with a line counting the rows killed, proved equivalent, waived
+  and surviving
 
 These run outside CI:
 
-- `make mutants`, which runs every row of the table. Each top-level row
-  verilates and compiles the whole testbench, so the full table does not fit
-  in the CI time.
 - `make coverage` and `make formal`. Either joins CI as a step with its own
   log through `make ci CI_MORE="coverage formal"`. The coverage run builds
   every bench again with instrumentation, which the two-core CI time has no
@@ -134,14 +133,21 @@ Their last results, all from 2026-12-21:
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
-A mutant row is applied to a copy of the repository. The copy builds only the
-bench of the row's test (the unit bench for a `unit_` test, the top-level
-bench for a `top_` test) and runs that one test. All copies share the compiler
-cache of the unmutated build. Verilator joins the generated files into one
-compile unit per build job, so a one-line fault misses the cache in every unit
-that holds a changed file, and in all of them when it changes the header of
-the bench. A top-level copy is therefore compiled at -O0, which takes far less
-processor time than -O1, while its one test runs more slowly. A build error
+A mutant row is applied to a copy of the repository, never to the product.
+`scripts/mutants.py` makes one copy for each bench that the table names and
+puts all of that bench's rows into it. In each row's line, the smallest
+expression around the changed tokens that is delimited on both sides (by
+brackets, an assignment, a comma, `?` or `:`) becomes
+`((pv_mutant_pkg::active == <id>) ? (<mutated>) : (<original>))`. The package
+exists only in the copy and reads `+MUTANT=<id>` before time zero. Both arms
+of `?:` take their width from the context, as the original expression did, and
+the delimiters keep the operator precedence of the mutated line. The bench is
+built once, with the product's options, and every row's test then runs with
+its own row chosen. Each test first runs in the copy with no row chosen and
+must pass there, so a copy that does not behave as the product fails its rows
+rather than killing them. A row whose line is a generate loop header or a
+parameter cannot be chosen at run time and gets a copy of its own, compiled at
+-O0 (`--copies` gives every row one, as the runner did before). A build error
 or a wall-clock time-out fails the row and is never a kill. A failure of the
 testbench's own cycle watchdog is a kill.
 
