@@ -1207,7 +1207,7 @@ Write buffer, pv_que and pv_wdp
 =========================  ========  =========================================================
 que_wm_valid               1         merge a line into entry que_wm_entry in this cycle
 que_wm_alloc               1         the entry is new, clear its byte-valid and poison bits first
-que_wm_strb/_data                    64/512 bytes to write
+que_wm_strb/_data          64, 512   bytes to write
 que_wm_poison              1         the write carries AWUSER poison
 que_cpy_valid              1         copy words que_cpy_mask of entry que_cpy_entry into slot
                                      que_cpy_slot. Never asserted in the cycle after a
@@ -1422,7 +1422,9 @@ bnk_col/act/pre_ahead      64x3      earliest phase two cycles on, code {legal, 
 bnk_col/act/pre_now        64x3      earliest phase in this cycle (combinational from flops)
 bst_col_ahead, _now        32x3      per {kind, rank, bank group}
 act_rrd_ahead, _now        16x3      tRRD per {rank, bank group}
-act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}, both from flops
+act_fit_ahead              4x16x3    window fit per {rank, cost} from flops, for costs of 1 to
+                                     16 (an ACT cost plus the ACT in between)
+act_fit_now                4x8x3     window fit per {rank, ACT cost} from flops
 act_hold                   4         per rank: held by the starvation guard, sch_starve of
                                      the cycle before
 sch_starve                 4         per rank: the rank's first age-capped request in pick
@@ -1521,7 +1523,7 @@ bnk_rank_closed            4         every bank of the rank is closed and tRP ha
 bnk_rank_prea_ok           4         PREA to the rank is legal at phase 0 of this cycle
 bst_rank_quiet             4         no burst of the rank is pending or on the data bus
 que_rank_pend              4         the rank has queued requests
-reg_cfg                    332       active register values, fields in pv_regs.vh
+reg_cfg                    336       active register values, fields in pv_regs.vh
 reg_init_start             1         pulse: software set CTRL.INIT
 reg_upd_stop               1         hold issue, the shadow registers are copied once
                                      sch_quiet, pwr_quiet and phy_idle are all high
