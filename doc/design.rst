@@ -934,8 +934,9 @@ FAIL, and a missing netlist or cell library fails both.
 uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
 the smoke test replaces that unit's RTL by the netlist and keeps the RTL of
 the others, built with ``PV_ASAP7_MACROS`` so that the macro models run there
-too. pv_top has no netlist yet, so ``make gls`` has run only on pv_reg. The
-times below are from the shared machine, the Verilator build with two jobs.
+too. ``make gls`` has run only on pv_reg, and not yet on the netlist of
+pv_top from ``make -C syn synth-top``. The times below are from the shared
+machine, the Verilator build with two jobs.
 
 ==============================================  ======  ==============================  ===========
 run                                             result  wall time                       peak memory
@@ -979,9 +980,10 @@ Ordering models
 ---------------
 
 Two Murphi models in ``model/`` check the ordering rules before and alongside
-the queue RTL. ``make model`` installs rumur, compiles each model with
-``-O2 -mcx16`` and runs it on two threads with a limit of five minutes of
-processor time per thread, so that a loaded machine does not fail a model.
+the queue RTL. ``make model`` installs rumur when it is missing, compiles each
+model with ``-O2 -mcx16`` and runs it on two threads with a limit of five
+minutes of processor time per thread, so that a loaded machine does not fail a
+model.
 Both models run even when the first fails. Neither model is part of CI.
 
 - ``pv_order.m`` treats the units as message handlers at one line of two words,
