@@ -170,9 +170,9 @@ T+4    RVALID
 
 This meets the target of 4 cycles for every burst, also when two end in one
 DFI cycle. A third burst ending in the same cycle, which needs tRTRS below 2 or
-tCCD below 3, takes 5 cycles (see ``known_issues.rst``). The bypass is taken when the completing slot holds the line the port
-sends next. Otherwise the port reads the slot back later through its own read
-request.
+tCCD below 3, takes 5 cycles (see ``known_issues.rst``). The bypass is taken
+when the completing slot holds the line the port sends next. Otherwise the
+port reads the slot back later through its own read request.
 
 Bursts reach pv_rdp in the cycle after their last beat, and we size the
 return path by how many can end close together. Beat positions are counted
@@ -1168,8 +1168,8 @@ port_rel_valid/_slot       1, 7      the port drops one reference to a slot
 =========================  ========  =========================================================
 
 Channel 0 is the write channel and channel 1 the hold channel of the return
-pipeline, as described under the read return. pv_port has four completion inputs, and pv_top ties the two that
-pv_rdp does not drive to zero.
+pipeline, as described under "Return pipeline". pv_port has four completion
+inputs, and pv_top ties the two that pv_rdp does not drive to zero.
 
 A port takes a line either from a rdp_cpl channel, when the completing slot is
 the one its next line waits on, or through port_lrd. It releases its reference
