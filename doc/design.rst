@@ -262,9 +262,9 @@ The scheduler has three stages. In cycle N the readiness stage classifies
 every candidate from its bank status and registers the result. In cycle N+1
 the pick stage chooses one column command, one ACT and one PRE from those
 flops, and in cycle N+2 the bundle stage places them in phases and issues
-them. Readiness applies the bundle issued in its own cycle, and the pick
-applies the bundle issued in its own cycle, which is the pick register. The
-pick register is the one single-cycle loop of the command path.
+them. Readiness and the pick each apply the bundle issued in their own cycle.
+For the pick that bundle is the content of the pick register, which makes the
+pick register the one single-cycle loop of the command path.
 
 Each of the 112 candidates keeps the status of its bank in flops in
 pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
