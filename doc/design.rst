@@ -558,10 +558,15 @@ response tables      64 tags per port     flops in pv_port, linked per ID
 copy FIFO            4 lines              flops in pv_rdp
 return hold          2 lines              flops in pv_rdp, bursts waiting for the write port
 RMW fill FIFO        4 lines              flops in pv_wdp
+write beat store     64 x 576 bits        nine 64-bit lanes of fakeregfile_64x64 in pv_phy,
+                                          enough for a WRLAT of up to 255 nCK
 ===================  ===================  ==================================================
 
-Every RAM sits behind ``pv_ram_1r1w``, which maps arrays over 4,096 bits to
-the ASAP7 macros and keeps smaller ones in flops.
+Every RAM sits behind ``pv_ram_1r1w``. With ``PV_ASAP7_MACROS`` defined, as in
+synthesis and layout, it maps a RAM of 128 words of 64 bits to
+fakeregfile_128x64 and one of at most 64 words of 64 bits to fakeregfile_64x64,
+and keeps any other shape in flops. Simulation builds without the define keep
+every RAM in flops.
 
 Flow control
 ------------
