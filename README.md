@@ -49,10 +49,11 @@ and its tests are in `doc/design_review.rst`.
 ## Running
 
 The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
-`make formal` also needs SymbiYosys, and `make model` needs rumur, which it
-installs through apt when it is missing. `make synth` and `make pnr` run the
-OpenROAD flow scripts found through `FLOW_HOME`, and `make gls` needs Icarus
-Verilog and the ASAP7 cell models of that flow.
+`make formal` also needs SymbiYosys with the Yices and Bitwuzla solvers, and
+`make model` needs rumur, which it installs through apt when it is missing.
+`make synth` and `make pnr` run the OpenROAD flow scripts found through
+`FLOW_HOME`, and `make gls` needs Icarus Verilog and the ASAP7 cell models of
+that flow.
 
 Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
 of the top-level bench and the number of top-level tests run at once. The unit
