@@ -65,7 +65,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make lint` | Verilator `-Wall` and slang, with warnings as errors, over `rtl/pv_top.f` |
 | `make test` | every unit test and every top-level test of `dv/tests/top.list`, then the summary line |
 | `make tb-run TEST=smoke SEED=1` | one top-level test, after building the bench when needed. The plusargs of the test's line in `dv/tests/top.list` are not added |
-| `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
+| `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. The benches are que, rdp, sch, bst, pred and pwr, and `dv/unit/unit.mk` lists their tests. `unit-run` does not build the bench and reports FAIL when it is missing |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, outside CI |
 | `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
