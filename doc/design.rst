@@ -170,9 +170,9 @@ T+4    RVALID
 
 This meets the target of 4 cycles for every burst, also when two end in one
 DFI cycle. A third burst ending in the same cycle, which needs tRTRS below 2 or
-tCCD below 3, takes 5 cycles (see ``known_issues.rst``). The bypass is taken when the completing slot holds the line the port
-sends next. Otherwise the port reads the slot back later through its own read
-request.
+tCCD below 3, takes 5 cycles (see ``known_issues.rst``). The bypass is taken
+when the completing slot holds the line the port sends next. Otherwise the
+port reads the slot back later through its own read request.
 
 Bursts reach pv_rdp in the cycle after their last beat, and we size the
 return path by how many can end close together. Beat positions are counted
@@ -262,9 +262,9 @@ The scheduler has three stages. In cycle N the readiness stage classifies
 every candidate from its bank status and registers the result. In cycle N+1
 the pick stage chooses one column command, one ACT and one PRE from those
 flops, and in cycle N+2 the bundle stage places them in phases and issues
-them. Readiness applies the bundle issued in its own cycle, and the pick
-applies the bundle issued in its own cycle, which is the pick register. The
-pick register is the one single-cycle loop of the command path.
+them. Readiness and the pick each apply the bundle issued in their own cycle.
+For the pick that bundle is the content of the pick register, which makes the
+pick register the one single-cycle loop of the command path.
 
 Each of the 112 candidates keeps the status of its bank in flops in
 pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
@@ -558,10 +558,15 @@ response tables      64 tags per port     flops in pv_port, linked per ID
 copy FIFO            4 lines              flops in pv_rdp
 return hold          2 lines              flops in pv_rdp, bursts waiting for the write port
 RMW fill FIFO        4 lines              flops in pv_wdp
+write beat store     64 x 576 bits        nine 64-bit lanes of fakeregfile_64x64 in pv_phy,
+                                          enough for a WRLAT of up to 255 nCK
 ===================  ===================  ==================================================
 
-Every RAM sits behind ``pv_ram_1r1w``, which maps arrays over 4,096 bits to
-the ASAP7 macros and keeps smaller ones in flops.
+Every RAM sits behind ``pv_ram_1r1w``. With ``PV_ASAP7_MACROS`` defined, as in
+synthesis and layout, it maps a RAM of 128 words of 64 bits to
+fakeregfile_128x64 and one of at most 64 words of 64 bits to fakeregfile_64x64,
+and keeps any other shape in flops. Simulation builds without the define keep
+every RAM in flops.
 
 Flow control
 ------------
@@ -934,8 +939,9 @@ FAIL, and a missing netlist or cell library fails both.
 uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
 the smoke test replaces that unit's RTL by the netlist and keeps the RTL of
 the others, built with ``PV_ASAP7_MACROS`` so that the macro models run there
-too. pv_top has no netlist yet, so ``make gls`` has run only on pv_reg. The
-times below are from the shared machine, the Verilator build with two jobs.
+too. ``make gls`` has run only on pv_reg, and not yet on the netlist of
+pv_top from ``make -C syn synth-top``. The times below are from the shared
+machine, the Verilator build with two jobs.
 
 ==============================================  ======  ==============================  ===========
 run                                             result  wall time                       peak memory
@@ -979,9 +985,10 @@ Ordering models
 ---------------
 
 Two Murphi models in ``model/`` check the ordering rules before and alongside
-the queue RTL. ``make model`` installs rumur, compiles each model with
-``-O2 -mcx16`` and runs it on two threads with a limit of five minutes of
-processor time per thread, so that a loaded machine does not fail a model.
+the queue RTL. ``make model`` installs rumur when it is missing, compiles each
+model with ``-O2 -mcx16`` and runs it on two threads with a limit of five
+minutes of processor time per thread, so that a loaded machine does not fail a
+model.
 Both models run even when the first fails. Neither model is part of CI.
 
 - ``pv_order.m`` treats the units as message handlers at one line of two words,
@@ -1166,8 +1173,8 @@ port_rel_valid/_slot       1, 7      the port drops one reference to a slot
 =========================  ========  =========================================================
 
 Channel 0 is the write channel and channel 1 the hold channel of the return
-pipeline, as described under the read return. pv_port has four completion inputs, and pv_top ties the two that
-pv_rdp does not drive to zero.
+pipeline, as described under "Return pipeline". pv_port has four completion
+inputs, and pv_top ties the two that pv_rdp does not drive to zero.
 
 A port takes a line either from a rdp_cpl channel, when the completing slot is
 the one its next line waits on, or through port_lrd. It releases its reference
@@ -1207,7 +1214,7 @@ Write buffer, pv_que and pv_wdp
 =========================  ========  =========================================================
 que_wm_valid               1         merge a line into entry que_wm_entry in this cycle
 que_wm_alloc               1         the entry is new, clear its byte-valid and poison bits first
-que_wm_strb/_data                    64/512 bytes to write
+que_wm_strb/_data          64, 512   bytes to write
 que_wm_poison              1         the write carries AWUSER poison
 que_cpy_valid              1         copy words que_cpy_mask of entry que_cpy_entry into slot
                                      que_cpy_slot. Never asserted in the cycle after a
@@ -1422,7 +1429,9 @@ bnk_col/act/pre_ahead      64x3      earliest phase two cycles on, code {legal, 
 bnk_col/act/pre_now        64x3      earliest phase in this cycle (combinational from flops)
 bst_col_ahead, _now        32x3      per {kind, rank, bank group}
 act_rrd_ahead, _now        16x3      tRRD per {rank, bank group}
-act_fit_ahead, _now        4x8x3     window fit per {rank, ACT cost}, both from flops
+act_fit_ahead              4x16x3    window fit per {rank, cost} from flops, for costs of 1 to
+                                     16 (an ACT cost plus the ACT in between)
+act_fit_now                4x8x3     window fit per {rank, ACT cost} from flops
 act_hold                   4         per rank: held by the starvation guard, sch_starve of
                                      the cycle before
 sch_starve                 4         per rank: the rank's first age-capped request in pick
@@ -1521,7 +1530,7 @@ bnk_rank_closed            4         every bank of the rank is closed and tRP ha
 bnk_rank_prea_ok           4         PREA to the rank is legal at phase 0 of this cycle
 bst_rank_quiet             4         no burst of the rank is pending or on the data bus
 que_rank_pend              4         the rank has queued requests
-reg_cfg                    332       active register values, fields in pv_regs.vh
+reg_cfg                    336       active register values, fields in pv_regs.vh
 reg_init_start             1         pulse: software set CTRL.INIT
 reg_upd_stop               1         hold issue, the shadow registers are copied once
                                      sch_quiet, pwr_quiet and phy_idle are all high

@@ -49,10 +49,11 @@ and its tests are in `doc/design_review.rst`.
 ## Running
 
 The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
-`make mutants` (in CI) and `make formal` also need SymbiYosys with Yices, and
-`make model` needs rumur, which it installs through apt when it is missing.
-`make synth` and `make pnr` run the OpenROAD flow scripts found through
-`FLOW_HOME`.
+`make mutants` (in CI) needs SymbiYosys with Yices, and `make formal` needs
+SymbiYosys with the Yices and Bitwuzla solvers. `make model` needs rumur,
+which it installs through apt when it is missing. `make synth` and `make pnr`
+run the OpenROAD flow scripts found through `FLOW_HOME`, and `make gls` needs
+Icarus Verilog and the ASAP7 cell models of that flow.
 
 Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
 of the top-level bench and the number of top-level tests run at once. The unit
@@ -64,7 +65,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make lint` | Verilator `-Wall` and slang, with warnings as errors, over `rtl/pv_top.f` |
 | `make test` | every unit test and every top-level test of `dv/tests/top.list`, then the summary line |
 | `make tb-run TEST=smoke SEED=1` | one top-level test, after building the bench when needed. The plusargs of the test's line in `dv/tests/top.list` are not added |
-| `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. `unit-run` does not build the bench and reports FAIL when it is missing |
+| `make unit-build.bst unit-run.bst.random_stream` | one unit test, named `unit-run.<bench>.<test>`, with its log in `build/results`. The benches are que, rdp, sch, bst, pred and pwr, and `dv/unit/unit.mk` lists their tests. `unit-run` does not build the bench and reports FAIL when it is missing |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
 | `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
