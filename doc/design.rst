@@ -1017,12 +1017,13 @@ Both models run even when the first fails. Neither model is part of CI.
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    357 s       pass
-pv_insert         264,552      573 s       pass
+pv_order          3,091,672    105 s       pass
+pv_insert         264,552      89 s        pass
 ================  ===========  ==========  ======
 
 Times are wall-clock times for two threads, from one ``make model`` run on a
-machine loaded with synthesis, layout and simulation builds. ``make model``
+machine that was also running simulation builds. Under a heavier load the same
+run has taken up to 273 s and 148 s. ``make model``
 limits each model to five minutes of processor time per thread, which both
 stayed within.
 

@@ -84,7 +84,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | one port alone, one-beat reads of a full line | at least 90% of 25.6 GB/s on the channel | 99.9% | `make test` (top_perf_one_port_s1) |
 | one port alone, single-ID one-beat reads (ARLEN 0) to sequential lines | at least 0.9 R beats per cycle | 0.999 | `make test` (top_port_rate_beat_s1) |
 | one port alone, single-ID full-line reads (ARLEN 1) to sequential lines | at least 0.9 R beats per cycle | 1.000 | `make test` (top_port_rate_line_s1) |
-| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | at most 1% | 0 of 6,882 and 0 of 6,986 at the top level (channel utilization 53.6% and 54.2%), 0 of 14,472 in the unit bench with RMW and scrub reads | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
+| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | almost none, which the tests hold to at most 1% | 0 of 6,882 and 0 of 6,986 at the top level (channel utilization 53.6% and 54.2%), 0 of 14,472 in the unit bench with RMW and scrub reads | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
