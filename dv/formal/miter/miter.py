@@ -41,6 +41,20 @@ induct.sv
 """
 
 
+EQUIV_YS = """read_verilog -I {include} gold.v gate.v
+proc
+flatten
+opt_clean
+async2sync
+equiv_make {module}_gold {module}_gate equiv
+hierarchy -top equiv
+opt_clean
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+"""
+
+
 def induct_harness(work, include, module, target, guard):
     """Both copies side by side with every output and every register equal, except that the
     row's register is equal only while its guard is set in the gold copy."""
@@ -105,6 +119,8 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
     parser.add_argument("--guard", help="k-induction with every register equal, the row's only under this register")
+    parser.add_argument("--equiv", action="store_true",
+                        help="Yosys equivalence check with the signals of both copies matched by name")
     parser.add_argument("--extra", nargs="*", default=[], help="submodule sources both copies share")
     args = parser.parse_args()
 
@@ -137,6 +153,16 @@ def main():
         print(f"{count} registers paired, {target} only while {args.guard}")
         print("\n".join(summary))
         return 0 if "DONE (PASS" in proc.stdout else 1
+
+    if args.equiv:
+        with open(os.path.join(args.work, "equiv.ys"), "w") as handle:
+            handle.write(EQUIV_YS.format(include=include, module=module))
+        proc = subprocess.run(["yosys", "-q", "-l", "equiv.log", "equiv.ys"], cwd=args.work,
+                              capture_output=True, text=True)
+        with open(os.path.join(args.work, "equiv.log")) as handle:
+            status = [line.strip() for line in handle if "proven and" in line]
+        print("\n".join(status) or proc.stderr.strip())
+        return proc.returncode
 
     # Flip-flops start at zero in both copies, then reset and every input are free
     shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
