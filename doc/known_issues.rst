@@ -51,6 +51,19 @@ survive do not run in CI.
   blocks equal by abc pdr and by k-induction (yices, depth 4), with a cover
   check that a logged corrected error is reachable. The row stays in the
   table because a row leaves only when it does not build or its line is gone.
+- ``mutant_84``: does not build, and proved equivalent. The row takes the loop
+  over the bits of the looked-up row in pv_sch_st one bit past the top of the
+  16-bit row. Verilator stops on SELRANGE for ``row[16]`` and for the last
+  entry's bit of ``cand_row``, and on MULTIDRIVEN for ``row[0]``. slang
+  rejects both indices. Yosys drops the extra assignment, and
+  ``make -C dv/formal/miter equiv-84`` proves the two copies of pv_sch_st
+  equal (5,478 of 5,478 equivalence points, by ``equiv_simple``, about 3
+  minutes of processor time). The pdr run (``prove-84``) was stopped undecided at frame 1
+  after 16 minutes. A copy built with ``-Wno-SELRANGE -Wno-MULTIDRIVEN`` added
+  to ``UNIT_WAIVERS`` fails ``unit_sch_timing_random`` at cycle 38
+  (``a_col_open``), but that copy does not hold the row's circuit. Verilator
+  folds the write to ``row[16]`` onto ``row[0]``, so bit 0 of the looked-up
+  row comes from the next entry.
 
 Row 2 (the read-entry reservation of pv_que also made without a read in the
 entry-write stage) is killed by ``unit_que_rq_last_entry``, which fills the
@@ -62,7 +75,8 @@ checker). Of the rows drawn for the
 reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
 56 and 57 are killed. Row 46 is killed by ``unit_sch_seq_read_bandwidth``,
 where sequential full-line reads reach half of the data bus. Rows 7, 9, 19, 24, 25, 31, 35, 38, 43, 44 and 54 left the table
-because their lines are gone, and row 49 because it does not build. Rows 58
+because their lines are gone, and row 49 because it does not build. Rows 19,
+43 and 49 are drawn again as rows 81, 83 and 84, described below. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
 eight are killed by ``unit_rdp_random_traffic``. Row 61, the take of the
 first hold entry, runs in CI, and the others run in ``make mutants`` only,
@@ -76,6 +90,21 @@ for.
   which ``pick_pre_valid`` is low. Every reader of the index (the PRE and ACT
   pair check of the bundle stage and the PRE row to pv_sch_st and pv_bnk)
   uses it only with a PRE in the pick register or on the bundle.
+
+Rows 81, 83 and 84 put the faults of rows 19, 43 and 49 on the lines that do
+their jobs now. Row 81 gives the ACT winner phase 3 in pv_sch_sel, where the
+two queue winners meet, as the all-ones default of row 19 did in the old pick.
+The per-queue winner fields are now one AND-OR per bit with no default, so the
+row ORs all ones into the chosen phase. It is killed by
+``unit_sch_timing_random``, whose pick model fails from cycle 6. Row 83 makes
+an ACT with no latched mask open no sectors in the bank status of pv_sch_st.
+Under row 43 the wrong sectors lasted one cycle, because the readiness then
+read the status from pv_bnk every cycle. The status is now kept per request,
+so a read queued across such an ACT sees its bank open with none of its
+sectors and takes a PRE. ``unit_sch_bank_status_races`` fails on that PRE
+after a PREA and after a REF. ``unit_sch_pick_model_random`` passes with the
+row, because its pick model reads the readiness from the design. Row 84 is
+listed above.
 
 Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
 the guard and the tRRD tables of pv_sch_sel, one in the per-candidate sets of
