@@ -19,7 +19,7 @@ A row of status ``test`` that survives its test fails the run unless it is
 listed here. Rows of status ``proof`` run their equivalence proof instead of
 a test, and a row of status ``waived`` passes whether or not it is killed.
 
-Five rows are proved equivalent, and their proofs run in CI:
+Six rows are proved equivalent, and their proofs run in CI:
 
 ===  ====================================================  ===============================================================
 row  fault                                                 proof
@@ -29,6 +29,7 @@ row  fault                                                 proof
 47   cost of an ACT with no latched mask in pv_sch_rdy     ``make -C dv/formal/miter prove-47``
 55   reset value of the UE log's line in pv_rdp            ``make -C dv/formal/mutant16 valid ROW=55``
 70   reset value of the PRE winner's index in pv_sch_sel   ``make -C dv/formal/miter induct-70 GUARD=pick_pre_valid``
+84   row bit loop of pv_sch_st one bit past the top        ``make -C dv/formal/miter equiv-84``
 ===  ====================================================  ===============================================================
 
 The default CE word index of row 16 is used only when no word has a
@@ -54,6 +55,16 @@ pv_sch_sel and compares the index, as register and as output, only while
 a PRE in the pick register or on the bundle was found by reading pv_sch_out,
 pv_sch_st and pv_bnk, not by a proof.
 
+Row 84 runs the loop over the bits of the looked-up row in pv_sch_st to bit
+16 of a 16-bit row. Verilator stops on SELRANGE and MULTIDRIVEN and slang
+rejects the indices, so the row cannot be simulated as written. A copy built
+with those two warnings waived folds the write to ``row[16]`` onto ``row[0]``
+and fails ``unit_sch_timing_random``, but that is not the row's circuit. Yosys
+drops the assignment out of range, as the language does, and ``equiv-84``
+proves the two copies of pv_sch_st equal (5,478 of 5,478 points by
+``equiv_simple``). An abc pdr run of the same pair was stopped undecided
+after 16 minutes.
+
 - ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
   command of the refresh sequencer instead of at REF. A bounded miter of
   pv_pwr_ref against the mutant (``make -C dv/formal/miter row-11``, smtbmc
@@ -75,6 +86,21 @@ reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
 where sequential full-line reads reach half of the data bus. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
 eight are killed by ``unit_rdp_random_traffic``.
+
+Rows 81, 83 and 84 put the faults of rows 19, 43 and 49 on the lines that do
+their jobs now. Row 81 gives the ACT winner phase 3 in pv_sch_sel, where the
+two queue winners meet, as the all-ones default of row 19 did in the old pick.
+The per-queue winner fields are now one AND-OR per bit with no default, so the
+row ORs all ones into the chosen phase. It is killed by
+``unit_sch_timing_random``, whose pick model fails from cycle 6. Row 83 makes
+an ACT with no latched mask open no sectors in the bank status of pv_sch_st.
+Under row 43 the wrong sectors lasted one cycle, because the readiness then
+read the status from pv_bnk every cycle. The status is now kept per request,
+so a read queued across such an ACT sees its bank open with none of its
+sectors and takes a PRE. ``unit_sch_bank_status_races`` fails on that PRE
+after a PREA and after a REF. ``unit_sch_pick_model_random`` passes with the
+row, because its pick model reads the readiness from the design. Row 84 is
+proved equivalent (above).
 
 Rows 67 to 73 were drawn for the per-queue pick: five in the queue choice,
 the guard and the tRRD tables of pv_sch_sel, one in the per-candidate sets of
