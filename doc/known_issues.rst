@@ -97,8 +97,11 @@ an ACT with no latched mask open no sectors in the bank status of pv_sch_st.
 Under row 43 the wrong sectors lasted one cycle, because the readiness then
 read the status from pv_bnk every cycle. The status is now kept per request,
 so a read queued across such an ACT sees its bank open with none of its
-sectors and takes a PRE. ``unit_sch_bank_status_races`` fails on that PRE
-after a PREA and after a REF. ``unit_sch_pick_model_random`` passes with the
+sectors and takes a PRE. ``unit_sch_unlatched_act_hits``, the row's test,
+queues reads before and after an ACT to a bank with no latched mask and
+expects one ACT and no PRE in each of its 16 rounds, and every round fails.
+``unit_sch_bank_status_races`` fails on the same PRE after a PREA and after a
+REF. ``unit_sch_pick_model_random`` passes with the
 row, because its pick model reads the readiness from the design. Row 84 is
 proved equivalent (above).
 

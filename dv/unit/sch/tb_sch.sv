@@ -1636,6 +1636,7 @@ module tb_sch;
           "pred_random": test_pred_random();
           "widen_with_act": test_widen_with_act();
           "act_after_pre": test_act_after_pre();
+          "unlatched_act_hits": test_unlatched_act_hits();
           "class_order": test_class_order();
           "two_ranks_starving": test_two_ranks_starving();
           "pick_model_random": test_pick_model_random();
@@ -1914,6 +1915,43 @@ module tb_sch;
                        rd_seen_at[bank] - act_seen_at[bank]));
     end
     drain(ISSUE_BOUND);
+  endtask
+
+  // With no mask latched since reset, an ACT opens all eight sectors, so reads of that row
+  // queued before or after it are hits and the bank takes no PRE
+  task automatic test_unlatched_act_hits();
+    qos_random = 1'b0;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 16; round++) begin
+      int bank = 16 * (round % 4) + round;
+      bit [15:0] row = 16'h700 + 16'(round);
+      bit [7:0] first_mask = 8'd1 << (round % 8);
+      bit [7:0] second_mask = 8'h81 >> (round % 4);
+      bit [7:0] third_mask = 8'h3C;
+      int first, second, third, start;
+      int acts = act_seen[bank];
+      int pres = pre_seen[bank];
+
+      first = add_predicted(bank, row, 7'd1, first_mask, 8'd0);
+      step();
+      second = add_predicted(bank, row, 7'd2, second_mask, 8'd0);
+      start = cycle;
+      while (act_seen[bank] == acts && cycle - start < 400) step();
+      third = add_predicted(bank, row, 7'd3, third_mask, 8'd0);
+      wait_issued(first, "read queued before the ACT");
+      wait_issued(second, "second read queued before the ACT");
+      wait_issued(third, "read queued with the bank open");
+      expect_moved(first, first_mask, $sformatf("round %0d: first read", round));
+      expect_moved(second, second_mask, $sformatf("round %0d: second read", round));
+      expect_moved(third, third_mask, $sformatf("round %0d: third read", round));
+      if (act_seen[bank] - acts != 1 || pre_seen[bank] - pres != 0)
+        fail($sformatf("round %0d: bank %0d took %0d ACTs and %0d PREs, expected 1 and 0", round,
+                       bank, act_seen[bank] - acts, pre_seen[bank] - pres));
+    end
+    drain(ISSUE_BOUND);
+    $display("%0d RD, %0d ACT, %0d PRE to banks with no latched mask", rd_issued, act_count,
+             pre_count);
   endtask
 
   // RANK COMMANDS FROM THE BENCH

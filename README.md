@@ -178,21 +178,27 @@ and the two bench builds run side by side, so their wall times overlap.
 
 ### Mutant table
 
-CI runs 19 rows of the table, at least one killed row for each of the 14 units
-that the table names (the 12 units of `doc/design.rst`, `pv_fifo` and
-`pv_arb_rr`). Thirteen of them use a unit test (rows 1, 8, 12, 32, 33, 37, 39,
-52, 61, 66, 72, 75 and 77) and six a top-level test (rows 3, 4, 10, 20, 28 and 34). Rows that
-survive are listed in `doc/known_issues.rst` and do not run in CI. The other
-rows run only in `make mutants`, among them the killed rows 46, 58 to 60 and
-62 to 65 drawn for the new readiness stage and read return, and rows 76 and 78
-drawn for the pick review, which the two-core CI time has no room for.
+`dv/mutants/mutants.tsv` holds deliberate test bugs, one-line faults in the
+RTL, each with the test that must fail on it. Its status column says how a row
+is judged:
 
-The whole table has not been run on the current tree in one `make mutants`
-run. Rows 67 to 78, drawn for the per-queue pick and for the fixes of its
-review, were run one row at a time through `scripts/mutants.py run`. Their
-verdicts are in the table's note column and in the known issues. On 2026-12-21 the rows drawn for the reworked units (46 to 65), rows 2,
-42, 47 and 55 (killed or proved equivalent) and the unit-bench CI rows were
-run one by one or in small tables through `scripts/mutants.py run`, the
-proofs through `make -C dv/formal/miter` and `make -C dv/formal/mutant16`,
-and the CI rows through `.ci/run`. The results are in the table's note column
-and in the known issues.
+| status | passes when |
+|---|---|
+| `test` | the row's test fails with the row chosen. A survivor fails the run unless `doc/known_issues.rst` lists it |
+| `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
+| `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
+
+@@COUNTS@@
+
+Rows 79 to 85 bring back rows 9, 18, 19, 25, 43, 49 and 54, which had left
+the table while they survived or did not build, when their lines were
+reworked or their files removed. Each carries its old fault on the line that
+now does the same job, and its note names the old row. Rows 35 and 38,
+planted bugs of the pv_bnk checker, come back as row 86 on the mask that an
+ACT now takes from its bank's latch, and the fault of row 31 is that of row
+37 on the rank-switch gap. Rows 7, 24 and 44 left with their lines after they
+had been killed. The
+faults of rows 36 and 37 were moved onto the reworked lines of the issue gate
+and the rank-switch gap, and the line numbers of rows 36, 46, 47 and 50
+follow their moved lines. No fault in the table was redrawn or rewritten
+to lose a survivor.
