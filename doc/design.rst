@@ -711,8 +711,8 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 244,313
-cells, 10,426 of them flops, and takes about five minutes on a loaded machine.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 250,815
+cells, 15,146 of them flops, and took 708 s on a loaded machine.
 Each row below counts a module's own cells, without its submodules, and a
 pick's row includes its three pv_sch_win instances. Before the per-queue pick
 the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
@@ -722,16 +722,16 @@ built by adders every cycle.
 ===================  =============  =======
 pv_sch submodule     generic cells  flops
 ===================  =============  =======
-pv_sch_pick, reads   63,634         0
-pv_sch_pick, writes  49,312         0
+pv_sch_pick, reads   63,698         0
+pv_sch_pick, writes  49,360         0
 pv_sch_sel           1,691          122
 pv_sch_eff           6,411          676
 pv_sch_age, reads    6,048          2,016
 pv_sch_age, writes   3,384          1,128
-pv_sch_rdy           52,498         3,188
-pv_sch_st            31,873         2,350
-pv_sch_out           21,691         0
-pv_sch itself        7,771          946
+pv_sch_rdy           52,722         3,188
+pv_sch_st            34,621         2,526
+pv_sch_out           20,437         0
+pv_sch itself        12,443         5,490
 ===================  =============  =======
 
 Each pick row splits into its three age picks (3 x 9,086 and 3 x 5,278) and its
@@ -744,10 +744,9 @@ a per-bank code in pv_sch_rdy and the tRRD phase into the code of each closed
 bank, the unit had 255,928 cells and the picks 74,569 and 51,304.
 
 The copy of the view that the bundle stage reads (see "Queue fields of the
-bundle") adds 4,544 flops to pv_sch itself, 112 of them with reset. On the
-same tree the whole unit went from 255,928 to 259,234 generic cells, pv_sch
-itself from 7,771 to 12,331 and pv_sch_out from 21,691 to 20,437. The table
-above predates that change.
+bundle") adds 4,544 flops to pv_sch itself, 112 of them with reset, and took
+pv_sch itself from 7,771 to about 12,400 generic cells while pv_sch_out went
+from 21,691 to 20,437.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
@@ -763,10 +762,10 @@ taken again since.
 ===================  ========  =======  =======  ==================================================
 submodule            budget    generic  mapped   estimate from
 ===================  ========  =======  =======  ==================================================
-pv_sch_pick, reads   36,000    63,634   82,322   three age picks of 64 x 64 AND-OR (24,600),
+pv_sch_pick, reads   36,000    63,698   82,322   three age picks of 64 x 64 AND-OR (24,600),
                                                  per-candidate tRRD and window-fit selects and
                                                  feedback compares (9,000), winner fields (2,400)
-pv_sch_pick, writes  25,000    49,312   63,644   three age picks of 48 x 48 (13,800),
+pv_sch_pick, writes  25,000    49,360   63,644   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
 pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, guard, pick register,
@@ -774,15 +773,15 @@ pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, gua
 pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    52,498   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    52,722   37,025   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
-pv_sch_st            31,000    31,873   40,930   unchanged
-pv_sch_out           21,000    21,691   26,516   unchanged
-pv_sch itself        7,500     7,771    7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   244,313  322,918
+pv_sch_st            31,000    34,621   40,930   unchanged
+pv_sch_out           21,000    20,437   26,516   unchanged
+pv_sch itself        7,500     12,443   7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   250,815  322,918
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
@@ -795,7 +794,7 @@ pv_sch itself 11,991, of which about 4,500 are the flops of the view copy.
 
 The mapped pick rows include their three pv_sch_win instances (22,791 and
 20,985 cells). Mapping made the unit 1.27 times larger than its generic
-count rather than smaller. The unit is 44,313 generic cells over its budget,
+count rather than smaller. The unit is 50,815 generic cells over its budget,
 and was 122,918 mapped cells over it at the last mapping.
 
 We sized the other ways of taking the per-bank selects out of the picks from

@@ -189,8 +189,9 @@ logic outside the unit on every input and output.
   unit-pv_sch``, submodules kept, every submodule in under two minutes of
   ABC, 22 minutes in all) and 317,122 inside pv_top (``make -C syn
   synth-top``). The second, with the read class and the tRRD phase joined
-  into per-bank codes, gives 295,766 cells inside pv_top, its best figure,
-  and 244,313 generic cells. The split is in the Synthesis section of
+  into per-bank codes, gives 295,766 cells inside pv_top, its best figure.
+  The unit is now 250,815 generic cells (``make -C syn generic-pv_sch``),
+  with the view copy of the bundle stage. The split is in the Synthesis section of
   ``design.rst``. Most of the picks' cells are the selects of the per-bank
   codes by each candidate's bank, and the ways left to shrink them lengthen
   the pick loop. The unit has not been mapped on its own since the first
