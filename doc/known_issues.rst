@@ -289,14 +289,11 @@ Verification not closed
 Coverage
 --------
 
-``make coverage`` ran whole in one go on the merged tree with ``JOBS=6``, in
-516 s of wall time and 1,719 s of processor time, on a machine that was also
-synthesizing pv_top. The instrumented top-level bench and the que and bst
-benches were up to date from a run of the same target ten minutes earlier
-(561 s), which stopped when the rdp bench did not build with coverage
-(Verilator's UNOPTFLAT on the beat aligner, now waived in the unit benches as
-in the top-level bench). Every top-level test of the list and every unit
-test ran and left data.
+``make coverage`` ran whole in one go from a clean clone, with no build
+before it, with ``JOBS=4``, in 1,369 s of wall time and 2,500 s of processor
+time, on a machine that was also running layout, gate-level simulation and
+mutant builds. It ran on the tree before ``unit_sch_unlatched_act_hits`` was
+added. Every top-level test of the list and every unit test ran and left data.
 
 =======  =======================  =======================
 unit     lines                    branches
@@ -326,10 +323,8 @@ The run hit 361 of the 364 cover bins, and the other three are waived: the
 two INCR crosses of more than 128 beats of 32 bytes, which cross 4 KB, and
 ``cg_pred`` train and decay in one cycle, which the history cannot produce
 because a read either finds its line and trains or enters as a new line and
-decays the oldest. The first run of the day missed ``cg_ref`` forced
-refresh, because the bench bound the gap input of that covergroup to the same
-signal as the forced one. With the gap taken from the rank's time since its
-last REF, the second run counts 2,811 debt-forced and 810 gap-forced REFs.
+decays the oldest. The run counts 2,811 debt-forced and 810 gap-forced REFs
+in ``cg_ref``.
 
 Weaknesses
 ----------

@@ -126,7 +126,7 @@ Their last results, all from 2026-12-21:
 | target | last result |
 |---|---|
 | `make formal` | all 10 proofs pass on the merged tree of the bundle-stage, pv_act and pv_bst changes, in 73 s with two jobs: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | passes on the merged tree: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 516 s with six jobs on instrumented benches partly built by an earlier run of the target (`doc/known_issues.rst`, Coverage) |
+| `make coverage` | passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the same tree, `pv_order.m` passes (3,091,672 states in 105 s) and `pv_insert.m` passes (264,552 states in 89 s), in 221 s in all. `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch mapped on its own to 322,918 cells at its first attempt, against its budget of 200,000, and has not been mapped on its own since. pv_rdp is 88,500 cells against its 90,000, pv_act 41,796 against 32,541 and pv_bst 17,658 against 12,037. pv_top mapped whole (`make -C syn synth-top`) is 974,439 cells, 295,766 of them in pv_sch, with -716 ps at SS on the path from pv_que through the queue view into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
 | `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. The other units were not laid out |
