@@ -515,9 +515,11 @@ def run(args):
         else:
             benches[bench_of(row) if args.schema else f"row{row['id']}"].append(row)
 
-    # Rows that cannot go into their bench's schema get copies of their own
+    # Rows that cannot go into their bench's schema get copies of their own, as does a row whose
+    # expression overlaps that of a row taken before it
     copies = []
     for bench in list(benches):
+        taken = collections.defaultdict(list)
         for row in list(benches[bench]):
             reason = "asked for"
             if args.schema:
@@ -526,7 +528,11 @@ def run(args):
                     with open(row["file"]) as handle:
                         edit = schema_edit(handle.read(), row)
                 if not isinstance(edit, str):
-                    continue
+                    spans = taken[row["file"]]
+                    if not any(edit[0] < end and start < edit[1] for start, end in spans):
+                        spans.append(edit[:2])
+                        continue
+                    edit = "overlaps another row's expression"
                 reason = edit
             copies.append((row, reason))
             benches[bench].remove(row)
