@@ -2467,6 +2467,7 @@ class pv_tests;
       "mix_util":              test_mix_util();
       "port_rate_beat":        test_port_rate_beat();
       "port_rate_line":        test_port_rate_line();
+      "port_rate_arrived":     test_port_rate_arrived();
       "act_once":              test_act_once();
       "ref_force_hit":         test_ref_force_hit();
       "sr_under_hits":         test_sr_under_hits();

@@ -128,6 +128,60 @@
     settle(200);
   endtask
 
+  // Port 0 alone queues one-beat reads of sequential lines on one ID with RREADY low, and
+  // releases RREADY once every line has been read from DRAM. The lines have all arrived, so
+  // the port must send one R beat in every cycle from the first beat to the last.
+  task test_port_rate_arrived();
+    int lines = 32;
+    int rd_before;
+    int waited = 0;
+    int beats_before;
+    int beats_seen = 0;
+    int beats_at_start;
+    longint first_beat = -1;
+    longint last_beat = -1;
+    tm.ref_en = 0;
+    tm.pred_en = 0;
+    tb_start();
+    set_ports(100, 100, 0);
+    mst[0].stall_r(1000000);
+    rd_before = dev.rd_count;
+    beats_at_start = sb.read_beats;
+    for (int i = 0; i < lines; i++) send(make_read(0, 35'(i * 64), 0, 5, PV_BURST_INCR, 0, 8'h00));
+    while (dev.rd_count - rd_before < lines && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (dev.rd_count - rd_before < lines)
+      tb_fail("test", $sformatf("only %0d of %0d lines read from DRAM with RREADY low", dev.rd_count - rd_before, lines));
+    repeat (200) @(posedge vif.clk);
+    if (sb.read_beats != beats_at_start)
+      tb_fail("test", $sformatf("%0d R beats with RREADY low", sb.read_beats - beats_at_start));
+
+    // Beats are counted after the bench's handshake sampling of the same edge
+    beats_before = sb.read_beats;
+    mst[0].stall_left = 0;
+    for (int step = 0; step < 4 * lines && beats_seen < lines; step++) begin
+      int now_seen;
+      @(posedge vif.clk);
+      #0.5;
+      now_seen = sb.read_beats - beats_before;
+      if (now_seen != beats_seen) begin
+        if (first_beat < 0) first_beat = now_cycle;
+        last_beat = now_cycle;
+      end
+      beats_seen = now_seen;
+    end
+    $display("MEASURE arrived lines: %0d R beats from cycle %0d to %0d", beats_seen, first_beat, last_beat);
+    if (beats_seen != lines)
+      tb_fail("test", $sformatf("%0d of %0d R beats after RREADY rose", beats_seen, lines));
+    else if (last_beat - first_beat != lines - 1)
+      tb_fail("test", $sformatf("%0d R beats took %0d cycles with every line arrived, expected %0d",
+                                lines, last_beat - first_beat + 1, lines));
+    wait_idle();
+    settle(200);
+  endtask
+
   task test_port_rate_beat(); port_rate(0, "one-beat reads, ARLEN 0 ARSIZE 5, one ID"); endtask
   task test_port_rate_line(); port_rate(1, "full-line reads, ARLEN 1 ARSIZE 5, one ID"); endtask
 
