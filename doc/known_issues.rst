@@ -46,13 +46,18 @@ survive do not run in CI.
   which due rank is refreshed first, and the specification leaves that order
   free. We have no test from the specification that can fail it. The row
   also survives the seven tests of the pwr unit bench.
-- ``mutant_80``: equivalent. Letting the word loop of pv_wdp run to
+- ``mutant_80``: proved equivalent. Letting the word loop of pv_wdp run to
   ``PV_WORDS`` adds a ninth word to every write-queue entry, and that word
   reads the bytes of word 0 of the next entry and drives the same output bits,
   so each extra driver repeats an existing one. The ninth word of the last entry
   falls outside both vectors. Verilator stops the build on SELRANGE and
   MULTIDRIVEN, so the row does not build in ``make mutants``. Built with both
   warnings waived for that copy only, it survives ``top_rand_mix_s1``.
+  ``make -C dv/formal/miter equiv-80`` pairs every register and memory bit of
+  the two copies of pv_wdp by name and proves all 34,659 pairs, outputs
+  included, equal one step on from equal pairs (Yosys ``equiv_simple``, 22
+  minutes). The whole-module miter (``row-80``) fails at step 1 only because
+  the write-data RAM starts with free contents in each copy.
 - ``mutant_16``: proved equivalent. The default word index of the CE log in
   pv_rdp is used only when no word has a corrected error, and then the log is
   not loaded. ``make -C dv/formal/mutant16`` proves the two error-event
@@ -75,8 +80,8 @@ because their lines are gone, and row 49 because it does not build. Rows 79,
 do their jobs. Row 79 is killed by ``unit_pwr_idle_pulls_in`` and row 82 by
 ``top_port_rate_arrived_s1``, which checks that a port sends one R beat a
 cycle once every line of its ID has arrived. Row 54's line is the line of
-row 58, so row 85 repeats row 58 and is killed by ``unit_rdp_random_traffic``. Rows 58
-to 65 were drawn for the two-burst read return and its hold stage of two. All
+row 58, so row 85 repeats row 58 and is killed by
+``unit_rdp_random_traffic``. Rows 58 to 65 were drawn for the two-burst read return and its hold stage of two. All
 eight are killed by ``unit_rdp_random_traffic``. Row 61, the take of the
 first hold entry, runs in CI, and the others run in ``make mutants`` only,
 because each costs a unit bench build that the two-core CI time has no room

@@ -104,6 +104,7 @@ def main():
     parser.add_argument("--depth", type=int, default=14)
     parser.add_argument("--work", required=True)
     parser.add_argument("--prove", action="store_true", help="unbounded proof by abc pdr")
+    parser.add_argument("--equiv", action="store_true", help="registers and memories paired by name, equiv_simple")
     parser.add_argument("--guard", help="k-induction with every register equal, the row's only under this register")
     parser.add_argument("--extra", nargs="*", default=[], help="submodule sources both copies share")
     args = parser.parse_args()
@@ -137,6 +138,35 @@ def main():
         print(f"{count} registers paired, {target} only while {args.guard}")
         print("\n".join(summary))
         return 0 if "DONE (PASS" in proc.stdout else 1
+
+    # Every register and memory bit of the two copies is paired by name, and each pair and output
+    # is proved equal one step on from equal pairs, which is an induction from equal states
+    if args.equiv:
+        shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
+        script = f"""read_verilog -I {include} gold.v gate.v {shared}
+hierarchy -check
+proc
+flatten
+memory
+async2sync
+opt_clean
+opt_merge
+opt_clean
+equiv_make {module}_gold {module}_gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_status
+equiv_simple
+equiv_status -assert
+"""
+        with open(os.path.join(args.work, "equiv.ys"), "w") as handle:
+            handle.write(script)
+        proc = subprocess.run(["yosys", "-q", "-l", "equiv.log", "equiv.ys"], cwd=args.work,
+                              capture_output=True, text=True)
+        with open(os.path.join(args.work, "equiv.log")) as handle:
+            status = [line.strip() for line in handle if "are proven" in line or "successfully" in line]
+        print("\n".join(status[-2:]))
+        return proc.returncode
 
     # Flip-flops start at zero in both copies, then reset and every input are free
     shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
