@@ -19,7 +19,7 @@ A row of status ``test`` that survives its test fails the run unless it is
 listed here. Rows of status ``proof`` run their equivalence proof instead of
 a test, and a row of status ``waived`` passes whether or not it is killed.
 
-Six rows are proved equivalent, and their proofs run in CI:
+Seven rows are proved equivalent, and their proofs run in CI:
 
 ===  ====================================================  ===============================================================
 row  fault                                                 proof
@@ -29,6 +29,7 @@ row  fault                                                 proof
 47   cost of an ACT with no latched mask in pv_sch_rdy     ``make -C dv/formal/miter prove-47``
 55   reset value of the UE log's line in pv_rdp            ``make -C dv/formal/mutant16 valid ROW=55``
 70   reset value of the PRE winner's index in pv_sch_sel   ``make -C dv/formal/miter induct-70 GUARD=pick_pre_valid``
+80   word loop of pv_wdp one word past the top             ``make -C dv/formal/miter equiv-80``
 84   row bit loop of pv_sch_st one bit past the top        ``make -C dv/formal/miter equiv-84``
 ===  ====================================================  ===============================================================
 
@@ -55,6 +56,18 @@ pv_sch_sel and compares the index, as register and as output, only while
 a PRE in the pick register or on the bundle was found by reading pv_sch_out,
 pv_sch_st and pv_bnk, not by a proof.
 
+Row 80 runs the word loop of pv_wdp to ``PV_WORDS``, which adds a ninth word
+to every write-queue entry. That word reads the bytes of word 0 of the next
+entry and drives the same output bits, so each extra driver repeats an
+existing one, and the ninth word of the last entry falls outside both
+vectors. Verilator stops the build on SELRANGE and MULTIDRIVEN. Built with
+both warnings waived for that copy only, the row survives
+``top_rand_mix_s1``. ``equiv-80`` pairs every register and memory bit of the
+two copies of pv_wdp by name and proves all 34,659 pairs, outputs included,
+equal one step on from equal pairs (Yosys ``equiv_simple``, 22 minutes on a
+loaded machine). The whole-module miter (``row-80``) fails at step 1 only
+because the write-data RAM starts with free contents in each copy.
+
 Row 84 runs the loop over the bits of the looked-up row in pv_sch_st to bit
 16 of a 16-bit row. Verilator stops on SELRANGE and MULTIDRIVEN and slang
 rejects the indices, so the row cannot be simulated as written. A copy built
@@ -65,14 +78,20 @@ proves the two copies of pv_sch_st equal (5,478 of 5,478 points by
 ``equiv_simple``). An abc pdr run of the same pair was stopped undecided
 after 16 minutes.
 
-- ``mutant_11``: the refresh rotation pointer in pv_pwr moves at every other
-  command of the refresh sequencer instead of at REF. A bounded miter of
-  pv_pwr_ref against the mutant (``make -C dv/formal/miter row-11``, smtbmc
-  with yices) fails at 8 cycles: with every rank past the gap limit, after a
-  REF to rank 1 the product refreshes rank 2 next and the mutant sends PREA to
-  rank 0. The row is therefore not equivalent, but the difference is only
-  which due rank is refreshed first, and the specification leaves that order
-  free. We have no test from the specification that can fail it.
+Two rows are waived, the most the table allows. Row 21 sets the reset value
+of the beat enables of pv_wdp's write-back stage, which are read only with
+``wdp_wb_valid``, itself reset low. Row 11 moves the refresh rotation pointer
+of pv_pwr_ref at every other command of the refresh sequencer instead of at
+REF. A bounded miter against the mutant (``make -C dv/formal/miter row-11``,
+smtbmc with yices) fails at 8 cycles: with every rank past the gap limit,
+after a REF to rank 1 the product refreshes rank 2 next and the mutant sends
+PREA to rank 0. The row is therefore not equivalent, but the difference is
+only which due rank is refreshed first, and the specification leaves that
+order free. It gives only per-rank rules (one REF every tREFI on average, no
+gap above 9 x tREFI, the forced refresh first). The row survives
+``top_pwr_ref_rotation_s1`` and the seven tests of the pwr unit bench, and a
+trial bench with four mostly busy ranks at tREFI 128 to 200 found no broken
+rule, so we have no test from the specification that can fail it.
 
 Row 2 (the read-entry reservation of pv_que also made without a read in the
 entry-write stage) is killed by ``unit_que_rq_last_entry``, which fills the
@@ -86,6 +105,13 @@ reworked scheduler, bank state, read return and port, rows 46, 48, 50 to 53,
 where sequential full-line reads reach half of the data bus. Rows 58
 to 65 were drawn for the two-burst read return and its hold stage of two. All
 eight are killed by ``unit_rdp_random_traffic``.
+
+Rows 79, 80, 82 and 85 put the faults of rows 9, 18, 25 and 54 on the lines
+that now do their jobs. Row 79 is killed by ``unit_pwr_idle_pulls_in`` and
+row 82 by ``top_port_rate_arrived_s1``, which checks that a port sends one R
+beat a cycle once every line of its ID has arrived. Row 54's line is the line
+of row 58, so row 85 repeats row 58 and is killed by
+``unit_rdp_random_traffic``. Row 80 is proved equivalent (above).
 
 Rows 81, 83 and 84 put the faults of rows 19, 43 and 49 on the lines that do
 their jobs now. Row 81 gives the ACT winner phase 3 in pv_sch_sel, where the
