@@ -880,36 +880,57 @@ and built its clock tree with no setup or hold violation left after the
 repair that follows. Global routing with its nine macros at 40% utilization
 then still had overflow after nine of its 30 extra iterations, and we
 stopped it there to run the synthesis of pv_top. The next attempt needs a
-lower utilization or a macro placement that leaves routing channels. pv_bnk
-and pv_msk were queued behind it and did not start.
+lower utilization or a macro placement that leaves routing channels.
 
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========
-unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time
+Every unit has a row below. Setup and hold of a routed unit come from
+``syn/pnr_report.sh`` on the extracted parasitics. For a unit that stopped
+after global routing they are the flow's own figures from the global-route
+parasitics, and the DRC column is empty because detailed routing did not
+finish.
+
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
+unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time   last stage
           (um2)     (um2)                    (ps)      (ps)    (ps)            (min)
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========
-pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24
-pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      93
-pv_bst    3,344     3,103     0.42   0       69        0       40       0      56
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
+pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24         routed
+pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      93         routed
+pv_bst    3,344     3,103     0.42   0       69        0       40       0      56         routed
+pv_msk    14,447    13,941    0.43   0       183       0       21              53         global route, detailed route killed for memory
+pv_wdp    21,465    20,827    0.43   8       70        0       21              35         global route, detailed route held
+pv_act                                       -145                                         global route, timing repair
+pv_phy                        0.40   9                                                    global route, overflow
+pv_bnk                        0.40                                                        pin placement failed
+pv_port                                                                                   not started
+pv_que                                                                                    not started
+pv_rdp                                                                                    not started
+pv_sch                                                                                    not started
+========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
 
-The pv_pwr layout predates the early PREA, the idle run, the credit of the
-refresh sequencer, the per-rank refresh accumulators and the next-cycle gates,
-which took the mapped unit from 3,113 to 4,217 cells.
-The pv_bst layout predates its load tables, which took the mapped unit from
-12,037 to 17,658 cells.
-Run times were taken on a machine shared with simulation builds and other
-syntheses. pv_act has no row. Its first attempt was stopped during the
-timing repair after global routing, at -145 ps of setup slack and -290 ns of
-TNS in the flow's own report, against +261 ps after synthesis, to free the
-machine for CI. The second ended that repair at -152 ps and -10.8 ns of TNS
-with +46 ps of hold, and was killed for memory in detailed routing with 60%
-done and 2,917 violations left, while synthesis and CI ran on the same
-machine. The worst paths of both end in ``act_fit_now``, the window-fit codes
-that pv_act hands to the bundle stage in the same cycle. Both attempts
-predate the registered ``act_fit_now``, and the layout has not been run
-since. The layouts of pv_pwr, pv_reg, pv_bst and pv_act ran before the port
-clock latency was added. pv_wdp, pv_port, pv_que, pv_rdp and pv_sch were not
-started.
+The run times are to the last stage, on a machine shared with simulation
+builds, other syntheses and gate-level builds. The pv_pwr layout predates the
+early PREA, the idle run, the credit of the refresh sequencer, the per-rank
+refresh accumulators and the next-cycle gates, which took the mapped unit from
+3,113 to 4,217 cells. The pv_bst layout predates its load tables, which took
+the mapped unit from 12,037 to 17,658 cells. The layouts of pv_pwr, pv_reg,
+pv_bst and pv_act ran before the port clock latency was added.
+
+pv_msk's detailed routing was killed by the kernel for memory at 40% done
+(10 GB at its peak with four threads), while the Verilator build of the
+gate-level pv_top held another 9 GB. pv_wdp's detailed routing was held at
+its start so that CI could be measured on an idle machine.
+
+pv_act's first attempt was stopped during the timing repair after global
+routing, at -145 ps of setup slack and -290 ns of TNS in the flow's own
+report, against +261 ps after synthesis, to free the machine for CI. The
+second ended that repair at -152 ps and -10.8 ns of TNS with +46 ps of hold,
+and was killed for memory in detailed routing with 60% done and 2,917
+violations left, while synthesis and CI ran on the same machine. The worst
+paths of both end in ``act_fit_now``, the window-fit codes that pv_act hands
+to the bundle stage in the same cycle. Both attempts predate the registered
+``act_fit_now``. pv_bnk's first attempt at 40% stopped in pin placement and
+has not been run again at 34%. pv_port, pv_que, pv_rdp and pv_sch waited
+behind the units above in the one layout run that the machine allows at a
+time.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in

@@ -251,30 +251,37 @@ logic outside the unit on every input and output.
   FF is -1.7 ps before placement. The reset nets are unbuffered before
   placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
-  no negative slack (``make pnr``). pv_act has had two attempts, both before
-  ``act_fit_now`` became a register output, and none since. The first
-  was stopped in its timing repair after global routing at -145 ps of setup
+  no negative slack (``make pnr``), before the port clock latency of the
+  layout SDC and before their last RTL changes. pv_msk and pv_wdp, with the
+  port clock latency, reached global routing with no overflow and positive
+  slack in the flow's report (+183 ps and +70 ps of setup, +21 ps of hold).
+  pv_msk's detailed routing was killed for memory at 40% done, beside the
+  gate-level build of pv_top, and pv_wdp's was held at its start to keep the
+  machine for CI, so neither has a detailed-route figure. pv_act has had two attempts, both before
+  ``act_fit_now`` became a register output, and none since. The first was
+  stopped in its timing repair after global routing at -145 ps of setup
   slack, its best figure. The second reached -152 ps there and was killed for
   memory in detailed routing. pv_phy has had two attempts: the first failed
-  hold in its clock-tree stage before the port clock latency was added to
-  the layout SDC, and the second placed it and built its tree with no setup
-  or hold violation but was stopped in global routing, with overflow left
-  after nine of 30 extra iterations at 40% utilization with nine macros.
-  pv_bnk's first attempt stopped in pin placement (more pins than its die
-  edge holds at 40%), and it is now set to 34%. pv_msk, pv_wdp, pv_port,
-  pv_que, pv_rdp and pv_sch have no layout yet, see the layout table in
-  ``design.rst``.
+  hold in its clock-tree stage before the port clock latency was added to the
+  layout SDC, and the second placed it and built its tree with no setup or
+  hold violation but was stopped in global routing, with overflow left after
+  nine of 30 extra iterations at 40% utilization with nine macros. pv_bnk's
+  first attempt stopped in pin placement (more pins than its die edge holds at
+  40%), and it is now set to 34%. pv_port, pv_que, pv_rdp and pv_sch have no
+  layout yet, see the layout table in ``design.rst``.
 
 Verification not closed
 -----------------------
 
-- The gate-level checks of ``make gls`` have not run on pv_top. Its first
-  whole netlist came at the end of the work and was not simulated. They pass on the netlist of pv_reg alone
-  (``GLS_UNIT=pv_reg``), see the Layout section of ``design.rst``. The X check
+- ``make gls`` on the mapped pv_top (the ``1_2_yosys.v`` of ``make -C syn
+  synth-top``): the check from unknown values passes in Icarus, with 614
+  cycles after reset and no unknown control output. The smoke test on the same netlist has no result. Its Verilator
+  build was stopped after 52 minutes of processor time, still elaborating the
+  netlist at 9.3 GB, so that the layout run could have the memory. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
-  the library's UDP flops.
-- ``make formal`` passes all ten tasks on the merged tree, in 73 s with two
-  jobs, but stays outside CI. No harness covers pv_sch.
+  the library's UDP flops (Layout section of ``design.rst``).
+- ``make formal`` passes all ten tasks on the current RTL (172 s with two
+  jobs on a loaded machine), but stays outside CI. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -306,11 +313,6 @@ Verification not closed
   3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
   The models do not depend on the RTL, and ``pv_insert.m`` does not model a
   write that waits a cycle while its entry is in the pick register.
-- ``make mutants`` has not run the whole table in one go on this tree. The
-  19 CI rows were killed in the two-core CI run, and the rows drawn for the
-  per-queue pick were run one at a time. Rows 36 (redrawn on the current
-  issue gate) and 78 (against the top-level tests that now limit dropped ACT
-  picks) have not run since their last change.
 
 Coverage
 --------

@@ -539,14 +539,14 @@ def run(args):
         if not benches[bench]:
             del benches[bench]
 
-    # The top-level bench and the own copies take longest to build, so they start first
+    # The top-level bench, the proofs and the own copies take longest, so they start first
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         order = sorted(benches, key=lambda bench: bench != "top")
         jobs = [pool.submit(run_bench, bench, benches[bench], args) for bench in order[:1]]
+        jobs += [pool.submit(lambda row: [run_proof(row, args)], row) for row in proofs]
         jobs += [pool.submit(lambda item: [run_copy(item[0], args, item[1])], item) for item in copies]
         jobs += [pool.submit(run_bench, bench, benches[bench], args) for bench in order[1:]]
-        jobs += [pool.submit(lambda row: [run_proof(row, args)], row) for row in proofs]
         for job in jobs:
             results += job.result()
 

@@ -46,6 +46,29 @@ The ports and registers are specified in `doc/interface.rst`, the
 microarchitecture is described in `doc/design.rst`, and the design review
 and its tests are in `doc/design_review.rst`.
 
+## Release 1.0
+
+Release 1.0 is the tree of 2026-12-21. It contains:
+
+- the RTL of pv_top and its twelve units in `rtl/`, with the localparam
+  include files and the C register header `sw/pv_regs.h`
+- the specification (`doc/interface.rst`), the microarchitecture
+  (`doc/design.rst`), the design review with its tests
+  (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
+- the top-level testbench with 255 tests in `dv/tests/top.list`, six unit
+  benches with 77 tests, the bound checkers of every unit, the proofs of
+  `dv/formal`, the Murphi models of the ordering rules in `model/` and the
+  mutant table
+- the synthesis and layout setup for the OpenROAD flow in `syn/`
+
+Every figure below names the make target that measured it. The release does
+not meet four of the requirements' release criteria, and
+`doc/known_issues.rst` gives each with its best figure: pv_top mapped whole
+misses 400 MHz at the slow corner, pv_sch is over its cell budget, `make pnr`
+has not taken every unit to a routed layout with no DRC violation and no
+negative slack, and the mapped pv_top has passed the check from unknown
+values but not yet a top-level test.
+
 ## Running
 
 The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
@@ -72,7 +95,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
-| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF, before the port clock latency of the layout SDC. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. pv_phy was placed with its clock tree and no setup or hold violation, and stopped in global routing with overflow left. pv_bnk stopped in pin placement at 40% utilization. The other units were not laid out |
+| `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
 
 ## Measured results
@@ -90,14 +113,19 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own, and pv_sch had -283 ps at its last mapping alone, on the bundle-stage paths since removed. pv_top mapped whole (974,439 cells) has -716 ps, from pv_que's insertion stage through the queue view into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. The other units were not laid out | `make pnr` |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 295,766 inside pv_top, 322,918 mapped alone at its first attempt, 250,815 generic cells now | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
+| mutant table | every row killed or proved equivalent, at most two waived | 73 rows: 64 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
+| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
+| one top-level test on the mapped pv_top | passes | no result. Its Verilator build of the netlist was stopped after 52 minutes of processor time, still elaborating (`doc/known_issues.rst`) | `make gls` (smoke test) |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst routed: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. pv_msk and pv_wdp after global routing: +183 and +70 ps setup, +21 ps hold. pv_act -145 ps after global routing before its last change. The other units have no layout figure (`doc/design.rst`, Layout) | `make pnr` |
 
 ## Continuous integration
 
 `.ci/run` installs those of the Debian packages that the checks use (make,
 g++, python3, git, ccache and time) that are missing, checks that Verilator,
-slang, Yosys, SymbiYosys and Yices are on the path, and runs `make ci` with `JOBS` set to the
-number of cores. Every check leaves a log in `build/results` that ends in PASS
+slang, Yosys, SymbiYosys and Yices are on the path, and runs `make ci` with
+`JOBS` set to the number of cores. Every check leaves a log in `build/results` that ends in PASS
 or FAIL, and the run ends with the line `N passed, N failed`. A check that
 cannot run is counted as failed, whether a tool or file is missing, a table
 row does not parse, or a step crashes or times out. Failures named at the head
@@ -125,12 +153,12 @@ Their last results, all from 2026-12-21:
 
 | target | last result |
 |---|---|
-| `make formal` | all 10 proofs pass on the merged tree of the bundle-stage, pv_act and pv_bst changes, in 73 s with two jobs: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make formal` | all 10 proofs pass on the current RTL, in 172 s with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the same tree, `pv_order.m` passes (3,091,672 states in 105 s) and `pv_insert.m` passes (264,552 states in 89 s), in 221 s in all. `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
+| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (264,552 states), in 474 s on a loaded machine (105 s and 89 s on a quieter one). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch mapped on its own to 322,918 cells at its first attempt, against its budget of 200,000, and has not been mapped on its own since. pv_rdp is 88,500 cells against its 90,000, pv_act 41,796 against 32,541 and pv_bst 17,658 against 12,037. pv_top mapped whole (`make -C syn synth-top`) is 974,439 cells, 295,766 of them in pv_sch, with -716 ps at SS on the path from pv_que through the queue view into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
-| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_act reached detailed routing at -152 ps after global routing and was killed there for memory. The other units were not laid out |
-| `make gls` | the X check and the smoke test pass on the pv_reg netlist (`GLS_UNIT=pv_reg`). They have not run on the whole pv_top netlist |
+| `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_msk and pv_wdp reached global routing with positive slack, and their detailed routing did not finish. pv_act, pv_phy and pv_bnk stopped earlier, and pv_port, pv_que, pv_rdp and pv_sch were not started (`doc/design.rst`, Layout) |
+| `make gls` | on the mapped pv_top, the check from unknown values passes (614 cycles after reset, no unknown control output). The smoke test's Verilator build of that netlist was stopped after 52 minutes of processor time, still elaborating, and has no result. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
@@ -147,8 +175,9 @@ built once, with the product's options, and every row's test then runs with
 its own row chosen. Each test first runs in the copy with no row chosen and
 must pass there, so a copy that does not behave as the product fails its rows
 rather than killing them. A row whose line is a generate loop header or a
-parameter cannot be chosen at run time and gets a copy of its own, compiled at
--O0 (`--copies` gives every row one, as the runner did before). A build error
+parameter cannot be chosen at run time, and a row whose expression overlaps
+that of an earlier row cannot share its copy. Each gets a copy of its own,
+compiled at -O0 (`--copies` gives every row one, as the runner did before). A build error
 or a wall-clock time-out fails the row and is never a kill. A failure of the
 testbench's own cycle watchdog is a kill.
 
@@ -159,22 +188,28 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree before its last document commits, with nothing else running on the
-machine. It took 43.0 minutes and ended with 352 passed and 0 failed, and
-every one of the 19 CI mutant rows was killed. The figures come from
-`build/ci_times.txt`. Processor time is user plus system time. Lint, elab
-and the two bench builds run side by side, so their wall times overlap.
+the tree before its last document commits, with the layout run and the
+gate-level build stopped, so that nothing else ran on the machine. It took
+65.7 minutes and ended with 408 passed and 0 failed: lint, elab, 77 unit
+tests, 255 top-level tests, the runner and the 73 rows of the mutant table.
+The figures come from `build/ci_times.txt`. Processor time is user plus
+system time. Lint, elab and the two bench builds run side by side, so their
+wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 3.3 min | 1.5 min |
-| elab | 1.7 min | 0.8 min |
-| unit benches, build | 11.7 min | 9.9 min |
-| top-level bench, build | 12.0 min | 11.3 min |
-| unit tests | 4.7 min | 6.6 min |
-| top-level tests | 8.3 min | 9.9 min |
-| mutants (19 CI rows) | 22.7 min | 45.0 min |
-| whole run | 43.0 min | |
+| lint | 3.2 min | 1.5 min |
+| elab | 1.6 min | 0.8 min |
+| unit benches, build | 9.7 min | 8.6 min |
+| top-level bench, build | 12.7 min | 9.6 min |
+| unit tests | 4.6 min | 7.0 min |
+| top-level tests | 6.4 min | 10.2 min |
+| mutants (73 rows, 8 bench builds, 7 proofs) | 46.5 min | 68.7 min |
+| whole run | 65.7 min | |
+
+The longest proof, `equiv-80`, runs for about half an hour. After this
+measurement the runner starts the proofs beside the top-level build rather
+than after the unit benches, which changes only the order of its jobs.
 
 ### Mutant table
 
@@ -188,7 +223,13 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-@@COUNTS@@
+The whole table ran in the two-core CI measurement above: 73 rows in 46.5
+minutes, 64 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
+2 waived (rows 11 and 21) and none surviving. Before rows 79 to 86 were added,
+the 65 rows of the table ran in one `make mutants` on the schema copies and
+gave exactly the verdicts that their one-row copies had given before, and
+rows 36 and 78, which had not run since their last change, were killed.
+`doc/known_issues.rst` gives each proof and both waivers with its reason.
 
 Rows 79 to 85 bring back rows 9, 18, 19, 25, 43, 49 and 54, which had left
 the table while they survived or did not build, when their lines were
@@ -197,8 +238,10 @@ now does the same job, and its note names the old row. Rows 35 and 38,
 planted bugs of the pv_bnk checker, come back as row 86 on the mask that an
 ACT now takes from its bank's latch, and the fault of row 31 is that of row
 37 on the rank-switch gap. Rows 7, 24 and 44 left with their lines after they
-had been killed. The
+had been killed. The line that gave row 19's ACT phase its default is gone,
+and the winner's phase is now an AND-OR with no default, so row 81 ORs all
+ones into the chosen phase, which gives phase 3 as the old default did. The
 faults of rows 36 and 37 were moved onto the reworked lines of the issue gate
 and the rank-switch gap, and the line numbers of rows 36, 46, 47 and 50
-follow their moved lines. No fault in the table was redrawn or rewritten
-to lose a survivor.
+follow their moved lines. No fault in the table was redrawn or rewritten to
+lose a survivor.
