@@ -218,33 +218,27 @@ def is_stop(toks, index, leftward):
     return leftward and text == "<=" and is_nba(toks, index)
 
 
+def widen(toks, edge, step):
+    """Moves a token index outward (step -1 or +1) up to the first delimiter at depth zero."""
+    inward, outward = ((")", "]", "}"), ("(", "[", "{")) if step < 0 else (("(", "[", "{"), (")", "]", "}"))
+    depth = 0
+    while 0 <= edge + step < len(toks):
+        text = toks[edge + step][0]
+        if text in inward:
+            depth += 1
+        elif text in outward:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and is_stop(toks, edge + step, step < 0):
+            break
+        edge += step
+    return edge
+
+
 def expression_span(toks, first, last):
     """Widens the token range [first, last] to the smallest delimited expression around it."""
-    depth = 0
-    while first > 0:
-        text = toks[first - 1][0]
-        if text in (")", "]", "}"):
-            depth += 1
-        elif text in ("(", "[", "{"):
-            if depth == 0:
-                break
-            depth -= 1
-        elif depth == 0 and is_stop(toks, first - 1, True):
-            break
-        first -= 1
-    depth = 0
-    while last + 1 < len(toks):
-        text = toks[last + 1][0]
-        if text in ("(", "[", "{"):
-            depth += 1
-        elif text in (")", "]", "}"):
-            if depth == 0:
-                break
-            depth -= 1
-        elif depth == 0 and is_stop(toks, last + 1, False):
-            break
-        last += 1
-    return first, last
+    return widen(toks, first, -1), widen(toks, last, 1)
 
 
 def find_line(lines, row):
