@@ -133,6 +133,7 @@ def main():
             handle.write(text + "\n")
 
     include = os.path.join(os.path.abspath(args.root), "rtl", "include")
+    shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
     if args.guard:
         target = row["old"].split("<=")[0].strip()
         count = induct_harness(args.work, include, module, target, args.guard)
@@ -147,7 +148,6 @@ def main():
     # Every register and memory bit of the two copies is paired by name, and each pair and output
     # is proved equal one step on from equal pairs, which is an induction from equal states
     if args.equiv:
-        shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
         script = f"""read_verilog -I {include} gold.v gate.v {shared}
 hierarchy -check
 proc
@@ -174,7 +174,6 @@ equiv_status -assert
         return proc.returncode
 
     # Flip-flops start at zero in both copies, then reset and every input are free
-    shared = " ".join(os.path.abspath(os.path.join(args.root, name)) for name in args.extra)
     script = f"""read_verilog -I {include} gold.v gate.v {shared}
 prep
 async2sync
