@@ -357,6 +357,14 @@ in ``cg_ref``.
 Weaknesses
 ----------
 
+- The mutant runner's schema copies replace a row's expression also where
+  its width is self-determined (inside a concatenation or replication), where
+  ``?:`` takes the wider of its two arms. In every row of the table such an
+  expression is a one-bit constant in both arms, so the widths match, but the
+  runner does not check widths for new rows.
+- CI takes 65.7 minutes on two cores (README, CI time), against the
+  requirements' aim of half an hour. The mutant table takes 46.5 minutes of
+  it, and the equivalence proof of row 80 alone about half an hour of one core.
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.
