@@ -314,30 +314,16 @@ def schema_edit(text, row):
     return start, end, replacement
 
 
-def write_schema(work, rows):
-    """Puts every row into the copy at work; returns {id: reason} for the rows that did not go in."""
-    left = {}
+def write_schema(work, entries):
+    """Puts every (row, edit) pair into the copy at work, and the package that picks the row."""
     by_file = collections.defaultdict(list)
-    for row in rows:
-        by_file[row["file"]].append(row)
-    for name, file_rows in by_file.items():
+    for row, edit in entries:
+        by_file[row["file"]].append(edit)
+    for name, edits in by_file.items():
         path = os.path.join(work, name)
-        if not os.path.exists(path):
-            for row in file_rows:
-                left[row["id"]] = "file is gone"
-            continue
         with open(path) as handle:
             text = handle.read()
-        edits = []
-        for row in file_rows:
-            edit = schema_edit(text, row)
-            if isinstance(edit, str):
-                left[row["id"]] = edit
-            elif any(edit[0] < other[1] and other[0] < edit[1] for other, _ in edits):
-                left[row["id"]] = "overlaps another row's expression"
-            else:
-                edits.append((edit, row["id"]))
-        for (start, end, replacement), _ in sorted(edits, key=lambda item: -item[0][0]):
+        for start, end, replacement in sorted(edits, key=lambda edit: -edit[0]):
             text = text[:start] + replacement + text[end:]
         with open(path, "w") as handle:
             handle.write(text)
@@ -353,7 +339,6 @@ def write_schema(work, rows):
         lines.insert(at, "rtl/pv_mutant_pkg.sv\n")
         with open(path, "w") as handle:
             handle.writelines(lines)
-    return left
 
 
 # RUNS
@@ -426,11 +411,12 @@ def run_test(work, row, args, env, extra):
     return output
 
 
-def run_bench(bench, rows, args):
-    """Builds one schema copy for the rows of a bench and runs each row's test in it."""
+def run_bench(bench, entries, args):
+    """Builds one schema copy for the (row, edit) pairs of a bench and runs each row's test in it."""
     work = os.path.abspath(os.path.join(args.build, f"schema_{bench}"))
     copy_tree(work)
-    left = write_schema(work, rows)
+    write_schema(work, entries)
+    rows = [row for row, _ in entries]
     env = cache_env(args, work)
     target = "tb-build" if bench == "top" else f"unit-build.{bench}"
     build = make(work, target, args, env=env)
@@ -439,14 +425,12 @@ def run_bench(bench, rows, args):
     # Each test first runs with no row chosen, where the copy must behave as the product
     controls = {}
     if built:
-        for test in sorted({row["test"] for row in rows if row["id"] not in left}):
+        for test in sorted({row["test"] for row in rows}):
             output = run_test(work, {"test": test}, args, env, ["MUTANT_ARGS=+MUTANT=0"])
             controls[test] = (re.search(r"^PASS (unit|top)_", output, re.M) is not None, output)
     results = []
     for row in rows:
-        if row["id"] in left:
-            results.append(record(args, row, "FAIL", f"did not go into the schema copy: {left[row['id']]}"))
-        elif not built:
+        if not built:
             results.append(record(args, row, "FAIL", f"schema copy of the {bench} bench does not build", build))
         elif not controls[row["test"]][0]:
             results.append(record(args, row, "FAIL", "test fails in the schema copy with no row chosen",
@@ -509,12 +493,12 @@ def run(args):
         else:
             benches[bench_of(row) if args.schema else f"row{row['id']}"].append(row)
 
-    # Rows that cannot go into their bench's schema get copies of their own, as does a row whose
-    # expression overlaps that of a row taken before it
+    # Each row's edit is found once here. Rows that cannot go into their bench's schema get copies
+    # of their own, as does a row whose expression overlaps that of a row taken before it.
     copies = []
-    for bench in list(benches):
-        taken = collections.defaultdict(list)
-        for row in list(benches[bench]):
+    schemas = collections.defaultdict(list)
+    for bench, bench_rows in benches.items():
+        for row in bench_rows:
             reason = "asked for"
             if args.schema:
                 edit = "file is gone"
@@ -522,25 +506,22 @@ def run(args):
                     with open(row["file"]) as handle:
                         edit = schema_edit(handle.read(), row)
                 if not isinstance(edit, str):
-                    spans = taken[row["file"]]
+                    spans = [taken[:2] for other, taken in schemas[bench] if other["file"] == row["file"]]
                     if not any(edit[0] < end and start < edit[1] for start, end in spans):
-                        spans.append(edit[:2])
+                        schemas[bench].append((row, edit))
                         continue
                     edit = "overlaps another row's expression"
                 reason = edit
             copies.append((row, reason))
-            benches[bench].remove(row)
-        if not benches[bench]:
-            del benches[bench]
 
     # The top-level bench, the proofs and the own copies take longest, so they start first
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        order = sorted(benches, key=lambda bench: bench != "top")
-        jobs = [pool.submit(run_bench, bench, benches[bench], args) for bench in order[:1]]
+        order = sorted(schemas, key=lambda bench: bench != "top")
+        jobs = [pool.submit(run_bench, bench, schemas[bench], args) for bench in order[:1]]
         jobs += [pool.submit(lambda row: [run_proof(row, args)], row) for row in proofs]
         jobs += [pool.submit(lambda item: [run_copy(item[0], args, item[1])], item) for item in copies]
-        jobs += [pool.submit(run_bench, bench, benches[bench], args) for bench in order[1:]]
+        jobs += [pool.submit(run_bench, bench, schemas[bench], args) for bench in order[1:]]
         for job in jobs:
             results += job.result()
 
