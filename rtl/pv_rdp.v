@@ -62,6 +62,8 @@ module pv_rdp (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  parameter SLOTS = PV_SLOTS;  // read-buffer lines, a power of two from 16 to 128
+  localparam SLOT_W = $clog2(SLOTS);
   localparam INFO_W = 16;
   localparam WORD_SEL_W = 3;
   localparam RET_BURSTS = 2;  // read bursts handed over in one cycle
@@ -74,18 +76,18 @@ module pv_rdp (
   // INSERTION REPORT AND SLOTS
   input wire que_rins_valid;
   input wire [PV_PORT_W-1:0] que_rins_port;
-  input wire [PV_SLOT_W-1:0] que_rins_slot;
+  input wire [SLOT_W-1:0] que_rins_slot;
   input wire que_rins_new;
   input wire [PV_MASK_W-1:0] que_rins_mask;
   input wire [PV_MASK_W-1:0] que_rins_dram;
   output wire rdp_free_valid;
-  output wire [PV_SLOT_W-1:0] rdp_free_slot;
+  output wire [SLOT_W-1:0] rdp_free_slot;
   output wire [PV_PORTS-1:0] rdp_port_room;
   output wire rdp_cfifo_ready;
 
   // FORWARDED COPY
   input wire wdp_cpy_valid;
-  input wire [PV_SLOT_W-1:0] wdp_cpy_slot;
+  input wire [SLOT_W-1:0] wdp_cpy_slot;
   input wire [PV_MASK_W-1:0] wdp_cpy_mask;
   input wire [PV_LINE_DATA_W-1:0] wdp_cpy_data;
   input wire [PV_MASK_W-1:0] wdp_cpy_poison;
@@ -103,21 +105,21 @@ module pv_rdp (
   input wire [PV_DFI_BEATS*PV_BEAT_W-1:0] phy_rd_lanes;
 
   // LINE DELIVERY
-  output wire [PV_SLOTS-1:0] rdp_slot_done;
+  output wire [SLOTS-1:0] rdp_slot_done;
   output wire [RET_BURSTS-1:0] rdp_cpl_valid;
-  output wire [RET_BURSTS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  output wire [RET_BURSTS*SLOT_W-1:0] rdp_cpl_slot;
   output wire [RET_BURSTS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
   output wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_err;
   output wire [RET_BURSTS*PV_MASK_W-1:0] rdp_cpl_mask;
   input wire [PV_PORTS-1:0] port_lrd_valid;
-  input wire [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
+  input wire [PV_PORTS*SLOT_W-1:0] port_lrd_slot;
   output wire [PV_PORTS-1:0] rdp_lrd_ready;
   output wire [PV_PORTS-1:0] rdp_lrd_valid;
   output wire [PV_LINE_DATA_W-1:0] rdp_lrd_data;
   output wire [PV_MASK_W-1:0] rdp_lrd_err;
   output wire [PV_MASK_W-1:0] rdp_lrd_mask;
   input wire [PV_PORTS-1:0] port_rel_valid;
-  input wire [PV_PORTS*PV_SLOT_W-1:0] port_rel_slot;
+  input wire [PV_PORTS*SLOT_W-1:0] port_rel_slot;
 
   // RMW FILL AND SCRUB
   output wire rdp_fill_valid;
@@ -161,7 +163,10 @@ module pv_rdp (
   wire    [HOLD_DEPTH*PV_MASK_W-1:0] ent_ue_s2;
   wire    [         HOLD_DEPTH-1:0] hold_valid_q;
   wire    [HOLD_DEPTH*PV_KIND_W-1:0] hold_kind_q;
+  // A read buffer with fewer slots than the destination field can name leaves its top bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [HOLD_DEPTH*PV_DEST_W-1:0] hold_dest_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [HOLD_DEPTH*PV_LINE_DATA_W-1:0] hold_data_q;
 
   pv_rdp_ret u_ret (
@@ -201,7 +206,9 @@ module pv_rdp (
 
   // SLOT REFERENCES
   // A slot whose burst waits in the hold stage is not handed out again.
-  pv_rdp_slot u_slot (
+  pv_rdp_slot #(
+      .SLOTS(SLOTS)
+  ) u_slot (
       .clk            (clk),
       .rst_n          (rst_n),
       .que_rins_valid (que_rins_valid),
@@ -215,7 +222,7 @@ module pv_rdp (
         hold_valid_q[0] & (hold_kind_q[0+:PV_KIND_W] == PV_KIND_RD)
       }),
       .slot_hold_slot({
-        hold_dest_q[PV_DEST_W+:PV_SLOT_W], hold_dest_q[0+:PV_SLOT_W]
+        hold_dest_q[PV_DEST_W+:SLOT_W], hold_dest_q[0+:SLOT_W]
       }),
       .rdp_free_valid (rdp_free_valid),
       .rdp_free_slot  (rdp_free_slot),
@@ -224,13 +231,15 @@ module pv_rdp (
 
   // COPY FIFO
   wire                      cfifo_valid;
-  wire [     PV_SLOT_W-1:0] cfifo_slot;
+  wire [        SLOT_W-1:0] cfifo_slot;
   wire [     PV_MASK_W-1:0] cfifo_mask;
   wire [     PV_MASK_W-1:0] cfifo_poison;
   wire [PV_LINE_DATA_W-1:0] cfifo_data;
   wire                      cfifo_pop;
 
-  pv_rdp_cpy u_cpy (
+  pv_rdp_cpy #(
+      .SLOTS(SLOTS)
+  ) u_cpy (
       .clk            (clk),
       .rst_n          (rst_n),
       .wdp_cpy_valid  (wdp_cpy_valid),
@@ -250,7 +259,9 @@ module pv_rdp (
   );
 
   // READ BUFFER AND DELIVERY
-  pv_rdp_buf u_buf (
+  pv_rdp_buf #(
+      .SLOTS(SLOTS)
+  ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
       .que_rins_valid(que_rins_valid),

@@ -46,6 +46,8 @@ module pv_rdp_buf (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  parameter SLOTS = PV_SLOTS;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam CPL_CHANNELS = 2;
   localparam HOLD_DEPTH = 2;
 
@@ -54,7 +56,7 @@ module pv_rdp_buf (
 
   // INSERTION REPORT
   input wire que_rins_valid;
-  input wire [PV_SLOT_W-1:0] que_rins_slot;
+  input wire [SLOT_W-1:0] que_rins_slot;
   input wire que_rins_new;
   input wire [PV_MASK_W-1:0] que_rins_mask;
   input wire [PV_MASK_W-1:0] que_rins_dram;
@@ -63,7 +65,10 @@ module pv_rdp_buf (
   input wire ret_valid_s2;
   input wire ret_fresh_s2;
   input wire [PV_KIND_W-1:0] ret_kind_s2;
+  // A read buffer with fewer slots than the destination field can name leaves its top bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PV_DEST_W-1:0] ret_dest_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PV_MASK_W-1:0] ret_mask_s2;
   input wire ret_err_s2;
   input wire [PV_LINE_DATA_W-1:0] ret_data_s2;
@@ -72,7 +77,9 @@ module pv_rdp_buf (
   // BURSTS ENTERING THE HOLD STAGE, ONE PER ENTRY
   input wire [HOLD_DEPTH-1:0] ent_valid_s2;
   input wire [HOLD_DEPTH*PV_KIND_W-1:0] ent_kind_s2;
-  input wire [HOLD_DEPTH*PV_DEST_W-1:0] ent_dest_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HOLD_DEPTH*PV_DEST_W-1:0] ent_dest_s2;  // top bits unused as in ret_dest_s2
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [HOLD_DEPTH*PV_MASK_W-1:0] ent_mask_s2;
   input wire [HOLD_DEPTH-1:0] ent_err_s2;
   input wire [HOLD_DEPTH*PV_MASK_W-1:0] ent_ue_s2;
@@ -80,21 +87,21 @@ module pv_rdp_buf (
 
   // COPY FIFO HEAD
   input wire cfifo_valid;
-  input wire [PV_SLOT_W-1:0] cfifo_slot;
+  input wire [SLOT_W-1:0] cfifo_slot;
   input wire [PV_MASK_W-1:0] cfifo_mask;
   input wire [PV_MASK_W-1:0] cfifo_poison;
   input wire [PV_LINE_DATA_W-1:0] cfifo_data;
   output wire cfifo_pop;
 
   // LINE DELIVERY
-  output wire [PV_SLOTS-1:0] rdp_slot_done;
+  output wire [SLOTS-1:0] rdp_slot_done;
   output wire [CPL_CHANNELS-1:0] rdp_cpl_valid;
-  output wire [CPL_CHANNELS*PV_SLOT_W-1:0] rdp_cpl_slot;
+  output wire [CPL_CHANNELS*SLOT_W-1:0] rdp_cpl_slot;
   output wire [CPL_CHANNELS*PV_LINE_DATA_W-1:0] rdp_cpl_data;
   output wire [CPL_CHANNELS*PV_MASK_W-1:0] rdp_cpl_err;
   output wire [CPL_CHANNELS*PV_MASK_W-1:0] rdp_cpl_mask;
   input wire [PV_PORTS-1:0] port_lrd_valid;
-  input wire [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
+  input wire [PV_PORTS*SLOT_W-1:0] port_lrd_slot;
   output wire [PV_PORTS-1:0] rdp_lrd_ready;
   output wire [PV_PORTS-1:0] rdp_lrd_valid;
   output wire [PV_LINE_DATA_W-1:0] rdp_lrd_data;  // undefined outside the mask
@@ -108,25 +115,25 @@ module pv_rdp_buf (
   // SLOT STATE
   // The masks and error bits are written when a slot is allocated, before anything
   // reads them, so only the done bits are reset.
-  reg [PV_SLOTS*PV_MASK_W-1:0] slot_mask_q;  // delivered mask
-  reg [PV_SLOTS*PV_MASK_W-1:0] slot_copy_q;  // words that DRAM will not bring
-  reg [PV_SLOTS*PV_MASK_W-1:0] slot_recv_q;  // words written so far
-  reg [PV_SLOTS*PV_MASK_W-1:0] slot_err_q;
-  reg [PV_SLOTS-1:0] slot_done_q;
+  reg [SLOTS*PV_MASK_W-1:0] slot_mask_q;  // delivered mask
+  reg [SLOTS*PV_MASK_W-1:0] slot_copy_q;  // words that DRAM will not bring
+  reg [SLOTS*PV_MASK_W-1:0] slot_recv_q;  // words written so far
+  reg [SLOTS*PV_MASK_W-1:0] slot_err_q;
+  reg [SLOTS-1:0] slot_done_q;
 
   // Every field is also seen bit by bit across the slots, for the AND-OR lookups.
-  wire [PV_MASK_W*PV_SLOTS-1:0] mask_by_bit;
-  wire [PV_MASK_W*PV_SLOTS-1:0] copy_by_bit;
-  wire [PV_MASK_W*PV_SLOTS-1:0] recv_by_bit;
-  wire [PV_MASK_W*PV_SLOTS-1:0] err_by_bit;
+  wire [PV_MASK_W*SLOTS-1:0] mask_by_bit;
+  wire [PV_MASK_W*SLOTS-1:0] copy_by_bit;
+  wire [PV_MASK_W*SLOTS-1:0] recv_by_bit;
+  wire [PV_MASK_W*SLOTS-1:0] err_by_bit;
 
   generate
     for (bit_gen = 0; bit_gen < PV_MASK_W; bit_gen = bit_gen + 1) begin : g_bit
-      for (slot_gen = 0; slot_gen < PV_SLOTS; slot_gen = slot_gen + 1) begin : g_slot
-        assign mask_by_bit[bit_gen*PV_SLOTS+slot_gen] = slot_mask_q[slot_gen*PV_MASK_W+bit_gen];
-        assign copy_by_bit[bit_gen*PV_SLOTS+slot_gen] = slot_copy_q[slot_gen*PV_MASK_W+bit_gen];
-        assign recv_by_bit[bit_gen*PV_SLOTS+slot_gen] = slot_recv_q[slot_gen*PV_MASK_W+bit_gen];
-        assign err_by_bit[bit_gen*PV_SLOTS+slot_gen]  = slot_err_q[slot_gen*PV_MASK_W+bit_gen];
+      for (slot_gen = 0; slot_gen < SLOTS; slot_gen = slot_gen + 1) begin : g_slot
+        assign mask_by_bit[bit_gen*SLOTS+slot_gen] = slot_mask_q[slot_gen*PV_MASK_W+bit_gen];
+        assign copy_by_bit[bit_gen*SLOTS+slot_gen] = slot_copy_q[slot_gen*PV_MASK_W+bit_gen];
+        assign recv_by_bit[bit_gen*SLOTS+slot_gen] = slot_recv_q[slot_gen*PV_MASK_W+bit_gen];
+        assign err_by_bit[bit_gen*SLOTS+slot_gen]  = slot_err_q[slot_gen*PV_MASK_W+bit_gen];
       end
     end
   endgenerate
@@ -137,7 +144,7 @@ module pv_rdp_buf (
   wire dram_wr = ret_valid_s2 & (ret_kind_s2 == PV_KIND_RD);
   assign cfifo_pop = cfifo_valid & ~ret_valid_s2;
 
-  wire [PV_SLOT_W-1:0] pick_slot = dram_wr ? ret_dest_s2[PV_SLOT_W-1:0] : cfifo_slot;
+  wire [SLOT_W-1:0] pick_slot = dram_wr ? ret_dest_s2[SLOT_W-1:0] : cfifo_slot;
   wire [PV_MASK_W-1:0] pick_wmask = dram_wr ? ret_mask_s2 : cfifo_mask;
   wire [PV_LINE_DATA_W-1:0] pick_data = dram_wr ? ret_data_s2 : cfifo_data;
   wire [PV_MASK_W-1:0] pick_err = dram_wr ?
@@ -146,7 +153,7 @@ module pv_rdp_buf (
 
   // WRITE STAGE, CYCLE T+3
   reg wr_valid_s3;
-  reg [PV_SLOT_W-1:0] wr_slot_s3;
+  reg [SLOT_W-1:0] wr_slot_s3;
   reg [PV_MASK_W-1:0] wr_mask_s3;
   reg [PV_LINE_DATA_W-1:0] wr_data_s3;
   reg [PV_MASK_W-1:0] wr_err_s3;
@@ -155,15 +162,13 @@ module pv_rdp_buf (
   reg [PV_MASK_W-1:0] wr_keep_s3;  // delivered mask once the burst is in
 
   // SLOT LOOKUPS
-  wire [PV_SLOTS-1:0] pick_hot;
-  wire [HOLD_DEPTH*PV_SLOTS-1:0] ent_hot;
-  wire [PV_SLOTS-1:0] lrd_hot;
-  wire [PV_SLOTS-1:0] ins_hot;
-  wire [PV_SLOTS-1:0] wr_hot;
-  wire [HOLD_DEPTH*PV_SLOT_W-1:0] ent_slot = {
-    ent_dest_s2[PV_DEST_W+:PV_SLOT_W], ent_dest_s2[0+:PV_SLOT_W]
-  };
-  reg [PV_SLOT_W-1:0] lrd_slot;
+  wire [SLOTS-1:0] pick_hot;
+  wire [HOLD_DEPTH*SLOTS-1:0] ent_hot;
+  wire [SLOTS-1:0] lrd_hot;
+  wire [SLOTS-1:0] ins_hot;
+  wire [SLOTS-1:0] wr_hot;
+  wire [HOLD_DEPTH*SLOT_W-1:0] ent_slot = {ent_dest_s2[PV_DEST_W+:SLOT_W], ent_dest_s2[0+:SLOT_W]};
+  reg [SLOT_W-1:0] lrd_slot;
   wire [PV_MASK_W-1:0] pick_recv_q;
   wire [PV_MASK_W-1:0] pick_mask_q;
   wire [PV_MASK_W-1:0] pick_copy_q;
@@ -171,46 +176,58 @@ module pv_rdp_buf (
   wire [PV_MASK_W-1:0] lrd_mask;
   wire [PV_MASK_W-1:0] lrd_err;
 
-  pv_rdp_hot u_pick_hot (
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_pick_hot (
       .hot_slot(pick_slot),
       .hot_vec (pick_hot)
   );
 
-  pv_rdp_hot u_ent0_hot (
-      .hot_slot(ent_slot[0+:PV_SLOT_W]),
-      .hot_vec (ent_hot[0+:PV_SLOTS])
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_ent0_hot (
+      .hot_slot(ent_slot[0+:SLOT_W]),
+      .hot_vec (ent_hot[0+:SLOTS])
   );
 
-  pv_rdp_hot u_ent1_hot (
-      .hot_slot(ent_slot[PV_SLOT_W+:PV_SLOT_W]),
-      .hot_vec (ent_hot[PV_SLOTS+:PV_SLOTS])
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_ent1_hot (
+      .hot_slot(ent_slot[SLOT_W+:SLOT_W]),
+      .hot_vec (ent_hot[SLOTS+:SLOTS])
   );
 
-  pv_rdp_hot u_lrd_hot (
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_lrd_hot (
       .hot_slot(lrd_slot),
       .hot_vec (lrd_hot)
   );
 
-  pv_rdp_hot u_ins_hot (
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_ins_hot (
       .hot_slot(que_rins_slot),
       .hot_vec (ins_hot)
   );
 
-  pv_rdp_hot u_wr_hot (
+  pv_rdp_hot #(
+      .SLOTS(SLOTS)
+  ) u_wr_hot (
       .hot_slot(wr_slot_s3),
       .hot_vec (wr_hot)
   );
 
   generate
     for (bit_gen = 0; bit_gen < PV_MASK_W; bit_gen = bit_gen + 1) begin : g_look
-      assign pick_recv_q[bit_gen] = |(pick_hot & recv_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
-      assign pick_mask_q[bit_gen] = |(pick_hot & mask_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
-      assign pick_copy_q[bit_gen] = |(pick_hot & copy_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
-      assign ent_copy_q[bit_gen] = |(ent_hot[0+:PV_SLOTS] & copy_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
+      assign pick_recv_q[bit_gen] = |(pick_hot & recv_by_bit[bit_gen*SLOTS+:SLOTS]);
+      assign pick_mask_q[bit_gen] = |(pick_hot & mask_by_bit[bit_gen*SLOTS+:SLOTS]);
+      assign pick_copy_q[bit_gen] = |(pick_hot & copy_by_bit[bit_gen*SLOTS+:SLOTS]);
+      assign ent_copy_q[bit_gen] = |(ent_hot[0+:SLOTS] & copy_by_bit[bit_gen*SLOTS+:SLOTS]);
       assign ent_copy_q[PV_MASK_W+bit_gen] =
-          |(ent_hot[PV_SLOTS+:PV_SLOTS] & copy_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
-      assign lrd_mask[bit_gen] = |(lrd_hot & mask_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
-      assign lrd_err[bit_gen] = |(lrd_hot & err_by_bit[bit_gen*PV_SLOTS+:PV_SLOTS]);
+          |(ent_hot[SLOTS+:SLOTS] & copy_by_bit[bit_gen*SLOTS+:SLOTS]);
+      assign lrd_mask[bit_gen] = |(lrd_hot & mask_by_bit[bit_gen*SLOTS+:SLOTS]);
+      assign lrd_err[bit_gen] = |(lrd_hot & err_by_bit[bit_gen*SLOTS+:SLOTS]);
     end
   endgenerate
 
@@ -284,7 +301,7 @@ module pv_rdp_buf (
 
     for (hold = 0; hold < HOLD_DEPTH; hold = hold + 1) begin
       ent_copy[hold*PV_MASK_W+:PV_MASK_W] =
-          (que_rins_valid && que_rins_slot == ent_slot[hold*PV_SLOT_W+:PV_SLOT_W]) ?
+          (que_rins_valid && que_rins_slot == ent_slot[hold*SLOT_W+:SLOT_W]) ?
           (que_rins_mask & ~que_rins_dram) : ent_copy_q[hold*PV_MASK_W+:PV_MASK_W];
       ent_whole[hold] = ent_valid_s2[hold] &
           (ent_kind_s2[hold*PV_KIND_W+:PV_KIND_W] == PV_KIND_RD) &
@@ -297,7 +314,7 @@ module pv_rdp_buf (
 
   reg [CPL_CHANNELS-1:0] cpl_valid_q;
   reg cpl_from_hold_q;  // write channel carries the line of hold entry 1
-  reg [CPL_CHANNELS*PV_SLOT_W-1:0] cpl_slot_q;
+  reg [CPL_CHANNELS*SLOT_W-1:0] cpl_slot_q;
   reg [CPL_CHANNELS*PV_MASK_W-1:0] cpl_err_q;
   reg [CPL_CHANNELS*PV_MASK_W-1:0] cpl_mask_q;
 
@@ -313,17 +330,17 @@ module pv_rdp_buf (
 
   always @(posedge clk) begin
     if (write_whole) begin
-      cpl_slot_q[PV_SLOT_W-1:0] <= pick_slot;
-      cpl_err_q[PV_MASK_W-1:0]  <= pick_err;
+      cpl_slot_q[SLOT_W-1:0] <= pick_slot;
+      cpl_err_q[PV_MASK_W-1:0] <= pick_err;
       cpl_mask_q[PV_MASK_W-1:0] <= pick_keep;
     end else if (ent_whole[1]) begin
-      cpl_slot_q[PV_SLOT_W-1:0] <= ent_slot[PV_SLOT_W+:PV_SLOT_W];
+      cpl_slot_q[SLOT_W-1:0] <= ent_slot[SLOT_W+:SLOT_W];
       cpl_err_q[PV_MASK_W-1:0] <= ent_err_s2[1] ? {PV_MASK_W{1'b1}} :
           ent_ue_s2[PV_MASK_W+:PV_MASK_W];
       cpl_mask_q[PV_MASK_W-1:0] <= ent_mask_s2[PV_MASK_W+:PV_MASK_W];
     end
     if (ent_whole[0]) begin
-      cpl_slot_q[PV_SLOT_W+:PV_SLOT_W] <= ent_slot[0+:PV_SLOT_W];
+      cpl_slot_q[SLOT_W+:SLOT_W] <= ent_slot[0+:SLOT_W];
       cpl_err_q[PV_MASK_W+:PV_MASK_W]  <= ent_err_s2[0] ? {PV_MASK_W{1'b1}} : ent_ue_s2[0+:PV_MASK_W];
       cpl_mask_q[PV_MASK_W+:PV_MASK_W] <= ent_mask_s2[0+:PV_MASK_W];
     end
@@ -346,9 +363,9 @@ module pv_rdp_buf (
     integer slot;
 
     if (!rst_n) begin
-      slot_done_q <= {PV_SLOTS{1'b0}};
+      slot_done_q <= {SLOTS{1'b0}};
     end else begin
-      for (slot = 0; slot < PV_SLOTS; slot = slot + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (ins_new && ins_hot[slot]) begin
           slot_done_q[slot] <= 1'b0;
         end else if (wr_valid_s3 && wr_done_s3 && wr_hot[slot]) begin
@@ -361,7 +378,7 @@ module pv_rdp_buf (
   always @(posedge clk) begin : b_state
     integer slot;
 
-    for (slot = 0; slot < PV_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (que_rins_valid && ins_hot[slot]) begin
         slot_mask_q[slot*PV_MASK_W+:PV_MASK_W] <= que_rins_mask;
         slot_copy_q[slot*PV_MASK_W+:PV_MASK_W] <= que_rins_mask & ~que_rins_dram;
@@ -397,10 +414,9 @@ module pv_rdp_buf (
   always @(*) begin : b_lrd_slot
     integer port;
 
-    lrd_slot = {PV_SLOT_W{1'b0}};
+    lrd_slot = {SLOT_W{1'b0}};
     for (port = 0; port < PV_PORTS; port = port + 1) begin
-      lrd_slot = lrd_slot |
-          ({PV_SLOT_W{lrd_grant[port]}} & port_lrd_slot[port*PV_SLOT_W+:PV_SLOT_W]);
+      lrd_slot = lrd_slot | ({SLOT_W{lrd_grant[port]}} & port_lrd_slot[port*SLOT_W+:SLOT_W]);
     end
   end
 
@@ -429,9 +445,9 @@ module pv_rdp_buf (
   generate
     for (lane_idx = 0; lane_idx < PV_WORDS; lane_idx = lane_idx + 1) begin : g_lane
       pv_ram_1r1w #(
-          .DEPTH (PV_SLOTS),
+          .DEPTH (SLOTS),
           .WIDTH (PV_WORD_W),
-          .ADDR_W(PV_SLOT_W)
+          .ADDR_W(SLOT_W)
       ) u_ram (
           .clk        (clk),
           .ram_rd_en  (|lrd_grant),

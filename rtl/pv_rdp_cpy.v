@@ -20,7 +20,9 @@ module pv_rdp_cpy (
 
   `include "pv_cfg.vh"
 
-  localparam CFIFO_W = PV_SLOT_W + PV_MASK_W + PV_MASK_W + PV_LINE_DATA_W;
+  parameter SLOTS = PV_SLOTS;
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam CFIFO_W = SLOT_W + PV_MASK_W + PV_MASK_W + PV_LINE_DATA_W;
   localparam CFIFO_PTR_W = 2;
   localparam WAIT_W = 3;
   localparam [WAIT_W-1:0] SKIP_WAIT = 3'd4;  // copy wait that raises rdp_skip_rd
@@ -28,7 +30,7 @@ module pv_rdp_cpy (
   input wire clk;
   input wire rst_n;
   input wire wdp_cpy_valid;
-  input wire [PV_SLOT_W-1:0] wdp_cpy_slot;
+  input wire [SLOT_W-1:0] wdp_cpy_slot;
   input wire [PV_MASK_W-1:0] wdp_cpy_mask;
   input wire [PV_LINE_DATA_W-1:0] wdp_cpy_data;
   input wire [PV_MASK_W-1:0] wdp_cpy_poison;
@@ -36,7 +38,7 @@ module pv_rdp_cpy (
   output wire rdp_skip_rd;
   output wire rdp_skip_next;  // rdp_skip_rd of the next cycle
   output wire cfifo_valid;
-  output wire [PV_SLOT_W-1:0] cfifo_slot;
+  output wire [SLOT_W-1:0] cfifo_slot;
   output wire [PV_MASK_W-1:0] cfifo_mask;
   output wire [PV_MASK_W-1:0] cfifo_poison;
   output wire [PV_LINE_DATA_W-1:0] cfifo_data;  // undefined outside the mask

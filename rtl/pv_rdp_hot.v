@@ -6,21 +6,23 @@ module pv_rdp_hot (
 
   `include "pv_cfg.vh"
 
+  parameter SLOTS = PV_SLOTS;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam LOW_W = 3;
-  localparam HIGH_W = PV_SLOT_W - LOW_W;
+  localparam HIGH_W = SLOT_W - LOW_W;
   localparam LOWS = 1 << LOW_W;
   localparam HIGHS = 1 << HIGH_W;
 
-  input wire [PV_SLOT_W-1:0] hot_slot;
-  output wire [PV_SLOTS-1:0] hot_vec;
+  input wire [SLOT_W-1:0] hot_slot;
+  output wire [SLOTS-1:0] hot_vec;
 
   // Two predecoded halves, so every output is one AND2.
   wire [LOWS-1:0] hot_low = {{(LOWS - 1) {1'b0}}, 1'b1} << hot_slot[LOW_W-1:0];
-  wire [HIGHS-1:0] hot_high = {{(HIGHS - 1) {1'b0}}, 1'b1} << hot_slot[PV_SLOT_W-1:LOW_W];
+  wire [HIGHS-1:0] hot_high = {{(HIGHS - 1) {1'b0}}, 1'b1} << hot_slot[SLOT_W-1:LOW_W];
   genvar idx;
 
   generate
-    for (idx = 0; idx < PV_SLOTS; idx = idx + 1) begin : g_bit
+    for (idx = 0; idx < SLOTS; idx = idx + 1) begin : g_bit
       assign hot_vec[idx] = hot_high[idx/LOWS] & hot_low[idx%LOWS];
     end
   endgenerate

@@ -1,13 +1,16 @@
 // Interface checks of pv_rdp, bound into the unit
-module pv_rdp_chk (
+module pv_rdp_chk #(
+    parameter int SLOTS  = 128,
+    parameter int SLOT_W = $clog2(SLOTS)
+) (
     input logic clk,
     input logic rst_n,
     input logic que_rins_valid,
     input logic [1:0] que_rins_port,
-    input logic [6:0] que_rins_slot,
+    input logic [SLOT_W-1:0] que_rins_slot,
     input logic que_rins_new,
     input logic rdp_free_valid,
-    input logic [6:0] rdp_free_slot,
+    input logic [SLOT_W-1:0] rdp_free_slot,
     input logic [3:0] rdp_port_room,
     input logic wdp_cpy_valid,
     input logic [2:0] cfifo_count,
@@ -23,12 +26,12 @@ module pv_rdp_chk (
     input logic [3:0] ent_kind_s2,
     input logic [13:0] ent_dest_s2,
     input logic [15:0] ent_mask_s2,
-    input logic [1023:0] slot_mask_q,
+    input logic [SLOTS*8-1:0] slot_mask_q,
     input logic [3:0] slot_gain,
     input logic [3:0] slot_table_full,
-    input logic [127:0] rdp_slot_done,
+    input logic [SLOTS-1:0] rdp_slot_done,
     input logic [3:0] port_lrd_valid,
-    input logic [27:0] port_lrd_slot,
+    input logic [4*SLOT_W-1:0] port_lrd_slot,
     input logic [3:0] rdp_lrd_ready,
     input logic rdp_skip_rd,
     input logic rdp_skip_next,
@@ -64,7 +67,7 @@ module pv_rdp_chk (
   // RETURNS AND LINE READS
   for (genvar b = 0; b < 2; b++) begin : g_burst
     a_return_open: assert property (phy_rd_valid[b] && phy_rd_kind[b*2+:2] == KIND_RD |->
-        !rdp_slot_done[phy_rd_dest[b*7+:7]]);
+        !rdp_slot_done[phy_rd_dest[b*7+:SLOT_W]]);
   end
   a_distinct_slots: assert property (arr_valid_s2 == 2'b11 &&
       arr_kind_s2[1:0] == KIND_RD && arr_kind_s2[3:2] == KIND_RD |->
@@ -85,7 +88,7 @@ module pv_rdp_chk (
   // delivered mask, which holds because a burst carries only words of its slot.
   for (genvar h = 0; h < 2; h++) begin : g_hold
     a_burst_in_slot: assert property (ent_valid_s2[h] && ent_kind_s2[h*2+:2] == KIND_RD |->
-        (ent_mask_s2[h*8+:8] & ~slot_mask_q[ent_dest_s2[h*7+:7]*8+:8]) == 8'd0);
+        (ent_mask_s2[h*8+:8] & ~slot_mask_q[ent_dest_s2[h*7+:SLOT_W]*8+:8]) == 8'd0);
   end
   c_hold_and_burst: cover property (hold_valid_q[0] && arr_valid_s2[0]);
   c_two_bursts: cover property (arr_valid_s2 == 2'b11);
@@ -97,11 +100,14 @@ module pv_rdp_chk (
   a_grant_onehot: assert property ($onehot0(rdp_lrd_ready));
   a_grant_requested: assert property ((rdp_lrd_ready & ~port_lrd_valid) == 4'd0);
   for (genvar p = 0; p < 4; p++) begin : g_port
-    a_lrd_done: assert property (port_lrd_valid[p] |-> rdp_slot_done[port_lrd_slot[p*7+:7]]);
+    a_lrd_done: assert property (port_lrd_valid[p] |->
+        rdp_slot_done[port_lrd_slot[p*SLOT_W+:SLOT_W]]);
   end
 endmodule
 
-bind pv_rdp pv_rdp_chk u_chk (
+bind pv_rdp pv_rdp_chk #(
+    .SLOTS(SLOTS)
+) u_chk (
     .clk,
     .rst_n,
     .que_rins_valid,

@@ -30,14 +30,18 @@ module pv_ram_1r1w #(
           .wmask_in (ram_wr_mask)
       );
     end else if (DEPTH <= 64 && WIDTH == 64) begin : g_rf64
+      // A shallower RAM uses the lowest rows, with the upper address bits tied low.
+      wire [ADDR_W+5:0] macro_rd_addr = {6'd0, ram_rd_addr};
+      wire [ADDR_W+5:0] macro_wr_addr = {6'd0, ram_wr_addr};
+
       fakeregfile_64x64 u_macro (
           .rclk     (clk),
           .ren_in   (ram_rd_en),
-          .raddr_in (ram_rd_addr),
+          .raddr_in (macro_rd_addr[5:0]),
           .rdata_out(ram_rd_data),
           .wclk     (clk),
           .wen_in   (ram_wr_en),
-          .waddr_in (ram_wr_addr),
+          .waddr_in (macro_wr_addr[5:0]),
           .wdata_in (ram_wr_data),
           .wmask_in (ram_wr_mask)
       );

@@ -2,7 +2,13 @@ module tb_rdp;
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  // A smaller read buffer for the layout build is tested through -GSLOTS, and the port cap
+  // shrinks with it.
+  parameter int SLOTS = PV_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int PORT_SLOT_CAP = PV_PORT_SLOT_CAP * SLOTS / PV_SLOTS;
   localparam int READ_LATENCY = 6;  // RD issue to phy_rd_valid in the copy test
+  localparam int COPY_STREAM = (PORT_SLOT_CAP < 12) ? 2 * PORT_SLOT_CAP : 24;  // copy test returns
   localparam int DONE_BOUND = 40;  // model complete to rdp_slot_done
   localparam int EVENT_BOUND = 12;  // burst to its ECC, fill or scrub event
   localparam int RET_BURSTS = 2;  // bursts handed over in one cycle
@@ -16,12 +22,12 @@ module tb_rdp;
   // DUT INPUTS
   logic                         que_rins_valid;
   logic [        PV_PORT_W-1:0] que_rins_port;
-  logic [        PV_SLOT_W-1:0] que_rins_slot;
+  logic [           SLOT_W-1:0] que_rins_slot;
   logic                         que_rins_new;
   logic [        PV_MASK_W-1:0] que_rins_mask;
   logic [        PV_MASK_W-1:0] que_rins_dram;
   logic                         wdp_cpy_valid;
-  logic [        PV_SLOT_W-1:0] wdp_cpy_slot;
+  logic [           SLOT_W-1:0] wdp_cpy_slot;
   logic [        PV_MASK_W-1:0] wdp_cpy_mask;
   logic [   PV_LINE_DATA_W-1:0] wdp_cpy_data;
   logic [        PV_MASK_W-1:0] wdp_cpy_poison;
@@ -34,20 +40,20 @@ module tb_rdp;
   logic [RET_BURSTS-1:0]                 phy_rd_err;
   logic [PV_DFI_BEATS*PV_BEAT_W-1:0]     phy_rd_lanes;
   logic [         PV_PORTS-1:0] port_lrd_valid;
-  logic [PV_PORTS*PV_SLOT_W-1:0] port_lrd_slot;
+  logic [  PV_PORTS*SLOT_W-1:0] port_lrd_slot;
   logic [         PV_PORTS-1:0] port_rel_valid;
-  logic [PV_PORTS*PV_SLOT_W-1:0] port_rel_slot;
+  logic [  PV_PORTS*SLOT_W-1:0] port_rel_slot;
 
   // DUT OUTPUTS
   wire                          rdp_free_valid;
-  wire  [        PV_SLOT_W-1:0] rdp_free_slot;
+  wire  [           SLOT_W-1:0] rdp_free_slot;
   wire  [         PV_PORTS-1:0] rdp_port_room;
   wire                          rdp_cfifo_ready;
   wire                          rdp_skip_rd;
   wire                          rdp_skip_next;
-  wire  [         PV_SLOTS-1:0] rdp_slot_done;
+  wire  [            SLOTS-1:0] rdp_slot_done;
   wire  [RET_BURSTS-1:0]                      rdp_cpl_valid;
-  wire  [RET_BURSTS-1:0][PV_SLOT_W-1:0]       rdp_cpl_slot;
+  wire  [RET_BURSTS-1:0][SLOT_W-1:0]          rdp_cpl_slot;
   wire  [RET_BURSTS-1:0][PV_LINE_DATA_W-1:0]  rdp_cpl_data;
   wire  [RET_BURSTS-1:0][PV_MASK_W-1:0]       rdp_cpl_err;
   wire  [RET_BURSTS-1:0][PV_MASK_W-1:0]       rdp_cpl_mask;
@@ -72,7 +78,9 @@ module tb_rdp;
   wire  [        PV_LINE_W-1:0] rdp_ue_line;
   wire  [                 11:0] rdp_ue_info;
 
-  pv_rdp u_rdp (
+  pv_rdp #(
+      .SLOTS(SLOTS)
+  ) u_rdp (
       .clk            (clk),
       .rst_n          (rst_n),
       .que_rins_valid (que_rins_valid),
@@ -229,28 +237,28 @@ module tb_rdp;
   endfunction
 
   // SLOT MODEL
-  bit        slot_used    [PV_SLOTS];
-  int        slot_refs    [PV_SLOTS][PV_PORTS];
-  bit [7:0]  slot_mask    [PV_SLOTS];
-  bit [7:0]  slot_dram    [PV_SLOTS];  // words the slot expects from DRAM
-  bit [7:0]  slot_got     [PV_SLOTS];
-  bit [7:0]  slot_err     [PV_SLOTS];
-  bit [7:0]  slot_known   [PV_SLOTS];  // words whose data is defined
-  bit [63:0] slot_data    [PV_SLOTS][PV_WORDS];
-  bit        slot_issued  [PV_SLOTS];  // no more joins
-  bit        slot_lost    [PV_SLOTS];  // a burst of the slot was lost, copied words may read bad
-  int        slot_cpl_due [PV_SLOTS];  // a whole-line copy may complete the slot until then
-  int        slot_complete_at[PV_SLOTS];
+  bit        slot_used    [SLOTS];
+  int        slot_refs    [SLOTS][PV_PORTS];
+  bit [7:0]  slot_mask    [SLOTS];
+  bit [7:0]  slot_dram    [SLOTS];  // words the slot expects from DRAM
+  bit [7:0]  slot_got     [SLOTS];
+  bit [7:0]  slot_err     [SLOTS];
+  bit [7:0]  slot_known   [SLOTS];  // words whose data is defined
+  bit [63:0] slot_data    [SLOTS][PV_WORDS];
+  bit        slot_issued  [SLOTS];  // no more joins
+  bit        slot_lost    [SLOTS];  // a burst of the slot was lost, copied words may read bad
+  int        slot_cpl_due [SLOTS];  // a whole-line copy may complete the slot until then
+  int        slot_complete_at[SLOTS];
 
   function automatic int port_count(int port);
     int count = 0;
-    for (int s = 0; s < PV_SLOTS; s++) if (slot_refs[s][port] > 0) count++;
+    for (int s = 0; s < SLOTS; s++) if (slot_refs[s][port] > 0) count++;
     return count;
   endfunction
 
   function automatic int free_count();
     int count = 0;
-    for (int s = 0; s < PV_SLOTS; s++) if (!slot_used[s]) count++;
+    for (int s = 0; s < SLOTS; s++) if (!slot_used[s]) count++;
     return count;
   endfunction
 
@@ -584,9 +592,9 @@ module tb_rdp;
       fail($sformatf("no free slot offered with %0d free", free_count()));
     for (int p = 0; p < PV_PORTS; p++) begin
       int count = port_count(p);
-      if (rdp_port_room[p] && count >= PV_PORT_SLOT_CAP)
+      if (rdp_port_room[p] && count >= PORT_SLOT_CAP)
         fail($sformatf("port %0d has room while it holds %0d slots", p, count));
-      if (count <= PV_PORT_SLOT_CAP - 2) begin
+      if (count <= PORT_SLOT_CAP - 2) begin
         if (room_low_since[p] < 0) room_low_since[p] = cycle;
       end else room_low_since[p] = -1;
       if (room_low_since[p] >= 0 && cycle - room_low_since[p] > 4 && !rdp_port_room[p])
@@ -594,7 +602,7 @@ module tb_rdp;
     end
 
     // Slot done against the model
-    for (int s = 0; s < PV_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (!slot_used[s]) continue;
       if (slot_cpl_due[s] >= 0 && slot_cpl_due[s] < cycle) begin
         fail($sformatf("no rdp_cpl for slot %0d, which one copy filled", s));
@@ -739,13 +747,13 @@ module tb_rdp;
         end
         PORT_REL: begin
           port_rel_valid[p] = 1'b1;
-          port_rel_slot[7*p+:7] = port_fifo[p][0];
+          port_rel_slot[SLOT_W*p+:SLOT_W] = port_fifo[p][0];
         end
         default: ;
       endcase
       if (port_state[p] == PORT_REQ) begin
         port_lrd_valid[p] = 1'b1;
-        port_lrd_slot[7*p+:7] = port_fifo[p][0];
+        port_lrd_slot[SLOT_W*p+:SLOT_W] = port_fifo[p][0];
       end
     end
   endfunction
@@ -940,7 +948,7 @@ module tb_rdp;
     port_lrd_slot = '0;
     port_rel_slot = '0;
     ins_valid = 1'b0;
-    for (int s = 0; s < PV_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       slot_used[s] = 1'b0;
       for (int p = 0; p < PV_PORTS; p++) slot_refs[s][p] = 0;
     end
@@ -1027,7 +1035,7 @@ module tb_rdp;
   // Beat k lands in the k-th set word, and coalesced joins widen the slot
   task automatic test_line_assembly_by_mask();
     int pending[$];
-    int issue_at[PV_SLOTS];
+    int issue_at[SLOTS];
     port_use_cpl = 1'b0;
     for (int n = 0; n < 3000; n++) begin
       int port = $urandom_range(3, 0);
@@ -1068,7 +1076,7 @@ module tb_rdp;
     drain(1000);
   endtask
 
-  // Two ports that never read back hold at most 32 slots each, and the others keep going
+  // Two ports that never read back hold their cap of slots each, and the others keep going
   task automatic test_slot_cap_stalled_ports();
     int shared[$];
     int start;
@@ -1097,9 +1105,9 @@ module tb_rdp;
       step();
     end
     foreach (shared[i]) queue_read(shared[i], slot_mask[shared[i]], cycle + 2, 0, 1'b0);
-    if (port_count(0) != PV_PORT_SLOT_CAP || port_count(1) != PV_PORT_SLOT_CAP)
+    if (port_count(0) != PORT_SLOT_CAP || port_count(1) != PORT_SLOT_CAP)
       fail($sformatf("stalled ports hold %0d and %0d slots, expected the cap of %0d",
-                     port_count(0), port_count(1), PV_PORT_SLOT_CAP));
+                     port_count(0), port_count(1), PORT_SLOT_CAP));
     if (port_delivered[2] < 500 || port_delivered[3] < 500)
       fail($sformatf("ports 2 and 3 delivered only %0d and %0d lines", port_delivered[2],
                      port_delivered[3]));
@@ -1142,7 +1150,7 @@ module tb_rdp;
     for (int round = 0; round < 20; round++) begin
       // Slots for a stream of returns
       stream.delete();
-      while (stream.size() < 24) begin
+      while (stream.size() < COPY_STREAM) begin
         int slot = insert_new(2 + stream.size() % 2, 8'hFF);
         if (slot >= 0) stream.push_back(slot);
         step();
@@ -1185,7 +1193,7 @@ module tb_rdp;
   // Everything at once
   task automatic test_random_traffic();
     int pending[$];
-    int issue_at[PV_SLOTS];
+    int issue_at[SLOTS];
     for (int n = 0; n < 8000; n++) begin
       int port = $urandom_range(3, 0);
       if (n % 500 == 0)
@@ -1233,7 +1241,7 @@ module tb_rdp;
         bit [7:0] mask = same_word ? word : (($urandom_range(3, 0) == 0) ? 8'h03 << (2 * $urandom_range(3, 0)) :
                                               8'd1 << $urandom_range(7, 0));
         int port = (round + slots.size()) % PV_PORTS;
-        if (port_count(port) >= PV_PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
+        if (port_count(port) >= PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
         insert_wait(port, mask, slot);
         slots.push_back(slot);
         step();
@@ -1378,7 +1386,7 @@ module tb_rdp;
         bit [7:0] mask = ($urandom_range(3, 0) == 0) ? 8'h03 << (2 * $urandom_range(3, 0)) :
                          8'd1 << $urandom_range(7, 0);
         int port = (round + slots.size()) % PV_PORTS;
-        if (port_count(port) >= PV_PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
+        if (port_count(port) >= PORT_SLOT_CAP - 1) port_stall[port] = 1'b0;
         insert_wait(port, mask, slot);
         slots.push_back(slot);
         step();
