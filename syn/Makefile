@@ -52,6 +52,13 @@ PNR_CORES ?= 4
 PNR_IO_LATENCY ?= 300
 PNR_UTIL_pv_bnk = 34
 
+# The largest units do not route in the machine's memory at the product's depths, so their layout
+# takes smaller buffers or queues, given as top-level parameters of the unit (name=value).
+# Synthesis, simulation and pv_top keep the depths of rtl/include/pv_cfg.vh.
+PNR_PARAMS_pv_rdp = SLOTS=32
+PNR_PARAMS_pv_que =
+PNR_PARAMS_pv_sch =
+
 pnr: check-flow
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || true; done
 	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) sh pnr_report.sh $(BUILD)/pnr $(PNR_UNITS)
@@ -61,11 +68,16 @@ $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	start=$$(date +%s); \
 	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS_$*))") \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status
 
-# generic-<name>: Yosys gate count of one unit per submodule, without mapping
+# generic-<name>: Yosys gate count of one unit per submodule, without mapping. PNR_DEPTHS=1 counts
+# the unit at its layout depths, in the pnr_depths directory of its build.
+GENERIC_OUT = $(BUILD)/$*$(if $(PNR_DEPTHS),/pnr_depths)
+
 $(addprefix generic-,$(UNITS)): generic-%:
-	mkdir -p $(BUILD)/$*
-	ROOT=$(CURDIR)/.. DESIGN=$* OUT=$(BUILD)/$* PLATFORM_DIR=$(PLAT) \
-	  yosys -q -l $(BUILD)/$*/generic.log -c generic.tcl
+	mkdir -p $(GENERIC_OUT)
+	ROOT=$(CURDIR)/.. DESIGN=$* OUT=$(GENERIC_OUT) PLATFORM_DIR=$(PLAT) \
+	  TOP_PARAMS="$(if $(PNR_DEPTHS),$(PNR_PARAMS_$*))" \
+	  yosys -q -l $(GENERIC_OUT)/generic.log -c generic.tcl

@@ -10,8 +10,15 @@ set files {}
 foreach line [split [exec cat $root/rtl/pv_top.f] "\n"] {
   if {[string match *.v $line]} { lappend files $root/$line }
 }
+
+# Top-level parameters, name=value
+set params {}
+if {[info exists ::env(TOP_PARAMS)]} {
+  foreach param $::env(TOP_PARAMS) { lappend params -G $param }
+}
+
 read_slang -D SYNTHESIS -D PV_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions \
-  --unroll-limit=20000 -I $root/rtl/include --top $design {*}$files
+  --unroll-limit=20000 -I $root/rtl/include --top $design {*}$params {*}$files
 
 hierarchy -check -top $design
 synth -noabc -top $design
