@@ -66,7 +66,8 @@ pnr: check-flow
 $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	mkdir -p $(BUILD)/pnr/$*
 	start=$$(date +%s); \
-	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
+	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) /usr/bin/time -f %M -o $(BUILD)/pnr/$*/peak_kb \
+	  $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS_$*))") \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \

@@ -5,16 +5,18 @@ build=$1
 shift
 plat=$FLOW_HOME/platforms/asap7
 here=$(cd "$(dirname "$0")" && pwd)
-printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s  %s\n' \
-  unit die_um2 core_um2 util macros setup_ss tns_ss hold_ff drc run_min stage
+printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s %7s  %s\n' \
+  unit die_um2 core_um2 util macros setup_ss tns_ss hold_ff drc run_min peak_gb stage
 status=0
 for unit in "$@"; do
   logs=$build/$unit/logs/asap7/$unit/base
   results=$build/$unit/results/asap7/$unit/base
   minutes=$( [ -f "$build/$unit/runtime_s" ] && echo $(( $(cat "$build/$unit/runtime_s") / 60 )) || echo none)
+  peak=$(tail -n 1 "$build/$unit/peak_kb" 2>/dev/null | awk '/^[0-9]+$/ { printf "%.1f", $1 / 1048576 }')
+  peak=${peak:-none}
   if [ ! -f "$results/6_final.odb" ]; then
     last=$(ls "$logs" 2>/dev/null | grep -E '^[0-9]_[0-9_a-z]+\.log$' | sort | tail -1)
-    echo "$unit: not finished, last stage ${last:-none}, $minutes min"
+    echo "$unit: not finished, last stage ${last:-none}, $minutes min, $peak GB"
     status=1
     continue
   fi
@@ -50,6 +52,6 @@ PY
     status=1
     continue
   fi
-  printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s  %s\n' "$unit" $row "$minutes" finish
+  printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s %7s  %s\n' "$unit" $row "$minutes" "$peak" finish
 done
 exit $status
