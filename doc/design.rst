@@ -605,9 +605,9 @@ Synthesis
 
 ``make synth`` maps every unit as a design of its own in the OpenROAD flow on
 ASAP7, with the short ABC area script, and times each netlist with OpenSTA at
-the slow (SS) and fast (FF) corners. ``syn/unit.sdc`` constrains every unit
-alike: a 2.5 ns clock and 30% of the period for the logic outside the unit on
-each input and output, so a path from an input to an output has 1 ns. The
+the slow (SS) and fast (FF) corners. ``syn/unit.sdc`` gives every unit a
+2.5 ns clock and splits each net between two units into a sender and a
+receiver share of the cycle (see "Interface timing split" below). The
 flow's area script does not rebalance logic, so every read-side select over
 queue entries or buffer slots is written as an indexed part-select or a wide
 AND-OR reduction, never as a loop that updates its result one candidate at a
@@ -747,6 +747,154 @@ The copy of the view that the bundle stage reads (see "Queue fields of the
 bundle") adds 4,544 flops to pv_sch itself, 112 of them with reset, and took
 pv_sch itself from 7,771 to about 12,400 generic cells while pv_sch_out went
 from 21,691 to 20,437.
+
+Interface timing split
+~~~~~~~~~~~~~~~~~~~~~~
+
+A net between two units must leave its sender, cross the wire and reach a
+flop or macro pin of its receiver within one cycle. We allow 250 ps for the
+wire and split the other 2,250 ps into a sender share S and a receiver share
+R = 2,250 - S. In the SDC of a unit on its own, an input then has a maximum
+input delay of S + 250 ps and an output a maximum output delay of
+2,500 - S ps. A signal that passes straight through a unit, from an input to
+an output, must fit in the R of its input plus the S of its output less
+2,500 ps. The minimum delays stay at 5% of the period. Chip pins (AXI, DFI,
+APB, ``pwr_sr_req``, ``pwr_sr_ack`` and ``irq``) keep 30% of the period on
+each side, as in ``syn/constraint.sdc``, so that a unit and pv_top agree. A
+port that no row of the table names falls to the same 30%, and
+``syn/unit.sdc`` keeps its name in ``default_ports``. On the current
+netlists these are the chip pins only. Before the split every port had 30%
+on each side, so a sender and a receiver together could use 140% of the cycle
+and a unit that met its own SDC could still fail inside pv_top.
+
+``syn/unit.sdc`` holds the split as one list of port globs and sender shares,
+where the first match wins. ``make -C syn ports DESIGN=<unit>`` runs
+``syn/ports.tcl`` on a mapped unit at SS with every port delay at zero. For
+each port group it reports the sender figure s, the latest arrival at an
+output from the clock, and the receiver figure r, the longest path from an
+input to a flop or macro pin including setup. It also lists every path from
+an input straight to an output. The figures below were measured on the unit
+netlists of ``make synth``, every unit but pv_sch, which had no netlist. The
+s and r of a row are the largest over its signals and receivers.
+
+We chose the shares as follows:
+
+- Between two measured units S lies between s and 2,250 - r. We gave the
+  sender, the receiver and every unit that passes the signal straight on
+  equal margins as far as the straight paths allow, raising the smallest
+  margin first. S was then rounded to 10 ps, and neighbouring signals were
+  merged where every margin stayed above 125 ps.
+- A net into pv_sch gets its s plus 100 ps, rounded up to 10 ps, so that the
+  pick keeps the rest of the cycle. The same holds for the nets that pv_pwr
+  passes straight on to ``pwr_block_next`` and ``pwr_cmd_next`` (``reg_*``,
+  ``bnk_rank_*``, ``bst_rank_quiet`` and ``que_rank_pend``). The queue view
+  (``que_rq_*`` and ``que_wq_*``) gets 300 ps, just above the 89 to 250 ps
+  that pv_que's flop-driven outputs measure, because pv_que is to drive the
+  view from its entry flops.
+- An output of pv_sch gets 2,250 - r - 100 ps, rounded down to 10 ps, so that
+  every receiver keeps 100 ps over its figure. ``sch_pick_col_*`` is the
+  exception. pv_que passes it straight on to ``que_rins_slot`` in 458 ps, so
+  it gets 450 ps, which leaves 72 ps on that path. It comes from the pick
+  register.
+
+======================================  ========  ========================  ======  ======  ======  ======
+signals                                 from      to                        S (ps)  R (ps)  s (ps)  r (ps)
+======================================  ========  ========================  ======  ======  ======  ======
+``reg_*``                               pv_reg    every other unit          250     2,000   147     1,087
+``port_ar_valid``, ``port_ar_qos``      pv_port   pv_msk                    280     1,970   108     599
+``port_ar_mask``                        pv_port   pv_msk                    1,440   810     776     140
+``port_ar_*``                           pv_port   pv_msk                    1,120   1,130   325     155
+``msk_ar_ready``                        pv_msk    pv_port                   1,210   1,040   700     898
+``port_aw_valid``, ``port_aw_qos``      pv_port   pv_que                    370     1,880   103     966
+``port_aw_*``                           pv_port   pv_que                    1,100   1,150   99      154
+``que_aw_ready``                        pv_que    pv_port                   1,520   730     713     480
+``que_aw_done``                         pv_que    pv_port                   940     1,310   89      464
+``msk_ins_kill``                        pv_msk    pv_que                    560     1,690   401     528
+``msk_ins_line``                        pv_msk    pv_que                    750     1,500   124     882
+``msk_ins_*``                           pv_msk    pv_que                    1,160   1,090   603     30
+``que_ins_fail``, ``que_ins_wait``      pv_que    pv_msk                    1,570   680     982     383
+``que_ins_wait_entry``                  pv_que    pv_msk                    1,190   1,060   495     373
+``que_rins_port``, ``que_rins_tag``     pv_que    pv_port, pv_rdp           880     1,370   122     661
+``que_rins_slot``                       pv_que    pv_port, pv_rdp           1,230   1,020   915     867
+``que_rins_*``                          pv_que    pv_msk, pv_port, pv_rdp   1,470   780     968     616
+``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   1,112   290
+``que_wm_entry``                        pv_que    pv_wdp                    1,060   1,190   924     1,046
+``que_wm_valid``, ``que_wm_alloc``      pv_que    pv_wdp                    1,300   950     772     586
+``que_wm_*``                            pv_que    pv_wdp                    960     1,290   99      447
+``que_cpy_entry``                       pv_que    pv_wdp                    920     1,330   462     878
+``que_cpy_*``                           pv_que    pv_wdp                    1,590   660     950     250
+``que_rank_pend``                       pv_que    pv_pwr                    190     2,060   89      540
+``que_scrub_drop``                      pv_que    pv_reg                    1,140   1,110   89      51
+``port_lrd_valid``                      pv_port   pv_rdp                    380     1,870   222     1,206
+``port_lrd_slot``, ``port_rel_*``       pv_port   pv_rdp                    700     1,550   101     1,009
+``rdp_slot_done``                       pv_rdp    pv_port                   850     1,400   94      635
+``rdp_cpl_valid``, ``rdp_cpl_slot``     pv_rdp    pv_port                   610     1,640   103     1,130
+``rdp_cpl_*``, ``rdp_lrd_*``            pv_rdp    pv_port                   1,050   1,200   374     1,069
+``rdp_free_valid``, ``rdp_port_room``   pv_rdp    pv_msk, pv_que            250     2,000   117     630
+``rdp_free_slot``, ``rdp_cfifo_ready``  pv_rdp    pv_que                    580     1,670   98      500
+``rdp_scrub_valid``                     pv_rdp    pv_que                    580     1,670   89      359
+``rdp_scrub_*``                         pv_rdp    pv_que                    1,120   1,130   93      105
+``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_wdp                    1,530   720     917     41
+``rdp_fill_mask``                       pv_rdp    pv_wdp                    1,530   720     402     41
+``rdp_fill_*``                          pv_rdp    pv_que, pv_wdp            1,000   1,250   415     598
+``rdp_skip_rd``                         pv_rdp    pv_sch                    190     2,060   89      -
+``rdp_skip_next``                       pv_rdp    pv_sch                    430     1,820   326     -
+``rdp_ce_*``, ``rdp_ue_*``              pv_rdp    pv_reg                    1,100   1,150   104     178
+``wdp_word_*``, ``wdp_wr_stall``        pv_wdp    pv_que                    440     1,810   255     991
+``wdp_fill_done*``, ``wdp_wb_valid``    pv_wdp    pv_msk, pv_phy, pv_que    780     1,470   103     793
+``wdp_cpy_*``                           pv_wdp    pv_rdp                    1,130   1,120   218     307
+``wdp_wb_beats``                        pv_wdp    pv_phy                    1,430   820     797     179
+``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,150   1,100   -       993
+                                                  pv_phy
+``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   740     1,510   -       1,408
+                                                  pv_phy, pv_reg
+``sch_act_mask``                        pv_sch    pv_act, pv_reg            970     1,280   -       1,175
+``sch_pre_row``                         pv_sch    pv_bnk                    1,960   290     -       184
+``sch_starve``                          pv_sch    pv_act                    2,120   130     -       30
+``sch_quiet``                           pv_sch    pv_reg                    1,840   410     -       302
+``sch_col_valid``, ``sch_col_kind``     pv_sch    pv_phy, pv_que, pv_wdp    1,700   550     -       443
+``sch_col_entry``                       pv_sch    pv_que, pv_wdp            1,700   550     -       392
+``sch_col_*``                           pv_sch    pv_phy, pv_wdp            2,090   160     -       57
+``sch_pick_col_*``                      pv_sch    pv_que                    450     1,800   -       785
+``bnk_*_ahead``                         pv_bnk    pv_sch                    440     1,810   332     -
+``bnk_*_now``                           pv_bnk    pv_sch                    400     1,850   298     -
+``bnk_rank_*``                          pv_bnk    pv_pwr                    190     2,060   89      672
+``bnk_*``                               pv_bnk    pv_sch                    220     2,030   115     -
+``act_rrd_now``                         pv_act    pv_sch                    310     1,940   207     -
+``act_*``                               pv_act    pv_sch                    190     2,060   89      -
+``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
+``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      624
+``pwr_block_next``                      pv_pwr    pv_sch                    1,280   970     804     -
+``pwr_cmd_next``                        pv_pwr    pv_sch                    930     1,320   543     -
+``pwr_rank_block``                      pv_pwr    pv_sch                    500     1,750   400     -
+``pwr_cmd_*``                           pv_pwr    pv_sch                    320     1,930   218     -
+``pwr_init_done``                       pv_pwr    pv_reg, pv_sch            230     2,020   128     137
+``pwr_init_start``, ``pwr_cke``         pv_pwr    pv_phy                    1,160   1,090   139     30
+``pwr_dram_rst_n``                      pv_pwr    pv_phy                    1,160   1,090   94      30
+``pwr_quiet``, ``pwr_sr_active``        pv_pwr    pv_reg                    1,100   1,150   89      277
+``pwr_pd_rank``                         pv_pwr    pv_reg                    1,100   1,150   145     154
+``phy_rd_pause``                        pv_phy    pv_sch                    230     2,020   126     -
+``phy_rd_lanes``                        pv_phy    pv_rdp                    810     1,440   98      725
+``phy_*``                               pv_phy    pv_pwr, pv_rdp, pv_reg    1,100   1,150   104     303
+======================================  ========  ========================  ======  ======  ======  ======
+
+No net between two measured units has s + r above 2,250 ps, and every path
+straight through a measured unit fits its two shares, except those into the
+queue view. The s of the view row is that of the current pv_que. Two
+interfaces do not close as they stand:
+
+- The queue view of the current pv_que. ``que_rq_valid`` and
+  ``que_rq_alloc`` leave the unit 1,112 ps after the clock, and 797 ps after
+  ``wdp_word_part``, which arrives at 690 ps. With its 300 ps share pv_que
+  misses by 1,187 ps at SS, and by 821 ps on ``que_wq_ready``. These paths
+  go when the view is driven from the entry flops.
+- The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
+  to its tRRD timers, so ``sch_cmd_*`` get 740 ps. pv_sch forms the bundle
+  from the pick register and from ``bnk_col_now`` and ``bst_col_now``, which
+  arrive at 650 and 660 ps, so that path has 90 ps in pv_sch. From the flops
+  of pv_bnk (298 ps) over two wires into pv_act, the path leaves 294 ps for
+  pv_sch with no margin on any side. pv_sch has not been mapped with the
+  split, and we expect this path to fail there.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ HIER_UNITS ?= pv_sch
 PLAT    = $(FLOW_HOME)/platforms/asap7
 ORFS    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk ABC_AREA=1
 
-.PHONY: synth synth-units synth-top sta pnr check-flow $(addprefix unit-,$(UNITS)) $(addprefix generic-,$(UNITS)) $(addprefix pnr-,$(UNITS))
+.PHONY: synth synth-units synth-top sta ports pnr check-flow $(addprefix unit-,$(UNITS)) $(addprefix generic-,$(UNITS)) $(addprefix pnr-,$(UNITS))
 
 synth: synth-units
 	$(MAKE) synth-top
@@ -40,6 +40,12 @@ sta:
 	  $(if $(CROSS),CROSS=1) CORNER=$$corner DESIGN=$(DESIGN) NETLIST=$(BUILD)/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v \
 	    PLATFORM_DIR=$(PLAT) SDC_FILE=$(SDC) sta -no_init -exit sta.tcl > $(BUILD)/$(DESIGN)/sta_$$corner.log 2>&1 || exit 1; \
 	done
+
+# ports DESIGN=<name> [SDC=<file>]: latest arrival at every output and longest path from every
+# input at SS, with every port delay at zero, for the sender and receiver shares of unit.sdc
+ports:
+	CORNER=SS DESIGN=$(DESIGN) NETLIST=$(BUILD)/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v \
+	  PLATFORM_DIR=$(PLAT) SDC_FILE=$(or $(SDC),$(CURDIR)/unit.sdc) sta -no_init -exit ports.tcl > $(BUILD)/$(DESIGN)/ports_SS.log 2>&1
 
 # LAYOUT
 # pv_top whole does not route within the machine's memory, so every unit is laid out on its own
