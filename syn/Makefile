@@ -57,6 +57,8 @@ PNR_STAGE ?= finish
 PNR_CORES ?= 4
 PNR_IO_LATENCY ?= 300
 PNR_UTIL_pv_bnk = 34
+# Nine register-file macros leave too few routing channels at 40%
+PNR_UTIL_pv_phy = 30
 
 # The largest units do not route in the machine's memory at the product's depths, so their layout
 # takes smaller buffers or queues, given as top-level parameters of the unit (name=value).
