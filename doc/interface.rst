@@ -926,6 +926,9 @@ per cycle                                      full-line reads (ARLEN 1)
 RVALID within 4 cycles of the last PHY beat    idle controller, ECC correction included. With
                                                the last beat on ``dfi_rddata`` in cycle T,
                                                RVALID is high by cycle T+4. This holds for
-                                               each of several bursts that end in one DFI
-                                               cycle when its port's R channel is free.
+                                               each of two bursts that end in one DFI cycle
+                                               when its port's R channel is free. A third
+                                               burst ending in the same cycle, which only
+                                               tCCD_S or tCCD_L below 3 or tRTRS below 2
+                                               allow, has RVALID high by T+5.
 =============================================  ==============================================

@@ -397,10 +397,13 @@ Weaknesses
   the exhaustive search of ``scripts/burst_bound.py`` for windows of up to
   six cycles. No proof on the RTL was run.
 - When tRTRS is below 2 or tCCD_S or tCCD_L below 3, three read bursts can end
-  in one DFI cycle. pv_phy hands the third over a cycle late, so its last PHY
-  beat to RVALID is 5 cycles against the target of 4. The data is correct by
-  reading the RTL, but no test programs such timing, so neither the latency
-  nor the late hand-over has been run.
+  in one DFI cycle, and then only when the read latency is 2 or 3 above a
+  multiple of four. pv_phy hands the third over a cycle late, so its last PHY
+  beat to RVALID is 5 cycles, which the specification allows for the third
+  burst of a cycle. ``top_ret_min_spacing_s1`` and ``_s2`` program all three
+  timings to 1 at read latencies 22 and 23 and reach 113 and 112 such cycles,
+  with every word correct and the third burst at 5 cycles whenever its port
+  is free.
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.

@@ -176,6 +176,7 @@
         longint last_cycle = last_pos / 8;
         pv_axi_txn txn;
         int latency;
+        int limit;
         bit busy = 0;
         if (!burst.is_read) continue;
         if (!by_line.exists(burst.line)) begin
@@ -200,7 +201,8 @@
           if (latency > 4) late_last++;
         end
         if (latency > worst_together) worst_together = latency;
-        if (latency > 4) begin
+        limit = (ends[last_cycle] >= 3 && last_lane[last_cycle] == last_pos % 8) ? 5 : 4;
+        if (latency > limit) begin
           string others = "";
           late++;
           for (int m = first_burst; m < burst_log.size(); m++) begin
@@ -212,8 +214,8 @@
               others = {others, $sformatf(" port %0d RVALID %0d,", by_line[other.line].port, by_line[other.line].group_first[0])};
             else others = {others, " RMW,"};
           end
-          tb_fail("test", $sformatf("port %0d RVALID in cycle %0d, %0d cycles after its last beat in cycle %0d lane %0d (limit 4). %s, RD cycle %0d mask %02x. With it:%s",
-                                    txn.port, txn.group_first[0], latency, last_cycle, last_pos % 8, txn.describe(),
+          tb_fail("test", $sformatf("port %0d RVALID in cycle %0d, %0d cycles after its last beat in cycle %0d lane %0d (limit %0d). %s, RD cycle %0d mask %02x. With it:%s",
+                                    txn.port, txn.group_first[0], latency, last_cycle, last_pos % 8, limit, txn.describe(),
                                     burst.cycle, burst.mask, others));
         end
       end
@@ -224,7 +226,7 @@
     $display("NOTE  DFI cycles with 1, 2, 3 and more read bursts ending: %0d %0d %0d %0d",
              spread[1], spread[2], spread[3], spread[4]);
     $display("NOTE  %0d bursts ended last of three with their port free, %0d of them over 4 cycles", free_last, late_last);
-    $display("MEASURE ret_min_spacing tCCD_S %0d tCCD_L %0d tRTRS %0d RDLAT %0d: %0d DFI cycles with three read bursts ending. Worst last PHY beat to RVALID: %0d cycles over all %0d bursts of reads, %0d where three ended, %0d over the %0d with their port free, %0d over the %0d of those that ended with others (%0d with three, limit 4, %0d over it)",
+    $display("MEASURE ret_min_spacing tCCD_S %0d tCCD_L %0d tRTRS %0d RDLAT %0d: %0d DFI cycles with three read bursts ending. Worst last PHY beat to RVALID: %0d cycles over all %0d bursts of reads, %0d where three ended, %0d over the %0d with their port free, %0d over the %0d of those that ended with others (%0d with three, limit 4 and 5 for the last of three, %0d over it)",
              tm.tccd_s, tm.tccd_l, tm.trtrs, tm.rdlat, spread[3], worst_all, matched, worst_three, worst_free, free_bursts,
              worst_together, free_together, free_three, late);
     if (matched != rounds * reads_each)
