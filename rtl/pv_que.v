@@ -62,10 +62,9 @@ module pv_que (
     sch_pick_col_wq,
     sch_pick_col_entry,
     que_rq_valid,
-    que_rq_hold,
+    que_rq_out,
     que_rq_capped,
     que_rq_both,
-    que_rq_alloc,
     que_rq_bank,
     que_rq_row,
     que_rq_col,
@@ -73,7 +72,15 @@ module pv_que (
     que_rq_pred,
     que_rq_slot,
     que_rq_qos,
+    que_rq_new,
+    que_rq_new_entry,
+    que_rq_new_bank,
+    que_rq_new_row,
+    que_rq_new_mask,
+    que_rq_new_pred,
+    que_rq_new_qos,
     que_wq_valid,
+    que_wq_out,
     que_wq_ready,
     que_wq_rmw,
     que_wq_rmw_room,
@@ -157,10 +164,9 @@ module pv_que (
   input wire sch_pick_col_wq;
   input wire [PV_RQ_W-1:0] sch_pick_col_entry;
   output wire [PV_RQ_DEPTH-1:0] que_rq_valid;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_hold;
+  output wire [PV_RQ_DEPTH-1:0] que_rq_out;
   output wire [PV_RQ_DEPTH-1:0] que_rq_capped;
   output wire [PV_RQ_DEPTH-1:0] que_rq_both;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_alloc;
   output wire [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
   output wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   output wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
@@ -168,7 +174,15 @@ module pv_que (
   output wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   output wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   output wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
+  output wire que_rq_new;  // read entry written in this cycle, for the readiness of pv_sch
+  output wire [PV_RQ_W-1:0] que_rq_new_entry;
+  output wire [PV_BANK_W-1:0] que_rq_new_bank;
+  output wire [PV_ROW_W-1:0] que_rq_new_row;
+  output wire [PV_MASK_W-1:0] que_rq_new_mask;
+  output wire [PV_MASK_W-1:0] que_rq_new_pred;
+  output wire [PV_AXI_QOS_W-1:0] que_rq_new_qos;
   output wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  output wire [PV_WQ_DEPTH-1:0] que_wq_out;
   output wire [PV_WQ_DEPTH-1:0] que_wq_ready;
   output wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
   output wire que_wq_rmw_room;  // the pick may take an RMW read
@@ -204,7 +218,6 @@ module pv_que (
 
   // READ INSERTION STAGE
   wire que_ri_alloc;
-  wire que_ri_show;
   wire [PV_RQ_W-1:0] que_ri_entry;
   wire [PV_LINE_W-1:0] que_ri_line;
   wire [PV_MASK_W-1:0] que_ri_mask;
@@ -215,7 +228,8 @@ module pv_que (
   wire que_ri_resv;
   wire [PV_MASK_W-1:0] que_ri_dlv;
   wire [PV_RQ_W-1:0] que_ri_join_entry;
-  wire que_ri_join_try;
+  wire que_ri_join_cand;
+  wire que_rq_join_rest;
   wire que_ri_join_valid;
   wire [PV_MASK_W-1:0] que_ri_join_demand;
   wire [PV_MASK_W-1:0] que_ri_join_pred;
@@ -236,6 +250,7 @@ module pv_que (
   wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   wire que_wi_busy;
   wire [PV_WQ_W-1:0] que_wi_busy_entry;
+  wire [PV_WQ_DEPTH-1:0] que_wq_rest;
   wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
   wire que_wi_last_valid;
   wire [PV_WQ_W-1:0] que_wi_last_entry;
@@ -277,7 +292,8 @@ module pv_que (
       .que_rq_join_dlv     (que_rq_join_dlv),
       .que_rq_join_dram    (que_rq_join_dram),
       .que_ri_join_entry   (que_ri_join_entry),
-      .que_ri_join_try     (que_ri_join_try),
+      .que_ri_join_cand    (que_ri_join_cand),
+      .que_rq_join_rest    (que_rq_join_rest),
       .que_ri_join_valid   (que_ri_join_valid),
       .que_ri_join_demand  (que_ri_join_demand),
       .que_ri_join_pred    (que_ri_join_pred),
@@ -306,7 +322,6 @@ module pv_que (
       .que_ins_wait        (que_ins_wait),
       .que_ins_wait_entry  (que_ins_wait_entry),
       .que_ri_alloc        (que_ri_alloc),
-      .que_ri_show         (que_ri_show),
       .que_ri_entry        (que_ri_entry),
       .que_ri_line         (que_ri_line),
       .que_ri_mask         (que_ri_mask),
@@ -353,6 +368,7 @@ module pv_que (
       .que_wq_wr_look_hit  (que_wq_wr_look_hit),
       .que_wq_wr_look_entry(que_wq_wr_look_entry),
       .que_wq_valid        (que_wq_valid),
+      .que_wq_rest         (que_wq_rest),
       .que_wq_free_any     (que_wq_free_any),
       .que_wq_free_entry   (que_wq_free_entry),
       .que_rq_look_line    (que_rq_look_line),
@@ -389,7 +405,6 @@ module pv_que (
       .que_rq_ins_line     (que_ri_line),
       .que_rq_ins_mask     (que_ri_mask),
       .que_rq_ins_pred     (que_ri_pred),
-      .que_rq_ins_show     (que_ri_show),
       .que_rq_ins_slot     (rdp_free_slot),
       .que_rq_ins_qos      (que_ri_qos),
       .que_rq_ins_war      (que_ri_war),
@@ -403,7 +418,8 @@ module pv_que (
       .que_rq_join_slot    (que_rq_join_slot),
       .que_rq_join_dlv     (que_rq_join_dlv),
       .que_rq_join_dram    (que_rq_join_dram),
-      .que_rq_join_try     (que_ri_join_try),
+      .que_rq_join_cand    (que_ri_join_cand),
+      .que_rq_join_rest    (que_rq_join_rest),
       .que_rq_join_valid   (que_ri_join_valid),
       .que_rq_join_mask    (que_ri_join_demand),
       .que_rq_join_pred    (que_ri_join_pred),
@@ -422,10 +438,9 @@ module pv_que (
       .sch_col_kind        (sch_col_kind),
       .sch_col_entry       (sch_col_entry),
       .que_rq_valid        (que_rq_valid),
-      .que_rq_hold         (que_rq_hold),
+      .que_rq_out          (que_rq_out),
       .que_rq_capped       (que_rq_capped),
       .que_rq_both         (que_rq_both),
-      .que_rq_alloc        (que_rq_alloc),
       .que_rq_bank         (que_rq_bank),
       .que_rq_row          (que_rq_row),
       .que_rq_col          (que_rq_col),
@@ -448,6 +463,7 @@ module pv_que (
       .que_wq_go_scrub_mask(que_wi_go_scrub_mask),
       .que_wq_busy         (que_wi_busy),
       .que_wq_busy_entry   (que_wi_busy_entry),
+      .que_wq_rest         (que_wq_rest),
       .que_wq_war_hold     (que_rq_war_hold),
       .que_wq_rd_look_line (msk_ins_line),
       .que_wq_rd_look_hit  (que_wq_rd_look_hit),
@@ -469,6 +485,7 @@ module pv_que (
       .rdp_fill_entry      (rdp_fill_entry),
       .rdp_fill_phyerr     (rdp_fill_phyerr),
       .que_wq_valid        (que_wq_valid),
+      .que_wq_out          (que_wq_out),
       .que_wq_ready        (que_wq_ready),
       .que_wq_rmw          (que_wq_rmw),
       .que_wq_rmw_room     (que_wq_rmw_room),
@@ -483,6 +500,21 @@ module pv_que (
       .que_wq_qos          (que_wq_qos),
       .que_wq_count        (que_wq_count)
   );
+
+  // NEW READ ENTRY
+  // The entry written at the end of this cycle, for the readiness, age and bank status
+  // registers of pv_sch. The pick sees the entry from the next cycle, in the view.
+  assign que_rq_new = que_ri_alloc;
+  assign que_rq_new_entry = que_ri_entry;
+  assign que_rq_new_bank = {
+    que_ri_line[PV_LA_RANK_LSB+:PV_RANK_W],
+    que_ri_line[PV_LA_BG_LSB+:PV_BG_W],
+    que_ri_line[PV_LA_BA_LSB+:PV_BA_W]
+  };
+  assign que_rq_new_row = que_ri_line[PV_LA_ROW_LSB+:PV_ROW_W];
+  assign que_rq_new_mask = que_ri_mask;
+  assign que_rq_new_pred = que_ri_pred;
+  assign que_rq_new_qos = que_ri_qos;
 
   // RANKS WITH QUEUED REQUESTS
   always @(posedge clk or negedge rst_n) begin

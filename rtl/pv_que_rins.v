@@ -18,7 +18,8 @@ module pv_que_rins (
     que_rq_join_dlv,
     que_rq_join_dram,
     que_ri_join_entry,
-    que_ri_join_try,
+    que_ri_join_cand,
+    que_rq_join_rest,
     que_ri_join_valid,
     que_ri_join_demand,
     que_ri_join_pred,
@@ -47,7 +48,6 @@ module pv_que_rins (
     que_ins_wait,
     que_ins_wait_entry,
     que_ri_alloc,
-    que_ri_show,
     que_ri_entry,
     que_ri_line,
     que_ri_mask,
@@ -91,7 +91,8 @@ module pv_que_rins (
   input wire [PV_MASK_W-1:0] que_rq_join_dlv;
   input wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
   output wire [PV_RQ_W-1:0] que_ri_join_entry;
-  output wire que_ri_join_try;
+  output wire que_ri_join_cand;  // from flops, the pick leaves the join entry out
+  input wire que_rq_join_rest;  // the join entry was out of the previous pick
   output wire que_ri_join_valid;
   output wire [PV_MASK_W-1:0] que_ri_join_demand;
   output wire [PV_MASK_W-1:0] que_ri_join_pred;
@@ -120,7 +121,6 @@ module pv_que_rins (
   output wire que_ins_wait;
   output wire [PV_WQ_W-1:0] que_ins_wait_entry;
   output wire que_ri_alloc;
-  output wire que_ri_show;  // the entry shows in the view of this cycle
   output wire [PV_RQ_W-1:0] que_ri_entry;
   output wire [PV_LINE_W-1:0] que_ri_line;
   output wire [PV_MASK_W-1:0] que_ri_mask;  // demand words from DRAM
@@ -156,10 +156,12 @@ module pv_que_rins (
   reg [PV_RQ_W-1:0] que_ri_free_entry_s3;
   reg que_ri_drain_q;  // pv_wdp read port belongs to a write drain
   reg que_ri_last_match_s3;  // same line as the write in the insertion stage
-  reg que_ri_coal_hit_s3;
   reg [PV_RQ_W-1:0] que_ri_coal_entry_s3;
-  reg que_ri_prev_match_s3;  // same line as the read entry written last cycle
-  reg [PV_RQ_W-1:0] que_ri_prev_entry_s3;
+  reg que_ri_join_cand_s3;
+
+  // A read of the line of the entry written in this cycle finds it new in the next
+  wire que_ri_join_cand_s2 = msk_ins_valid && que_ri_coal_en && que_rq_rd_look_hit &&
+      !(que_ri_alloc && (msk_ins_line == que_ri_line_s3));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,10 +178,8 @@ module pv_que_rins (
       que_ri_free_entry_s3 <= {PV_RQ_W{1'b0}};
       que_ri_drain_q       <= 1'b0;
       que_ri_last_match_s3 <= 1'b0;
-      que_ri_coal_hit_s3   <= 1'b0;
       que_ri_coal_entry_s3 <= {PV_RQ_W{1'b0}};
-      que_ri_prev_match_s3 <= 1'b0;
-      que_ri_prev_entry_s3 <= {PV_RQ_W{1'b0}};
+      que_ri_join_cand_s3  <= 1'b0;
     end else begin
       que_ri_valid_s3      <= msk_ins_valid;
       que_ri_port_s3       <= msk_ins_port;
@@ -194,10 +194,8 @@ module pv_que_rins (
       que_ri_free_entry_s3 <= que_rq_free_entry;
       que_ri_drain_q       <= sch_col_valid && (sch_col_kind == PV_KIND_WR);
       que_ri_last_match_s3 <= (msk_ins_line == que_wi_go_line);
-      que_ri_coal_hit_s3   <= que_rq_rd_look_hit;
       que_ri_coal_entry_s3 <= que_rq_rd_look_entry;
-      que_ri_prev_match_s3 <= que_ri_alloc && (msk_ins_line == que_ri_line_s3);
-      que_ri_prev_entry_s3 <= que_ri_free_entry_s3;
+      que_ri_join_cand_s3  <= que_ri_join_cand_s2;
     end
   end
 
@@ -230,27 +228,29 @@ module pv_que_rins (
   wire que_ri_need_copy = |que_ri_cover;
 
   // COALESCING
-  // A read joins an unissued read of its line when no write entry holds the line. The
-  // lookup missed the entry written in the previous cycle.
-  assign que_ri_join_entry = que_ri_prev_match_s3 ? que_ri_prev_entry_s3 : que_ri_coal_entry_s3;
+  // A read joins an unissued read of its line when no write entry holds the line. A read of
+  // the line of the entry written in the previous cycle takes an entry of its own, because
+  // that entry is new to the pick and a join would keep it out of its first one.
+  assign que_ri_join_entry = que_ri_coal_entry_s3;
+  assign que_ri_join_cand  = que_ri_join_cand_s3;
   wire que_ri_join_pick = sch_pick_col_valid && !sch_pick_col_wq &&
       (sch_pick_col_entry == que_ri_join_entry);
-  assign que_ri_join_try = que_ri_valid_s3 && que_ri_coal_en &&
-      (que_ri_prev_match_s3 || que_ri_coal_hit_s3) && que_rq_join_live && !que_ri_wq_hit;
+  wire que_ri_join_try = que_ri_join_cand_s3 && que_rq_join_live && !que_ri_wq_hit;
   wire [PV_MASK_W-1:0] que_ri_join_dlv = que_rq_join_dlv | que_ri_mask_s3 | que_ri_pred_s3;
 
   // INSERT OR TURN BACK
-  // A read whose join target is held in the column pick register takes an entry of its own,
-  // whether or not the pick issues. The entry is written now and shown from the next cycle,
-  // which keeps the pick register off the view path.
+  // A read whose join target is held in the column pick register, or was out of the previous
+  // pick, takes an entry of its own. The first case holds whether or not the pick issues, and
+  // the second keeps a run of joins from holding the target out of every pick.
+  wire que_ri_join_own = que_ri_join_pick || que_rq_join_rest;
   wire que_ri_partial = |que_ri_overlap;
   wire que_ri_blocked_join = msk_ins_kill || !rdp_port_room[que_ri_port_s3];
   wire que_ri_blocked_new = que_ri_blocked_join || que_ri_partial || !rdp_free_valid ||
       (que_ri_need_dram && !que_ri_free_s3) ||
       (que_ri_need_copy && (que_ri_drain_q || !rdp_cfifo_ready));
-  wire que_ri_join_go = que_ri_join_try && !que_ri_join_pick && !que_ri_blocked_join;
+  wire que_ri_join_go = que_ri_join_try && !que_ri_join_own && !que_ri_blocked_join;
   wire que_ri_new_go = que_ri_valid_s3 && !que_ri_join_try && !que_ri_blocked_new;
-  wire que_ri_own_go = que_ri_join_try && que_ri_join_pick && !que_ri_blocked_new;
+  wire que_ri_own_go = que_ri_join_try && que_ri_join_own && !que_ri_blocked_new;
   wire que_ri_insert = que_ri_join_go || que_ri_new_go || que_ri_own_go;
 
   assign que_ins_fail       = que_ri_valid_s3 && !que_ri_insert;
@@ -260,7 +260,6 @@ module pv_que_rins (
   // READ QUEUE ENTRY
   // A write to the line inserted in the same cycle is younger and waits for this read.
   assign que_ri_alloc       = (que_ri_new_go || que_ri_own_go) && que_ri_need_dram;
-  assign que_ri_show        = que_ri_new_go && que_ri_need_dram;
   assign que_ri_join_valid  = que_ri_join_go;
   assign que_ri_join_demand = que_ri_mask_s3;
   assign que_ri_join_pred   = que_ri_pred_s3;

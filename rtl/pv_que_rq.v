@@ -8,7 +8,6 @@ module pv_que_rq (
     que_rq_ins_line,
     que_rq_ins_mask,
     que_rq_ins_pred,
-    que_rq_ins_show,
     que_rq_ins_slot,
     que_rq_ins_qos,
     que_rq_ins_war,
@@ -22,7 +21,8 @@ module pv_que_rq (
     que_rq_join_slot,
     que_rq_join_dlv,
     que_rq_join_dram,
-    que_rq_join_try,
+    que_rq_join_cand,
+    que_rq_join_rest,
     que_rq_join_valid,
     que_rq_join_mask,
     que_rq_join_pred,
@@ -41,10 +41,9 @@ module pv_que_rq (
     sch_col_kind,
     sch_col_entry,
     que_rq_valid,
-    que_rq_hold,
+    que_rq_out,
     que_rq_capped,
     que_rq_both,
-    que_rq_alloc,
     que_rq_bank,
     que_rq_row,
     que_rq_col,
@@ -67,7 +66,6 @@ module pv_que_rq (
   input wire [PV_LINE_W-1:0] que_rq_ins_line;
   input wire [PV_MASK_W-1:0] que_rq_ins_mask;  // demand words from DRAM
   input wire [PV_MASK_W-1:0] que_rq_ins_pred;  // predicted words from DRAM
-  input wire que_rq_ins_show;  // shown in this cycle's view, else from the next cycle
   input wire [PV_SLOT_W-1:0] que_rq_ins_slot;
   input wire [PV_AXI_QOS_W-1:0] que_rq_ins_qos;
   input wire que_rq_ins_war;  // a write to the line is inserted in the same cycle
@@ -81,7 +79,8 @@ module pv_que_rq (
   output wire [PV_SLOT_W-1:0] que_rq_join_slot;
   output wire [PV_MASK_W-1:0] que_rq_join_dlv;
   output wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
-  input wire que_rq_join_try;  // the entry sits out the next pick
+  input wire que_rq_join_cand;  // a read may join the entry in this cycle
+  output wire que_rq_join_rest;
   input wire que_rq_join_valid;  // the read joins and widens the entry
   input wire [PV_MASK_W-1:0] que_rq_join_mask;  // demand words of the joining read
   input wire [PV_MASK_W-1:0] que_rq_join_pred;  // and its predicted words
@@ -99,18 +98,17 @@ module pv_que_rq (
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
   input wire [PV_RQ_W-1:0] sch_col_entry;
-  output reg [N-1:0] que_rq_valid;
-  output wire [N-1:0] que_rq_hold;
+  output wire [N-1:0] que_rq_valid;
+  output wire [N-1:0] que_rq_out;  // out of this cycle's pick
   output wire [N-1:0] que_rq_capped;
   output wire [N-1:0] que_rq_both;
-  output reg [N-1:0] que_rq_alloc;
   output reg [N*PV_BANK_W-1:0] que_rq_bank;
   output reg [N*PV_ROW_W-1:0] que_rq_row;
   output reg [N*PV_COL_W-1:0] que_rq_col;
-  output reg [N*PV_MASK_W-1:0] que_rq_mask;
-  output reg [N*PV_MASK_W-1:0] que_rq_pred;
-  output reg [N*PV_SLOT_W-1:0] que_rq_slot;
-  output reg [N*PV_AXI_QOS_W-1:0] que_rq_qos;
+  output wire [N*PV_MASK_W-1:0] que_rq_mask;
+  output wire [N*PV_MASK_W-1:0] que_rq_pred;
+  output wire [N*PV_SLOT_W-1:0] que_rq_slot;
+  output wire [N*PV_AXI_QOS_W-1:0] que_rq_qos;
 
   // ENTRY STATE
   reg [N-1:0] que_rq_valid_q;
@@ -125,17 +123,16 @@ module pv_que_rq (
   reg [N-1:0] que_rq_capped_q;
   reg [N-1:0] que_rq_both_q;
   reg [N*PV_MASK_W-1:0] que_rq_dlv_q;
-  reg [N-1:0] que_rq_widened_q;  // widened in the previous cycle
-  reg [N-1:0] que_rq_late_q;  // written in the previous cycle, not shown yet
+  reg [N-1:0] que_rq_joined_q;  // widened in the previous cycle
+  reg [N-1:0] que_rq_rest_q;  // out of the previous pick
   reg [N-1:0] que_rq_rd_match;
 
   wire que_rq_col_rd = sch_col_valid && (sch_col_kind == PV_KIND_RD);
   wire [N-1:0] que_rq_ins_dec = {{(N - 1) {1'b0}}, que_rq_ins_valid} << que_rq_ins_entry;
-  wire [N-1:0] que_rq_show_dec = {{(N - 1) {1'b0}}, que_rq_ins_show} << que_rq_ins_entry;
   wire [N-1:0] que_rq_rd_dec = {{(N - 1) {1'b0}}, que_rq_col_rd} << sch_col_entry;
   wire [N-1:0] que_rq_resv_dec = {{(N - 1) {1'b0}}, que_rq_resv_valid} << que_rq_resv_entry;
   wire [N-1:0] que_rq_join_dec = {{(N - 1) {1'b0}}, que_rq_join_valid} << que_rq_join_entry;
-  wire [N-1:0] que_rq_try_dec = {{(N - 1) {1'b0}}, que_rq_join_try} << que_rq_join_entry;
+  wire [N-1:0] que_rq_cand_dec = {{(N - 1) {1'b0}}, que_rq_join_cand} << que_rq_join_entry;
 
   // JOIN MASKS
   // Only words not yet delivered to the slot are added to the burst. A demanded word
@@ -170,11 +167,11 @@ module pv_que_rq (
       que_rq_capped_q    <= {N{1'b0}};
       que_rq_both_q      <= {N{1'b0}};
       que_rq_dlv_q       <= {(N * PV_MASK_W) {1'b0}};
-      que_rq_widened_q   <= {N{1'b0}};
-      que_rq_late_q      <= {N{1'b0}};
+      que_rq_joined_q    <= {N{1'b0}};
+      que_rq_rest_q      <= {N{1'b0}};
     end else begin
-      que_rq_widened_q <= que_rq_join_dec;
-      que_rq_late_q    <= que_rq_ins_dec & ~que_rq_show_dec;
+      que_rq_joined_q <= que_rq_join_dec;
+      que_rq_rest_q   <= que_rq_out | que_rq_joined_q;
       for (entry = 0; entry < N; entry = entry + 1) begin
         if (que_rq_ins_dec[entry]) begin
           que_rq_valid_q[entry] <= 1'b1;
@@ -255,31 +252,19 @@ module pv_que_rq (
   assign que_rq_join_slot = que_rq_slot_q[que_rq_join_entry*PV_SLOT_W+:PV_SLOT_W];
   assign que_rq_join_dlv = que_rq_dlv_q[que_rq_join_entry*PV_MASK_W+:PV_MASK_W];
 
+  // PICK EXCLUSION
+  // A join changes the entry's mask at the end of its cycle, so the join candidate is out of
+  // that cycle's pick, and pv_sch leaves it out of the next one by comparing the mask with its
+  // readiness. An entry out of the previous pick takes no join, which bounds a run of joins to
+  // two picks out of every three.
+  assign que_rq_out = que_rq_cand_dec & ~que_rq_rest_q;
+  assign que_rq_join_rest = que_rq_rest_q[que_rq_join_entry];
+
   // SCHEDULER VIEW
-  // The entry written in this cycle is shown from the insertion stage, and a late entry
-  // from its flops one cycle on, with its allocation pulse then. The fields of the entry
-  // promised to the insertion stage come from that stage whether or not it is written.
-  // The entry is free, so its fields are not read without que_rq_valid, and the wide
-  // select then waits only on flops instead of on the forwarding check.
   always @(*) begin
     que_rq_rank_busy = {PV_RANKS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
-      que_rq_alloc[entry] = que_rq_show_dec[entry] || que_rq_late_q[entry];
-      que_rq_valid[entry] = que_rq_valid_q[entry] || que_rq_show_dec[entry];
-      if (que_rq_resv_dec[entry]) begin
-        que_rq_line = que_rq_ins_line;
-        que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_mask;
-        que_rq_pred[entry*PV_MASK_W+:PV_MASK_W] = que_rq_ins_pred;
-        que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_ins_slot;
-        que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] = que_rq_ins_qos;
-      end else begin
-        que_rq_line = que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W];
-        que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask_q[entry*PV_MASK_W+:PV_MASK_W];
-        que_rq_pred[entry*PV_MASK_W+:PV_MASK_W] = que_rq_pred_q[entry*PV_MASK_W+:PV_MASK_W];
-        que_rq_slot[entry*PV_SLOT_W+:PV_SLOT_W] = que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W];
-        que_rq_qos[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] =
-            que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W];
-      end
+      que_rq_line = que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W];
       que_rq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_rq_line[PV_LA_RANK_LSB+:PV_RANK_W],
         que_rq_line[PV_LA_BG_LSB+:PV_BG_W],
@@ -288,14 +273,16 @@ module pv_que_rq (
       que_rq_row[entry*PV_ROW_W+:PV_ROW_W] = que_rq_line[PV_LA_ROW_LSB+:PV_ROW_W];
       que_rq_col[entry*PV_COL_W+:PV_COL_W] = que_rq_line[PV_LA_COL_LSB+:PV_COL_W];
       if (que_rq_valid_q[entry]) begin
-        que_rq_rank_busy[que_rq_line_q[entry*PV_LINE_W+PV_LA_RANK_LSB+:PV_RANK_W]] = 1'b1;
+        que_rq_rank_busy[que_rq_line[PV_LA_RANK_LSB+:PV_RANK_W]] = 1'b1;
       end
     end
   end
 
-  // A join candidate is held already in the cycle of the join, because the
-  // pick of the next cycle is made from this cycle's view with the old mask.
-  assign que_rq_hold   = que_rq_widened_q | que_rq_try_dec;
+  assign que_rq_valid  = que_rq_valid_q;
+  assign que_rq_mask   = que_rq_mask_q;
+  assign que_rq_pred   = que_rq_pred_q;
+  assign que_rq_slot   = que_rq_slot_q;
+  assign que_rq_qos    = que_rq_qos_q;
   assign que_rq_capped = que_rq_capped_q & que_rq_valid_q;
   assign que_rq_both   = que_rq_both_q & que_rq_valid_q;
 

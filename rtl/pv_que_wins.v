@@ -23,6 +23,7 @@ module pv_que_wins (
     que_wq_wr_look_hit,
     que_wq_wr_look_entry,
     que_wq_valid,
+    que_wq_rest,
     que_wq_free_any,
     que_wq_free_entry,
     que_rq_look_line,
@@ -76,6 +77,7 @@ module pv_que_wins (
   input wire que_wq_wr_look_hit;
   input wire [PV_WQ_W-1:0] que_wq_wr_look_entry;
   input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_rest;
   input wire que_wq_free_any;
   input wire [PV_WQ_W-1:0] que_wq_free_entry;
   output wire [PV_LINE_W-1:0] que_rq_look_line;
@@ -147,12 +149,14 @@ module pv_que_wins (
 
   // An entry held in the column pick register takes no merge in its bundle cycle. The write
   // waits a cycle rather than open a second entry of the line, because the pick may be dropped.
-  // It then merges, or allocates if the entry was issued.
+  // It then merges, or allocates if the entry was issued. A write also waits while its entry
+  // was out of the previous pick or is new, so that merges cannot keep it out of every pick.
   wire que_wi_held = que_wi_hit && sch_pick_col_valid && sch_pick_col_wq &&
       (sch_pick_col_entry[PV_WQ_W-1:0] == que_wi_hit_entry);
+  wire que_wi_rest = que_wi_hit && que_wq_rest[que_wi_hit_entry];
   wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry];
   wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held &&
-      (que_wi_merge || que_wq_free_any);
+      (que_wi_merge ? !que_wi_rest : que_wq_free_any);
 
   // A scrub does not wait for a free entry.
   wire que_wi_scrub_full_s3 = que_wi_valid_s3 && que_wi_scrub_s3 && !que_wi_merge &&
@@ -160,7 +164,8 @@ module pv_que_wins (
 
   // The stage behind moves only on a decision made from flops, which keeps the entry selects
   // off the AW ready path.
-  wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held && que_wq_free_any;
+  wire que_wi_sure_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held && !que_wi_rest &&
+      que_wq_free_any;
   wire que_wi_move_s2 = que_wi_valid_s2 && (!que_wi_valid_s3 || que_wi_sure_s3);
   wire que_wi_take = !que_wi_valid_s2 || que_wi_move_s2;
 
@@ -333,7 +338,7 @@ module pv_que_wins (
   assign que_wi_go_scrub      = que_wi_scrub_s3;
   assign que_wi_go_scrub_mask = que_wi_scrub_mask_s3;
 
-  // The target entry is not issued while a write waits to merge into it.
+  // The pick leaves out the entry a write in this stage may merge into.
   assign que_wi_busy          = que_wi_valid_s3 && que_wi_hit;
   assign que_wi_busy_entry    = que_wi_hit_entry;
 

@@ -12,6 +12,7 @@ module pv_que_wq (
     que_wq_go_scrub_mask,
     que_wq_busy,
     que_wq_busy_entry,
+    que_wq_rest,
     que_wq_war_hold,
     que_wq_rd_look_line,
     que_wq_rd_look_hit,
@@ -33,6 +34,7 @@ module pv_que_wq (
     rdp_fill_entry,
     rdp_fill_phyerr,
     que_wq_valid,
+    que_wq_out,
     que_wq_ready,
     que_wq_rmw,
     que_wq_rmw_room,
@@ -67,6 +69,7 @@ module pv_que_wq (
   input wire [PV_MASK_W-1:0] que_wq_go_scrub_mask;
   input wire que_wq_busy;  // a write in the insertion stage targets this entry
   input wire [PV_WQ_W-1:0] que_wq_busy_entry;
+  output wire [N-1:0] que_wq_rest;  // out of the previous pick or new, takes no merge
   input wire [N-1:0] que_wq_war_hold;
   input wire [PV_LINE_W-1:0] que_wq_rd_look_line;
   output wire que_wq_rd_look_hit;
@@ -88,6 +91,7 @@ module pv_que_wq (
   input wire [PV_WQ_W-1:0] rdp_fill_entry;
   input wire rdp_fill_phyerr;
   output wire [N-1:0] que_wq_valid;
+  output wire [N-1:0] que_wq_out;  // out of this cycle's pick
   output reg [N-1:0] que_wq_ready;
   output reg [N-1:0] que_wq_rmw;
   output wire que_wq_rmw_room;  // the pick may take an RMW read
@@ -113,6 +117,8 @@ module pv_que_wq (
   reg [N-1:0] que_wq_capped_q;
   reg [N-1:0] que_wq_alloc_q;
   reg [N-1:0] que_wq_scrub_new_q;
+  reg [N-1:0] que_wq_merged_q;  // merged in the previous cycle
+  reg [N-1:0] que_wq_rest_q;
   reg [PV_WQ_W:0] que_wq_count_q;
   reg [PV_WQ_W:0] que_wq_rmw_count_q;
 
@@ -170,7 +176,12 @@ module pv_que_wq (
       que_wq_capped_q    <= {N{1'b0}};
       que_wq_alloc_q     <= {N{1'b0}};
       que_wq_scrub_new_q <= {N{1'b0}};
+      que_wq_merged_q    <= {N{1'b0}};
+      que_wq_rest_q      <= {N{1'b0}};
     end else begin
+      que_wq_merged_q <= que_wq_go_dec & ~que_wq_alloc_dec;
+      que_wq_rest_q   <= que_wq_out | que_wq_merged_q | que_wq_alloc_q;
+
       for (entry = 0; entry < N; entry = entry + 1) begin
         que_wq_alloc_q[entry] <= que_wq_alloc_dec[entry];
         que_wq_scrub_new_q[entry] <= que_wq_alloc_dec[entry] && que_wq_go_scrub;
@@ -293,11 +304,9 @@ module pv_que_wq (
       que_wq_want = que_wq_part_eff | que_wq_scrub_want;
       que_wq_ready[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
           (que_wq_want == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
-          !que_wq_war_hold[entry] && !que_wq_busy_dec[entry];
-      // A merge in this cycle changes the words wanted from the next, so the entry's RMW read
-      // is not offered to the pick meanwhile.
+          !que_wq_war_hold[entry];
       que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free && !que_wq_busy_dec[entry];
+          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free;
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
       que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
@@ -312,6 +321,14 @@ module pv_que_wq (
       end
     end
   end
+
+  // PICK EXCLUSION
+  // A merge changes the entry's words from the next cycle, so the entry a write in the
+  // insertion stage targets is out of this cycle's pick, and pv_sch leaves it out of the next
+  // one by comparing the mask and kind with its readiness. A new entry is ready for the pick
+  // only in its second cycle, so it takes no merge in its first two.
+  assign que_wq_rest      = que_wq_rest_q | que_wq_alloc_q;
+  assign que_wq_out       = que_wq_busy_dec & ~que_wq_rest;
 
   assign que_wq_valid     = que_wq_valid_q;
   assign que_wq_capped    = que_wq_capped_q;

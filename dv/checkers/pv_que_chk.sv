@@ -31,6 +31,14 @@ module pv_que_chk (
     sch_pick_col_entry,
     que_ri_join_valid,
     que_ri_join_entry,
+    que_wi_go,
+    que_wi_go_alloc,
+    que_wi_go_entry,
+    que_rq_out,
+    que_rq_new,
+    que_rq_new_entry,
+    que_wq_out,
+    que_wq_ready,
     que_wq_valid,
     que_wq_line,
     que_wq_lost,
@@ -75,6 +83,14 @@ module pv_que_chk (
   input logic [PV_RQ_W-1:0] sch_pick_col_entry;
   input logic que_ri_join_valid;
   input logic [PV_RQ_W-1:0] que_ri_join_entry;
+  input logic que_wi_go;  // the write stage merges or allocates
+  input logic que_wi_go_alloc;
+  input logic [PV_WQ_W-1:0] que_wi_go_entry;
+  input logic [PV_RQ_DEPTH-1:0] que_rq_out;
+  input logic que_rq_new;
+  input logic [PV_RQ_W-1:0] que_rq_new_entry;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_out;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_ready;
   input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
   input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
   input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
@@ -187,6 +203,80 @@ module pv_que_chk (
   a_merge_not_stalled :
   assert property (wdp_wr_stall |-> !que_wm_valid);
 
+  // PICK EXCLUSION
+  // An entry that a join or merge changes in this cycle is out of this cycle's pick, and pv_sch
+  // leaves it out of the next one by its readiness compare. An entry out of the previous pick
+  // takes no join or merge, and neither does a new one: a read entry is new in the cycle after
+  // it is written, a write entry in that cycle and the next, because its readiness comes a
+  // cycle later. So joins and merges keep an entry out of at most two picks in a row.
+  logic merge;
+  logic [PV_RQ_DEPTH-1:0] rq_join_dec, rq_new_dec;
+  logic [PV_RQ_DEPTH-1:0] rq_out_q, rq_join_q, rq_join2_q, rq_new_q;
+  logic [PV_RQ_DEPTH-1:0] rq_excl, rq_excl_q, rq_excl2_q;
+  logic [PV_WQ_DEPTH-1:0] wq_merge_dec, wq_alloc_dec;
+  logic [PV_WQ_DEPTH-1:0] wq_out_q, wq_merge_q, wq_merge2_q, wq_alloc_q, wq_alloc2_q;
+  logic [PV_WQ_DEPTH-1:0] wq_excl, wq_excl_q, wq_excl2_q;
+
+  assign merge = que_wi_go && !que_wi_go_alloc;
+  assign rq_join_dec = que_ri_join_valid ? (PV_RQ_DEPTH'(1) << que_ri_join_entry) : '0;
+  assign rq_new_dec = que_rq_new ? (PV_RQ_DEPTH'(1) << que_rq_new_entry) : '0;
+  assign wq_merge_dec = merge ? (PV_WQ_DEPTH'(1) << que_wi_go_entry) : '0;
+  assign wq_alloc_dec = (que_wi_go && que_wi_go_alloc) ? (PV_WQ_DEPTH'(1) << que_wi_go_entry) : '0;
+  assign rq_excl = que_rq_valid & (que_rq_out | rq_join_q);
+  assign wq_excl = que_wq_valid & (que_wq_out | wq_merge_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_out_q    <= '0;
+      rq_join_q   <= '0;
+      rq_join2_q  <= '0;
+      rq_new_q    <= '0;
+      rq_excl_q   <= '0;
+      rq_excl2_q  <= '0;
+      wq_out_q    <= '0;
+      wq_merge_q  <= '0;
+      wq_merge2_q <= '0;
+      wq_alloc_q  <= '0;
+      wq_alloc2_q <= '0;
+      wq_excl_q   <= '0;
+      wq_excl2_q  <= '0;
+    end else begin
+      rq_out_q    <= que_rq_out;
+      rq_join_q   <= rq_join_dec;
+      rq_join2_q  <= rq_join_q;
+      rq_new_q    <= rq_new_dec;
+      rq_excl_q   <= rq_excl;
+      rq_excl2_q  <= rq_excl_q;
+      wq_out_q    <= que_wq_out;
+      wq_merge_q  <= wq_merge_dec;
+      wq_merge2_q <= wq_merge_q;
+      wq_alloc_q  <= wq_alloc_dec;
+      wq_alloc2_q <= wq_alloc_q;
+      wq_excl_q   <= wq_excl;
+      wq_excl2_q  <= wq_excl_q;
+    end
+  end
+
+  a_join_out :
+  assert property ((rq_join_dec & ~que_rq_out) == '0);
+  a_merge_out :
+  assert property ((wq_merge_dec & ~que_wq_out) == '0);
+  a_join_rested :
+  assert property ((rq_join_dec & (rq_out_q | rq_join2_q | rq_new_q)) == '0);
+  a_merge_rested :
+  assert property ((wq_merge_dec & (wq_out_q | wq_merge2_q | wq_alloc_q | wq_alloc2_q)) == '0);
+  a_read_out_run :
+  assert property ((rq_excl & rq_excl_q & rq_excl2_q) == '0);
+  a_write_out_run :
+  assert property ((wq_excl & wq_excl_q & wq_excl2_q) == '0);
+  a_new_read_free :
+  assert property (que_rq_new |-> !que_rq_valid[que_rq_new_entry]);
+
+  // A fill completes or frees an entry whose RMW read is in flight, which is not offered
+  a_fill_not_offered :
+  assert property (wdp_fill_done |->
+      !que_wq_ready[wdp_fill_done_entry] && !que_wq_rmw[wdp_fill_done_entry]);
+
   // COPIES
   a_copy_not_after_wr :
   assert property (col_wr |=> !que_cpy_valid);
@@ -250,6 +340,14 @@ bind pv_que pv_que_chk u_que_chk (
     .sch_pick_col_entry (sch_pick_col_entry),
     .que_ri_join_valid  (que_ri_join_valid),
     .que_ri_join_entry  (que_ri_join_entry),
+    .que_wi_go          (que_wi_go),
+    .que_wi_go_alloc    (que_wi_go_alloc),
+    .que_wi_go_entry    (que_wi_go_entry),
+    .que_rq_out         (que_rq_out),
+    .que_rq_new         (que_rq_new),
+    .que_rq_new_entry   (que_rq_new_entry),
+    .que_wq_out         (que_wq_out),
+    .que_wq_ready       (que_wq_ready),
     .que_wq_valid       (que_wq_valid),
     .que_wq_line        (u_wq.que_wq_line_q),
     .que_wq_lost        (u_wq.que_wq_lost_q),
