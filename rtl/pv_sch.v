@@ -5,10 +5,9 @@ module pv_sch (
     reg_cfg,
     reg_upd_stop,
     que_rq_valid,
-    que_rq_hold,
+    que_rq_out,
     que_rq_capped,
     que_rq_both,
-    que_rq_alloc,
     que_rq_bank,
     que_rq_row,
     que_rq_col,
@@ -16,7 +15,15 @@ module pv_sch (
     que_rq_pred,
     que_rq_slot,
     que_rq_qos,
+    que_rq_new,
+    que_rq_new_entry,
+    que_rq_new_bank,
+    que_rq_new_row,
+    que_rq_new_mask,
+    que_rq_new_pred,
+    que_rq_new_qos,
     que_wq_valid,
+    que_wq_out,
     que_wq_ready,
     que_wq_rmw,
     que_wq_capped,
@@ -96,10 +103,9 @@ module pv_sch (
 
   // QUEUE VIEW
   input wire [PV_RQ_DEPTH-1:0] que_rq_valid;
-  input wire [PV_RQ_DEPTH-1:0] que_rq_hold;
+  input wire [PV_RQ_DEPTH-1:0] que_rq_out;  // out of this cycle's pick
   input wire [PV_RQ_DEPTH-1:0] que_rq_capped;
   input wire [PV_RQ_DEPTH-1:0] que_rq_both;
-  input wire [PV_RQ_DEPTH-1:0] que_rq_alloc;
   input wire [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
   input wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   input wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
@@ -107,6 +113,7 @@ module pv_sch (
   input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire [PV_WQ_DEPTH-1:0] que_wq_out;  // out of this cycle's pick
   input wire [PV_WQ_DEPTH-1:0] que_wq_ready;
   input wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
   input wire [PV_WQ_DEPTH-1:0] que_wq_capped;
@@ -120,6 +127,15 @@ module pv_sch (
   input wire que_wq_rmw_room;  // another RMW or scrub read may be picked
   input wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   input wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
+
+  // READ ENTRY WRITTEN IN THIS CYCLE, FOR THE REGISTERS ONLY
+  input wire que_rq_new;
+  input wire [PV_RQ_W-1:0] que_rq_new_entry;
+  input wire [PV_BANK_W-1:0] que_rq_new_bank;
+  input wire [PV_ROW_W-1:0] que_rq_new_row;
+  input wire [PV_MASK_W-1:0] que_rq_new_mask;
+  input wire [PV_MASK_W-1:0] que_rq_new_pred;
+  input wire [PV_AXI_QOS_W-1:0] que_rq_new_qos;
 
   // POWER, REFRESH AND THE RETURN PATH
   input wire pwr_cmd_valid;
@@ -203,6 +219,11 @@ module pv_sch (
 
   // CANDIDATES
   // A write-queue entry is one request, its RMW read while one is wanted and its write after.
+  // The view comes from the entry flops of pv_que. The read entry written in this cycle is
+  // not in it yet, and the readiness and the bank copy take it from the new-entry port, so that
+  // it is in the pick of the next cycle.
+  wire [PV_RQ_DEPTH-1:0] rq_new = {{(PV_RQ_DEPTH - 1) {1'b0}}, que_rq_new} << que_rq_new_entry;
+  wire new_class = (que_rq_new_qos >= cfg_class_thr);
   reg [PV_CANDS-1:0] cand_valid;
   reg [PV_CANDS-1:0] cand_present;
   reg [PV_CANDS-1:0] cand_elig;
@@ -214,28 +235,35 @@ module pv_sch (
   reg [PV_CANDS*PV_ROW_W-1:0] cand_row;
   reg [PV_CANDS*PV_COL_W-1:0] cand_col;
   reg [PV_CANDS*PV_MASK_W-1:0] cand_mask;
-  reg [PV_CANDS*PV_MASK_W-1:0] cand_pred;
   reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;
+  reg [PV_CANDS*PV_BANK_W-1:0] snap_bank;  // the readiness snapshot
+  reg [PV_CANDS*PV_MASK_W-1:0] snap_mask;
+  reg [PV_CANDS*PV_MASK_W-1:0] snap_pred;
   integer rq_entry;
   integer wq_entry;
 
   always @(*) begin
     for (rq_entry = 0; rq_entry < PV_RQ_DEPTH; rq_entry = rq_entry + 1) begin
       cand_valid[rq_entry] = que_rq_valid[rq_entry];
-      cand_present[rq_entry] = que_rq_valid[rq_entry] && !que_rq_hold[rq_entry];
-      cand_elig[rq_entry] = cand_present[rq_entry] &&
+      cand_present[rq_entry] = que_rq_valid[rq_entry];
+      cand_elig[rq_entry] = (que_rq_valid[rq_entry] || rq_new[rq_entry]) &&
           (!write_mode_q || que_rq_capped[rq_entry] || que_rq_both[rq_entry]);
       cand_capped[rq_entry] = que_rq_capped[rq_entry];
       cand_write[rq_entry] = 1'b0;
-      cand_alloc[rq_entry] = que_rq_alloc[rq_entry];
+      cand_alloc[rq_entry] = rq_new[rq_entry];
       cand_urgent[rq_entry] = (que_rq_capped[rq_entry] || que_rq_both[rq_entry]) &&
           !rdp_skip_rd && !phy_rd_pause;
       cand_bank[rq_entry*PV_BANK_W+:PV_BANK_W] = que_rq_bank[rq_entry*PV_BANK_W+:PV_BANK_W];
       cand_row[rq_entry*PV_ROW_W+:PV_ROW_W] = que_rq_row[rq_entry*PV_ROW_W+:PV_ROW_W];
       cand_col[rq_entry*PV_COL_W+:PV_COL_W] = que_rq_col[rq_entry*PV_COL_W+:PV_COL_W];
       cand_mask[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
-      cand_pred[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_pred[rq_entry*PV_MASK_W+:PV_MASK_W];
       cand_wide_mask[rq_entry*PV_MASK_W+:PV_MASK_W] = que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
+      snap_bank[rq_entry*PV_BANK_W+:PV_BANK_W] = rq_new[rq_entry] ? que_rq_new_bank :
+          que_rq_bank[rq_entry*PV_BANK_W+:PV_BANK_W];
+      snap_mask[rq_entry*PV_MASK_W+:PV_MASK_W] = rq_new[rq_entry] ? que_rq_new_mask :
+          que_rq_mask[rq_entry*PV_MASK_W+:PV_MASK_W];
+      snap_pred[rq_entry*PV_MASK_W+:PV_MASK_W] = rq_new[rq_entry] ? que_rq_new_pred :
+          que_rq_pred[rq_entry*PV_MASK_W+:PV_MASK_W];
     end
     for (wq_entry = 0; wq_entry < PV_WQ_DEPTH; wq_entry = wq_entry + 1) begin
       cand_valid[PV_WQ_FIRST+wq_entry] = que_wq_valid[wq_entry];
@@ -255,22 +283,26 @@ module pv_sch (
       cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[wq_entry] ?
           que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] :
           que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
-      cand_pred[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
       cand_wide_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
           que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W] |
           que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
+      snap_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
+          cand_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W];
+      snap_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
+          cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W];
+      snap_pred[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
     end
   end
 
-  // Bank of each entry as the previous cycle showed it. It changes only in the entry's
-  // allocation cycle, when the entry is not live, so the copy is exact for the pick.
+  // Bank of each entry as its readiness saw it. It changes only when the entry is written,
+  // so the copy is exact for the pick.
   reg [PV_CANDS*PV_BANK_W-1:0] bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q <= {(PV_CANDS * PV_BANK_W) {1'b0}};
     end else begin
-      bank_q <= cand_bank;
+      bank_q <= snap_bank;
     end
   end
 
@@ -320,7 +352,6 @@ module pv_sch (
   wire out_pre_capped;
 
   // BANK STATUS PER REQUEST
-  wire [PV_CANDS-1:0] st_known;
   wire [PV_CANDS-1:0] st_open;
   wire [PV_CANDS-1:0] st_row_open;
   wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
@@ -332,10 +363,11 @@ module pv_sch (
   pv_sch_st u_st (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cand_valid    (cand_valid),
       .cand_alloc    (cand_alloc),
       .cand_bank     (cand_bank),
       .cand_row      (cand_row),
+      .rq_new_bank   (que_rq_new_bank),
+      .rq_new_row    (que_rq_new_row),
       .bnk_open      (bnk_open),
       .bnk_row       (bnk_row),
       .bnk_open_mask (bnk_open_mask),
@@ -355,7 +387,6 @@ module pv_sch (
       .pwr_cmd_valid (pwr_cmd_valid),
       .pwr_cmd_rank  (pwr_cmd_rank),
       .pwr_cmd_op    (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
-      .st_known      (st_known),
       .st_open       (st_open),
       .st_row_open   (st_row_open),
       .st_open_mask  (st_open_mask),
@@ -425,10 +456,9 @@ module pv_sch (
       .cand_urgent      (cand_urgent),
       .cand_write       (cand_write),
       .cand_bank        (cand_bank),
-      .cand_mask        (cand_mask),
-      .cand_pred        (cand_pred),
+      .cand_mask        (snap_mask),
+      .cand_pred        (snap_pred),
       .bank_q           (bank_q),
-      .st_known         (st_known),
       .st_open          (st_open),
       .st_row_open      (st_row_open),
       .st_open_mask     (st_open_mask),
@@ -478,8 +508,9 @@ module pv_sch (
       .rdy_read_code    (rdy_read_code)
   );
 
-  // The pick drops a request whose kind or mask changed after its readiness was computed,
-  // which covers coalescing, merges and an entry freed and written again.
+  // The pick drops a request that pv_que changes in this cycle, and one whose kind or mask
+  // changed after its readiness was computed. Both are formed from flops.
+  wire [PV_CANDS-1:0] cand_out = {que_wq_out, que_rq_out};
   reg [PV_CANDS-1:0] rdy_write_q;
   reg [PV_CANDS-1:0] cand_live;
   integer live_entry;
@@ -494,7 +525,7 @@ module pv_sch (
 
   always @(*) begin
     for (live_entry = 0; live_entry < PV_CANDS; live_entry = live_entry + 1) begin
-      cand_live[live_entry] = cand_present[live_entry] && !cand_alloc[live_entry] &&
+      cand_live[live_entry] = cand_present[live_entry] && !cand_out[live_entry] &&
           (cand_write[live_entry] == rdy_write_q[live_entry]) &&
           (cand_mask[live_entry*PV_MASK_W+:PV_MASK_W] ==
            rdy_mask[live_entry*PV_MASK_W+:PV_MASK_W]);
@@ -512,7 +543,8 @@ module pv_sch (
 
   always @(*) begin
     for (class_rq = 0; class_rq < PV_RQ_DEPTH; class_rq = class_rq + 1) begin
-      cand_class[class_rq] = (que_rq_qos[class_rq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
+      cand_class[class_rq] = rq_new[class_rq] ? new_class :
+          (que_rq_qos[class_rq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
     end
     for (class_wq = 0; class_wq < PV_WQ_DEPTH; class_wq = class_wq + 1) begin
       cand_class[PV_WQ_FIRST+class_wq] =
@@ -539,7 +571,7 @@ module pv_sch (
   ) u_rq_age (
       .clk  (clk),
       .rst_n(rst_n),
-      .alloc(que_rq_alloc),
+      .alloc(rq_new),
       .older(rq_older)
   );
 

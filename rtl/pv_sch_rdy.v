@@ -11,7 +11,6 @@ module pv_sch_rdy (
     cand_mask,
     cand_pred,
     bank_q,
-    st_known,
     st_open,
     st_row_open,
     st_open_mask,
@@ -92,7 +91,6 @@ module pv_sch_rdy (
   input wire [PV_CANDS*PV_BANK_W-1:0] bank_q;  // banks of the previous cycle
 
   // STATUS OF EACH REQUEST'S BANK AFTER THIS CYCLE'S BUNDLE
-  input wire [PV_CANDS-1:0] st_known;
   input wire [PV_CANDS-1:0] st_open;
   input wire [PV_CANDS-1:0] st_row_open;
   input wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
@@ -404,7 +402,7 @@ module pv_sch_rdy (
       lat_mask = st_lat_mask[cand*PV_MASK_W+:PV_MASK_W];
       cand_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
       own_col = out_col_valid && (out_col_index == cand[PV_CAND_W-1:0]);
-      ready = cand_elig[cand] && st_known[cand] && !own_col;
+      ready = cand_elig[cand] && !own_col;
 
       // Sector classification on the demand words
       hit = st_row_open[cand] && ((mask & ~open_mask) == {PV_MASK_W{1'b0}});
@@ -429,7 +427,7 @@ module pv_sch_rdy (
           (st_open[cand] ? st_row_open[cand] : st_lat_own[cand]);
       pre_pred_d[cand] = fits_latched;
 
-      wanted_d[cand] = cand_elig[cand] && st_known[cand] &&
+      wanted_d[cand] = cand_elig[cand] &&
           (hit || (!st_open[cand] && st_lat_valid[cand] && st_lat_own[cand]));
       urgent_d[cand] = ready && cand_urgent[cand] && hit;
 

@@ -2,10 +2,11 @@
 module pv_sch_st (
     clk,
     rst_n,
-    cand_valid,
     cand_alloc,
     cand_bank,
     cand_row,
+    rq_new_bank,
+    rq_new_row,
     bnk_open,
     bnk_row,
     bnk_open_mask,
@@ -25,7 +26,6 @@ module pv_sch_st (
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_op,
-    st_known,
     st_open,
     st_row_open,
     st_open_mask,
@@ -48,16 +48,16 @@ module pv_sch_st (
   localparam ST_LAT_OWN = ST_LAT_MASK + PV_MASK_W;
   localparam ST_LAT_CAPPED = ST_LAT_OWN + 1;
   localparam PORTS = 2;  // one lookup for each queue
-  localparam GROUP = 8;  // find-first in groups of eight entries
 
   input wire clk;
   input wire rst_n;
 
   // CANDIDATES
-  input wire [PV_CANDS-1:0] cand_valid;
-  input wire [PV_CANDS-1:0] cand_alloc;  // written this cycle, bank and row new
+  input wire [PV_CANDS-1:0] cand_alloc;  // at most one of each queue, bank and row new
   input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
   input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
+  input wire [PV_BANK_W-1:0] rq_new_bank;  // the read entry written in this cycle
+  input wire [PV_ROW_W-1:0] rq_new_row;
 
   // BANK STATE BEFORE THIS CYCLE'S BUNDLE
   input wire [PV_BANKS-1:0] bnk_open;
@@ -83,7 +83,6 @@ module pv_sch_st (
   input wire [PV_OP_W-1:0] pwr_cmd_op;
 
   // STATUS AFTER THIS CYCLE'S BUNDLE
-  output wire [PV_CANDS-1:0] st_known;  // looked up, otherwise waiting for a lookup port
   output wire [PV_CANDS-1:0] st_open;  // bank open in any row
   output wire [PV_CANDS-1:0] st_row_open;  // bank open in the request's row
   output wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
@@ -158,11 +157,8 @@ module pv_sch_st (
 
   // LOOKUP PORTS
   // The read queue and the write queue each write at most one entry a cycle, so one lookup of
-  // the wide bank state per queue serves them. An entry that finds its port taken waits for it
-  // and is not ready meanwhile.
-  reg [PV_CANDS-1:0] pend_q;
-  wire [PV_CANDS-1:0] need = cand_alloc | (pend_q & cand_valid);
-  wire [PV_CANDS-1:0] served;
+  // the wide bank state per queue serves them. The read queue's port takes the new entry's bank
+  // and row from pv_que, the write queue's selects them by the allocation pulse.
   wire [PORTS*STATUS_W-1:0] port_status;
 
   genvar gp;
@@ -170,53 +166,30 @@ module pv_sch_st (
   genvar gb;
   generate
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
-      localparam FIRST = (gp == 0) ? 0 : PV_WQ_FIRST;
-      localparam COUNT = (gp == 0) ? PV_RQ_DEPTH : PV_WQ_DEPTH;
-      localparam GROUPS = COUNT / GROUP;
-
-      // First entry in need
-      wire [COUNT-1:0] want = need[FIRST+:COUNT];
-      wire [GROUPS-2:0] group_any;  // the last group's is not needed
-      wire [COUNT-1:0] pick;
-
-      for (gg = 0; gg < GROUPS - 1; gg = gg + 1) begin : g_any
-        assign group_any[gg] = |want[gg*GROUP+:GROUP];
-      end
-      for (gb = 0; gb < COUNT; gb = gb + 1) begin : g_first
-        localparam GROUP_IDX = gb / GROUP;
-        localparam IN_GROUP = gb % GROUP;
-        wire earlier_group;
-        wire earlier_entry;
-        if (GROUP_IDX == 0) begin : g_lead_group
-          assign earlier_group = 1'b0;
-        end else begin : g_later_group
-          assign earlier_group = |group_any[GROUP_IDX-1:0];
-        end
-        if (IN_GROUP == 0) begin : g_lead_entry
-          assign earlier_entry = 1'b0;
-        end else begin : g_later_entry
-          assign earlier_entry = |want[GROUP_IDX*GROUP+:IN_GROUP];
-        end
-        assign pick[gb] = want[gb] && !earlier_group && !earlier_entry;
-      end
-      assign served[FIRST+:COUNT] = pick;
-
-      // Bank and row of that entry, one AND-OR per bit
       wire [PV_BANK_W-1:0] bank;
-      wire [PV_ROW_W-1:0] row;
-      for (gb = 0; gb < PV_BANK_W; gb = gb + 1) begin : g_bank_bit
-        wire [COUNT-1:0] plane;
-        for (gg = 0; gg < COUNT; gg = gg + 1) begin : g_entry
-          assign plane[gg] = cand_bank[(FIRST+gg)*PV_BANK_W+gb];
+      wire [ PV_ROW_W-1:0] row;
+
+      if (gp == 0) begin : g_new
+        assign bank = rq_new_bank;
+        assign row  = rq_new_row;
+      end else begin : g_select
+        wire [PV_WQ_DEPTH-1:0] pick = cand_alloc[PV_WQ_FIRST+:PV_WQ_DEPTH];
+
+        // Bank and row of that entry, one AND-OR per bit
+        for (gb = 0; gb < PV_BANK_W; gb = gb + 1) begin : g_bank_bit
+          wire [PV_WQ_DEPTH-1:0] plane;
+          for (gg = 0; gg < PV_WQ_DEPTH; gg = gg + 1) begin : g_entry
+            assign plane[gg] = cand_bank[(PV_WQ_FIRST+gg)*PV_BANK_W+gb];
+          end
+          assign bank[gb] = |(pick & plane);
         end
-        assign bank[gb] = |(pick & plane);
-      end
-      for (gb = 0; gb < PV_ROW_W; gb = gb + 1) begin : g_row_bit
-        wire [COUNT-1:0] plane;
-        for (gg = 0; gg < COUNT; gg = gg + 1) begin : g_entry
-          assign plane[gg] = cand_row[(FIRST+gg)*PV_ROW_W+gb];
+        for (gb = 0; gb < PV_ROW_W; gb = gb + 1) begin : g_row_bit
+          wire [PV_WQ_DEPTH-1:0] plane;
+          for (gg = 0; gg < PV_WQ_DEPTH; gg = gg + 1) begin : g_entry
+            assign plane[gg] = cand_row[(PV_WQ_FIRST+gg)*PV_ROW_W+gb];
+          end
+          assign row[gb] = |(pick & plane);
         end
-        assign row[gb] = |(pick & plane);
       end
 
       // The lookup
@@ -242,7 +215,7 @@ module pv_sch_st (
 
   always @(*) begin
     for (entry = 0; entry < PV_CANDS; entry = entry + 1) begin
-      if (served[entry]) begin
+      if (cand_alloc[entry]) begin
         status_d[entry] = port_status[((entry<PV_WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
       end else begin
         status_d[entry] = status_apply(
@@ -258,12 +231,10 @@ module pv_sch_st (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q <= {PV_CANDS{1'b0}};
       for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
         status_q[flop] <= {STATUS_W{1'b0}};
       end
     end else begin
-      pend_q <= need & ~served;
       for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
         status_q[flop] <= status_d[flop];
       end
@@ -273,7 +244,6 @@ module pv_sch_st (
   genvar ge;
   generate
     for (ge = 0; ge < PV_CANDS; ge = ge + 1) begin : g_out
-      assign st_known[ge] = !need[ge] || served[ge];
       assign st_open[ge] = status_d[ge][ST_OPEN];
       assign st_row_open[ge] = status_d[ge][ST_ROW_OPEN];
       assign st_open_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_OPEN_MASK+:PV_MASK_W];

@@ -206,10 +206,9 @@ module pv_top (
 
   // QUEUE VIEW, QUE TO SCH
   wire [PV_RQ_DEPTH-1:0]            que_rq_valid;
-  wire [PV_RQ_DEPTH-1:0]            que_rq_hold;
+  wire [PV_RQ_DEPTH-1:0]            que_rq_out;
   wire [PV_RQ_DEPTH-1:0]            que_rq_capped;
   wire [PV_RQ_DEPTH-1:0]            que_rq_both;
-  wire [PV_RQ_DEPTH-1:0]            que_rq_alloc;
   wire [PV_RQ_DEPTH*PV_BANK_W-1:0]  que_rq_bank;
   wire [PV_RQ_DEPTH*PV_ROW_W-1:0]   que_rq_row;
   wire [PV_RQ_DEPTH*PV_COL_W-1:0]   que_rq_col;
@@ -217,7 +216,15 @@ module pv_top (
   wire [PV_RQ_DEPTH*PV_MASK_W-1:0]  que_rq_pred;
   wire [PV_RQ_DEPTH*PV_SLOT_W-1:0]  que_rq_slot;
   wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
+  wire                              que_rq_new;
+  wire [PV_RQ_W-1:0]                que_rq_new_entry;
+  wire [PV_BANK_W-1:0]              que_rq_new_bank;
+  wire [PV_ROW_W-1:0]               que_rq_new_row;
+  wire [PV_MASK_W-1:0]              que_rq_new_mask;
+  wire [PV_MASK_W-1:0]              que_rq_new_pred;
+  wire [PV_AXI_QOS_W-1:0]           que_rq_new_qos;
   wire [PV_WQ_DEPTH-1:0]            que_wq_valid;
+  wire [PV_WQ_DEPTH-1:0]            que_wq_out;
   wire [PV_WQ_DEPTH-1:0]            que_wq_ready;
   wire [PV_WQ_DEPTH-1:0]            que_wq_rmw;
   wire                              que_wq_rmw_room;
@@ -501,10 +508,9 @@ module pv_top (
       .sch_pick_col_wq    (sch_pick_col_wq),
       .sch_pick_col_entry (sch_pick_col_entry),
       .que_rq_valid       (que_rq_valid),
-      .que_rq_hold        (que_rq_hold),
+      .que_rq_out         (que_rq_out),
       .que_rq_capped      (que_rq_capped),
       .que_rq_both        (que_rq_both),
-      .que_rq_alloc       (que_rq_alloc),
       .que_rq_bank        (que_rq_bank),
       .que_rq_row         (que_rq_row),
       .que_rq_col         (que_rq_col),
@@ -512,7 +518,15 @@ module pv_top (
       .que_rq_pred        (que_rq_pred),
       .que_rq_slot        (que_rq_slot),
       .que_rq_qos         (que_rq_qos),
+      .que_rq_new         (que_rq_new),
+      .que_rq_new_entry   (que_rq_new_entry),
+      .que_rq_new_bank    (que_rq_new_bank),
+      .que_rq_new_row     (que_rq_new_row),
+      .que_rq_new_mask    (que_rq_new_mask),
+      .que_rq_new_pred    (que_rq_new_pred),
+      .que_rq_new_qos     (que_rq_new_qos),
       .que_wq_valid       (que_wq_valid),
+      .que_wq_out         (que_wq_out),
       .que_wq_ready       (que_wq_ready),
       .que_wq_rmw         (que_wq_rmw),
       .que_wq_rmw_room    (que_wq_rmw_room),
@@ -657,10 +671,9 @@ module pv_top (
       .reg_cfg           (reg_cfg),
       .reg_upd_stop      (reg_upd_stop),
       .que_rq_valid      (que_rq_valid),
-      .que_rq_hold       (que_rq_hold),
+      .que_rq_out        (que_rq_out),
       .que_rq_capped     (que_rq_capped),
       .que_rq_both       (que_rq_both),
-      .que_rq_alloc      (que_rq_alloc),
       .que_rq_bank       (que_rq_bank),
       .que_rq_row        (que_rq_row),
       .que_rq_col        (que_rq_col),
@@ -668,7 +681,15 @@ module pv_top (
       .que_rq_pred       (que_rq_pred),
       .que_rq_slot       (que_rq_slot),
       .que_rq_qos        (que_rq_qos),
+      .que_rq_new        (que_rq_new),
+      .que_rq_new_entry  (que_rq_new_entry),
+      .que_rq_new_bank   (que_rq_new_bank),
+      .que_rq_new_row    (que_rq_new_row),
+      .que_rq_new_mask   (que_rq_new_mask),
+      .que_rq_new_pred   (que_rq_new_pred),
+      .que_rq_new_qos    (que_rq_new_qos),
       .que_wq_valid      (que_wq_valid),
+      .que_wq_out        (que_wq_out),
       .que_wq_ready      (que_wq_ready),
       .que_wq_rmw        (que_wq_rmw),
       .que_wq_capped     (que_wq_capped),

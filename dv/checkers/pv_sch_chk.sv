@@ -5,6 +5,9 @@ module pv_sch_chk (
     reg_cfg,
     reg_upd_stop,
     que_rq_valid,
+    que_rq_out,
+    que_rq_new,
+    que_rq_new_entry,
     que_rq_bank,
     que_rq_row,
     que_rq_col,
@@ -12,6 +15,8 @@ module pv_sch_chk (
     que_rq_pred,
     que_rq_slot,
     que_wq_valid,
+    que_wq_out,
+    que_wq_alloc,
     que_wq_ready,
     que_wq_rmw,
     que_wq_bank,
@@ -49,6 +54,11 @@ module pv_sch_chk (
     pick_col_mask,
     pick_col_write,
     pick_act_valid,
+    pick_act_index,
+    pick_pre_valid,
+    pick_pre_index,
+    rdy_mask,
+    rdy_write_q,
     bank_q,
     rdy_col,
     rdy_act,
@@ -66,6 +76,9 @@ module pv_sch_chk (
   input logic [PV_CFG_W-1:0] reg_cfg;
   input logic reg_upd_stop;
   input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
+  input logic [PV_RQ_DEPTH-1:0] que_rq_out;
+  input logic que_rq_new;
+  input logic [PV_RQ_W-1:0] que_rq_new_entry;
   input logic [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
   input logic [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
   input logic [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
@@ -73,6 +86,8 @@ module pv_sch_chk (
   input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   input logic [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
   input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_out;
+  input logic [PV_WQ_DEPTH-1:0] que_wq_alloc;
   input logic [PV_WQ_DEPTH-1:0] que_wq_ready;
   input logic [PV_WQ_DEPTH-1:0] que_wq_rmw;
   input logic [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
@@ -110,6 +125,11 @@ module pv_sch_chk (
   input logic [PV_MASK_W-1:0] pick_col_mask;
   input logic pick_col_write;
   input logic pick_act_valid;
+  input logic [PV_CAND_W-1:0] pick_act_index;
+  input logic pick_pre_valid;
+  input logic [PV_CAND_W-1:0] pick_pre_index;
+  input logic [(PV_RQ_DEPTH+PV_WQ_DEPTH)*PV_MASK_W-1:0] rdy_mask;  // mask of the readiness
+  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_write_q;  // kind of the readiness
   input logic [(PV_RQ_DEPTH+PV_WQ_DEPTH)*PV_BANK_W-1:0] bank_q;
   input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_col;
   input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_act;
@@ -346,6 +366,53 @@ module pv_sch_chk (
   a_pre_entry :
   assert property (pre_on |-> pre_entry_seen);
 
+  // PICKS AGAINST THE READINESS SNAPSHOT
+  // Every pick in the register was made from an entry that was in the view, not out, and had
+  // the kind and mask its readiness was computed from.
+  localparam int CANDS = PV_RQ_DEPTH + PV_WQ_DEPTH;
+  logic [CANDS-1:0] view_valid, view_out, view_write;
+  logic [CANDS*PV_MASK_W-1:0] view_mask;
+  logic [CANDS-1:0] view_valid_q, view_out_q, view_write_q, snap_write_q;
+  logic [CANDS*PV_MASK_W-1:0] view_mask_q, snap_mask_q;
+
+  always_comb begin
+    view_valid = {que_wq_valid, que_rq_valid};
+    view_out = {que_wq_out, que_rq_out};
+    view_write = {~que_wq_rmw, {PV_RQ_DEPTH{1'b0}}};
+    view_mask[0+:PV_RQ_DEPTH*PV_MASK_W] = que_rq_mask;
+    for (int entry = 0; entry < PV_WQ_DEPTH; entry++) begin
+      view_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[entry] ?
+          que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] : que_wq_mask[entry*PV_MASK_W+:PV_MASK_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    view_valid_q <= view_valid;
+    view_out_q   <= view_out;
+    view_write_q <= view_write;
+    view_mask_q  <= view_mask;
+    snap_write_q <= rdy_write_q;
+    snap_mask_q  <= rdy_mask;
+  end
+
+  function automatic logic picked_live(logic [PV_CAND_W-1:0] index);
+    return view_valid_q[index] && !view_out_q[index] && (view_write_q[index] == snap_write_q[index]) &&
+        (view_mask_q[index*PV_MASK_W+:PV_MASK_W] == snap_mask_q[index*PV_MASK_W+:PV_MASK_W]);
+  endfunction
+
+  a_pick_col_snapshot :
+  assert property (pick_col_valid |-> picked_live(pick_col_index));
+  a_pick_act_snapshot :
+  assert property (pick_act_valid |-> picked_live(pick_act_index));
+  a_pick_pre_snapshot :
+  assert property (pick_pre_valid |-> picked_live(pick_pre_index));
+
+  // One write entry a cycle shows its allocation, and a new read entry is free in the view
+  a_wq_alloc_one :
+  assert property ($onehot0(que_wq_alloc));
+  a_rq_new_free :
+  assert property (que_rq_new |-> !que_rq_valid[que_rq_new_entry]);
+
   // MASKS AGAINST THE BANK STATE
   a_col_mask :
   assert property (col_on |-> col_mask != '0);
@@ -435,6 +502,9 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .reg_cfg        (reg_cfg),
     .reg_upd_stop   (reg_upd_stop),
     .que_rq_valid   (que_rq_valid),
+    .que_rq_out     (que_rq_out),
+    .que_rq_new     (que_rq_new),
+    .que_rq_new_entry(que_rq_new_entry),
     .que_rq_bank    (que_rq_bank),
     .que_rq_row     (que_rq_row),
     .que_rq_col     (que_rq_col),
@@ -442,6 +512,8 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .que_rq_pred    (que_rq_pred),
     .que_rq_slot    (que_rq_slot),
     .que_wq_valid   (que_wq_valid),
+    .que_wq_out     (que_wq_out),
+    .que_wq_alloc   (que_wq_alloc),
     .que_wq_ready   (que_wq_ready),
     .que_wq_rmw     (que_wq_rmw),
     .que_wq_bank    (que_wq_bank),
@@ -479,6 +551,11 @@ bind pv_sch pv_sch_chk u_sch_chk (
     .pick_col_mask  (pick_col_mask),
     .pick_col_write (pick_col_write),
     .pick_act_valid (pick_act_valid),
+    .pick_act_index (pick_act_index),
+    .pick_pre_valid (pick_pre_valid),
+    .pick_pre_index (pick_pre_index),
+    .rdy_mask       (rdy_mask),
+    .rdy_write_q    (rdy_write_q),
     .bank_q         (bank_q),
     .rdy_col        (rdy_col),
     .rdy_act        (rdy_act),
