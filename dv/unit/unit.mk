@@ -28,7 +28,8 @@ UNIT_CHK_rdp := dv/checkers/pv_rdp_chk.sv
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
                   rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
                   scrub_vs_newer_write pred_beside_write join_target_picked join_on_predicted \
-                  rq_last_entry pick_dropped random_traffic
+                  rq_last_entry pick_dropped random_traffic join_after_out merge_after_out \
+                  merge_every_cycle
 UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \
                   slot_cap_stalled_ports missing_beat_fails_reads copy_vs_dram_returns random_traffic \
                   bursts_in_one_cycle dram_words_dropped undemanded_bad_words burst_backlog_of_two
@@ -39,7 +40,8 @@ UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates 
                   bank_status_races self_refresh_queued act_applied_once latch_keeps_row \
                   rank_switch_phases act_behind_col_phase3 rmw_and_capped_write_under_reads \
                   update_stop_both_queues capped_turns guard_either_mode tier_masks \
-                  capped_rows_one_bank unlatched_act_hits
+                  capped_rows_one_bank unlatched_act_hits join_widens_past_open \
+                  merge_widens_past_open
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy all_busy_gap pd_short_wait pd_long_wait \

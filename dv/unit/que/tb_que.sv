@@ -88,10 +88,9 @@ module tb_que;
   logic                   sch_pick_col_wq;
   logic [PV_RQ_W-1:0]     sch_pick_col_entry;
   wire [PV_RQ_DEPTH-1:0]               que_rq_valid;
-  wire [PV_RQ_DEPTH-1:0]               que_rq_hold;
+  wire [PV_RQ_DEPTH-1:0]               que_rq_out;
   wire [PV_RQ_DEPTH-1:0]               que_rq_capped;
   wire [PV_RQ_DEPTH-1:0]               que_rq_both;
-  wire [PV_RQ_DEPTH-1:0]               que_rq_alloc;
   wire [PV_RQ_DEPTH*PV_BANK_W-1:0]     que_rq_bank;
   wire [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
   wire [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
@@ -99,7 +98,15 @@ module tb_que;
   wire [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_pred;
   wire [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
   wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
+  wire                                 que_rq_new;
+  wire [PV_RQ_W-1:0]                   que_rq_new_entry;
+  wire [PV_BANK_W-1:0]                 que_rq_new_bank;
+  wire [PV_ROW_W-1:0]                  que_rq_new_row;
+  wire [PV_MASK_W-1:0]                 que_rq_new_mask;
+  wire [PV_MASK_W-1:0]                 que_rq_new_pred;
+  wire [PV_AXI_QOS_W-1:0]              que_rq_new_qos;
   wire [PV_WQ_DEPTH-1:0]               que_wq_valid;
+  wire [PV_WQ_DEPTH-1:0]               que_wq_out;
   wire [PV_WQ_DEPTH-1:0]               que_wq_ready;
   wire [PV_WQ_DEPTH-1:0]               que_wq_rmw;
   wire                                 que_wq_rmw_room;
@@ -146,8 +153,6 @@ module tb_que;
   int pred_drop_percent = 30;  // predicted words a column command leaves out
   int pick_target_percent = 0;  // join targets picked in the joining read's entry-write cycle
   int pick_drop_percent = 0;  // picks held in the pick register that do not issue
-  bit pick_late = 1'b0;  // writes are picked from the previous cycle's view, as pv_sch does
-  bit [PV_WQ_DEPTH-1:0] wq_ready_before;
   int sig_count = 16;  // distinct signatures
   bit one_word_reads = 1'b0;  // every read demands a single word
   bit one_word_writes = 1'b0;  // every write touches a single word
@@ -313,17 +318,58 @@ module tb_que;
   int rq_alloc_at[PV_RQ_DEPTH];
   int wq_picked_at[PV_WQ_DEPTH];
   bit prev_col_wr;
-  bit rq_joined[PV_RQ_DEPTH];  // widened in the previous cycle
+  bit rq_joined[PV_RQ_DEPTH];  // widened in this cycle
   bit target_picked;  // this cycle's RD is on a join target held for the first cycle
   int target_slot;
   int targets_picked, own_entries, targets_turned_back, pred_words_dropped;
   int picks_dropped;
   int writes_held;
+  int own_after_out;  // reads that took an entry of their own beside a join target out of the last pick
+  int merges, writes_rested, rest_run, rest_run_max;  // writes that waited on such an entry
+  bit [28:0] hot_line;  // the line one port writes every cycle
+  int hot_issues;  // column commands on its entries
   int reads_turned_back;
   int joins, joins_on_predicted;  // joins, and those whose demand the entry only predicted
   bit [7:0] pred_s3;  // predicted words of the read in the entry-write stage
   int pred_offered, pred_kept, pred_forwarded, pred_partial_dropped;
   int reads_issued, writes_issued, rmws_issued, copies;
+
+  // PICK SNAPSHOT
+  // pv_sch picks in one cycle, from that cycle's view, an entry that is not out and still has
+  // the kind and mask its readiness of the cycle before saw, and issues it in the next. The
+  // stand-in issues from the entries that met this in the previous cycle, and checks that the
+  // entry is unchanged when it issues.
+  bit [PV_RQ_DEPTH-1:0] rq_live_before, rq_snap_valid;
+  bit [PV_WQ_DEPTH-1:0] wq_live_before, wq_rmw_before, wq_snap_valid, wq_snap_rmw;
+  bit [7:0] rq_snap[PV_RQ_DEPTH], rq_mask_before[PV_RQ_DEPTH];
+  bit [7:0] wq_snap[PV_WQ_DEPTH], wq_mask_before[PV_WQ_DEPTH];
+  bit room_before;
+
+  function automatic bit [7:0] wq_pick_mask(int e);
+    return que_wq_rmw[e] ? que_wq_rmw_mask[8*e+:8] : que_wq_mask[8*e+:8];
+  endfunction
+
+  function automatic void snapshot();
+    for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+      bit written = que_rq_new && que_rq_new_entry == e;
+      rq_live_before[e] = que_rq_valid[e] && !que_rq_out[e] && rq_snap_valid[e] &&
+                          que_rq_mask[8*e+:8] == rq_snap[e];
+      rq_mask_before[e] = que_rq_mask[8*e+:8];
+      rq_snap_valid[e] = que_rq_valid[e] || written;
+      rq_snap[e] = written ? que_rq_new_mask : que_rq_mask[8*e+:8];
+    end
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      bit present = que_wq_valid[e] && (que_wq_rmw[e] || que_wq_ready[e]);
+      wq_live_before[e] = present && !que_wq_out[e] && wq_snap_valid[e] &&
+                          que_wq_rmw[e] == wq_snap_rmw[e] && wq_pick_mask(e) == wq_snap[e];
+      wq_rmw_before[e] = que_wq_rmw[e];
+      wq_mask_before[e] = wq_pick_mask(e);
+      wq_snap_valid[e] = present;
+      wq_snap_rmw[e] = que_wq_rmw[e];
+      wq_snap[e] = wq_pick_mask(e);
+    end
+    room_before = que_wq_rmw_room;
+  endfunction
 
   // DRIVE ONE CYCLE
   function automatic void drive_inputs();
@@ -405,7 +451,13 @@ module tb_que;
       sch_col_valid = 1'b0;
       target_picked = 1'b0;
     end
-    wq_ready_before = que_wq_ready;
+    if (sch_col_valid && sch_col_kind == PV_KIND_RD &&
+        (!que_rq_valid[sch_col_entry] || que_rq_mask[8*sch_col_entry+:8] != rq_mask_before[sch_col_entry]))
+      fail($sformatf("read entry %0d changed between its pick and its RD", sch_col_entry));
+    if (sch_col_valid && sch_col_kind != PV_KIND_RD &&
+        (!que_wq_valid[sch_col_entry] || que_wq_rmw[sch_col_entry] != (sch_col_kind == PV_KIND_RMW) ||
+         wq_pick_mask(sch_col_entry) != wq_mask_before[sch_col_entry]))
+      fail($sformatf("write entry %0d changed between its pick and its command", sch_col_entry));
     sch_pick_col_valid = sch_col_valid;
     sch_pick_col_wq = sch_col_kind != PV_KIND_RD;
     sch_pick_col_entry = sch_col_entry;
@@ -419,12 +471,10 @@ module tb_que;
     int choice = $urandom_range(99, 0);
     int start;
     target_picked = 1'b0;
-    // An entry held for the first cycle is the target of a read in its entry-write stage.
-    // Its mask in the view is still the one a pick of the previous cycle saw.
-    if ($urandom_range(99, 0) < pick_target_percent) begin
+    // The join candidate of the read in the entry-write stage, picked in the cycle before
+    if ($urandom_range(99, 0) < pick_target_percent && u_que.u_rins.que_ri_join_try) begin
       for (int e = 0; e < PV_RQ_DEPTH; e++) begin
-        if (que_rq_valid[e] && que_rq_hold[e] && !rq_joined[e] && !que_rq_alloc[e] &&
-            rq_picked_at[e] < rq_alloc_at[e] && cycle - rq_alloc_at[e] > 1) begin
+        if (e == u_que.que_ri_join_entry && rq_live_before[e] && rq_picked_at[e] < rq_alloc_at[e]) begin
           sch_col_valid = 1'b1;
           sch_col_kind = PV_KIND_RD;
           sch_col_entry = e;
@@ -439,7 +489,7 @@ module tb_que;
       start = $urandom_range(PV_RQ_DEPTH - 1, 0);
       for (int i = 0; i < PV_RQ_DEPTH; i++) begin
         int e = (start + i) % PV_RQ_DEPTH;
-        if (que_rq_valid[e] && !que_rq_hold[e] && rq_picked_at[e] < rq_alloc_at[e]) begin
+        if (rq_live_before[e] && rq_picked_at[e] < rq_alloc_at[e]) begin
           sch_col_valid = 1'b1;
           sch_col_kind = PV_KIND_RD;
           sch_col_entry = e;
@@ -451,14 +501,14 @@ module tb_que;
       start = $urandom_range(PV_WQ_DEPTH - 1, 0);
       for (int i = 0; i < PV_WQ_DEPTH; i++) begin
         int e = (start + i) % PV_WQ_DEPTH;
-        if (!que_wq_valid[e] || cycle - wq_picked_at[e] <= 2) continue;
-        if (que_wq_rmw[e] && !wb_rmw_out[e]) begin
+        if (!wq_live_before[e] || cycle - wq_picked_at[e] <= 2) continue;
+        if (wq_rmw_before[e] && room_before && !wb_rmw_out[e]) begin
           sch_col_valid = 1'b1;
           sch_col_kind = PV_KIND_RMW;
           sch_col_entry = e;
           return;
         end
-        if ((pick_late ? wq_ready_before[e] : que_wq_ready[e]) && !wb_picked[e]) begin
+        if (!wq_rmw_before[e] && !wb_picked[e]) begin
           sch_col_valid = 1'b1;
           sch_col_kind = PV_KIND_WR;
           sch_col_entry = e;
@@ -570,9 +620,12 @@ module tb_que;
       end
     end
 
-    // A kill or a full port turns the read back whether it joins or not
+    // A kill or a full port turns the read back whether it joins or not, and so do no free
+    // slot and a full read queue when it takes an entry of its own. Reads that cannot join a
+    // target out of the last pick fill the read queue.
     else if (target_picked && que_ins_fail && !msk_ins_kill &&
-             rdp_port_room[u_que.u_rins.que_ri_port_s3]) begin
+             rdp_port_room[u_que.u_rins.que_ri_port_s3] && rdp_free_valid &&
+             u_que.u_rins.que_ri_free_s3) begin
       targets_turned_back++;
     end
     if (que_ins_fail) reads_turned_back++;
@@ -716,6 +769,15 @@ module tb_que;
     end
 
     if (u_que.u_wins.que_wi_valid_s3 && u_que.u_wins.que_wi_held) writes_held++;
+    if (que_rins_valid && que_rins_new && u_que.u_rins.que_ri_join_try && u_que.que_rq_join_rest)
+      own_after_out++;
+    if (que_wm_valid && !que_wm_alloc) merges++;
+    if (u_que.u_wins.que_wi_valid_s3 && u_que.u_wins.que_wi_merge && u_que.u_wins.que_wi_rest &&
+        !u_que.u_wins.que_wi_held) begin
+      writes_rested++;
+      rest_run++;
+      if (rest_run > rest_run_max) rest_run_max = rest_run;
+    end else rest_run = 0;
 
     // Column command of this cycle
     prev_col_wr = 1'b0;
@@ -731,6 +793,7 @@ module tb_que;
           return_t ret;
           rq_picked_at[e] = cycle;
           reads_issued++;
+          if (line == hot_line) hot_issues++;
           // Predicted words in sectors that are not open stay out of the burst
           for (int w = 0; w < PV_WORDS; w++)
             if (pred[w] && $urandom_range(99, 0) >= pred_drop_percent) mask[w] = 1'b1;
@@ -768,6 +831,7 @@ module tb_que;
           return_t ret;
           wq_picked_at[e] = cycle;
           rmws_issued++;
+          if (line == hot_line) hot_issues++;
           rmw_outstanding++;
           if (rmw_outstanding > MAX_RMW) fail($sformatf("%0d RMW reads in flight", rmw_outstanding));
           wb_rmw_out[e] = 1'b1;
@@ -789,6 +853,7 @@ module tb_que;
           bit [7:0] poison = mem_poison(dram_poison, line);
           wq_picked_at[e] = cycle;
           writes_issued++;
+          if (line == hot_line) hot_issues++;
           if (trace) $display("cycle %0d: WR entry %0d full %02h any %02h", cycle, e, full, any);
           prev_col_wr = 1'b1;
           if (wb_rmw_out[e]) fail($sformatf("WR of entry %0d with its RMW read in flight", e));
@@ -842,8 +907,8 @@ module tb_que;
     if (trace)
       for (int e = 0; e < PV_RQ_DEPTH; e++)
         if (que_rq_valid[e] && cycle - rq_picked_at[e] < 5)
-          $display("cycle %0d: read entry %0d valid, hold %0b, picked at %0d", cycle, e,
-                   que_rq_hold[e], rq_picked_at[e]);
+          $display("cycle %0d: read entry %0d valid, out %0b, picked at %0d", cycle, e,
+                   que_rq_out[e], rq_picked_at[e]);
     if (trace && que_rins_valid)
       $display("cycle %0d: rins port %0d tag %0d slot %0d new %0b mask %02h", cycle, que_rins_port,
                que_rins_tag, que_rins_slot, que_rins_new, que_rins_mask);
@@ -860,6 +925,7 @@ module tb_que;
           $display("cycle %0d:   entry %0d ready %0b rmw %0b rmw_mask %02h mask %02h", cycle, e,
                    que_wq_ready[e], que_wq_rmw[e], que_wq_rmw_mask[8*e+:8], que_wq_mask[8*e+:8]);
     check_view();
+    snapshot();
     pred_s3 = msk_ins_valid ? msk_ins_pred : 8'd0;
   endfunction
 
@@ -876,9 +942,8 @@ module tb_que;
         fail($sformatf("entry %0d shows line %h, its writes went to %h", e, wq_line(e), wb_line[e]));
     end
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
-      if (que_rq_alloc[e]) begin
-        if (que_rq_valid[e] && rq_picked_at[e] < rq_alloc_at[e])
-          fail($sformatf("read entry %0d reallocated before its RD", e));
+      if (que_rq_new && que_rq_new_entry == e) begin
+        if (que_rq_valid[e]) fail($sformatf("read entry %0d written while it holds a read", e));
         rq_alloc_at[e] = cycle;
       end
       if (que_rq_valid[e] && rq_picked_at[e] >= rq_alloc_at[e] && cycle - rq_picked_at[e] == 3)
@@ -1054,7 +1119,11 @@ module tb_que;
     sch_pick_col_valid = 1'b0;
     sch_pick_col_wq = 1'b0;
     sch_pick_col_entry = '0;
-    wq_ready_before = '0;
+    rq_snap_valid = '0;
+    wq_snap_valid = '0;
+    rq_live_before = '0;
+    wq_live_before = '0;
+    room_before = 1'b0;
     for (int s = 0; s < PV_SLOTS; s++) begin
       slot_used[s] = 1'b0;
       slot_free_list.push_back(s);
@@ -1135,6 +1204,40 @@ module tb_que;
     finish_traffic(20000);
   endtask
 
+  // ONE WORD OF ONE LINE WRITTEN EVERY CYCLE
+  // Port 0 offers a partial write of word 3 of one line in every cycle, so a write to the line
+  // waits in the insertion stage almost always. The line's entry must still take its RMW read
+  // and its WR, and a read of that word on port 1 must finish.
+  task automatic merge_every_cycle();
+    hot_line = lines[0];
+    hot_issues = 0;
+    for (int n = 0; n < 4000; n++) begin
+      if (write_offer[0].size() < 2) begin
+        write_req_t request;
+        request.line = hot_line;
+        request.strb = '0;
+        request.strb[8*3+:8] = 8'($urandom_range(254, 1));
+        request.data = random_data();
+        request.poison = 1'b0;
+        request.qos = 4'd0;
+        write_offer[0].push_back(request);
+      end
+      if (n % 100 == 50) begin
+        read_req_t request;
+        request.line = hot_line;
+        request.mask = 8'h08;
+        request.sig = 16'd0;
+        request.qos = 4'd0;
+        read_offer[1].push_back(request);
+      end
+      if (n % 7 == 0 && read_offer[2].size() == 0) offer_read(2, lines[1]);
+      step();
+    end
+    $display("%0d column commands on the entries of the line written every cycle", hot_issues);
+    if (hot_issues < 20) fail($sformatf("the line written every cycle issued %0d times", hot_issues));
+    finish_traffic(20000);
+  endtask
+
   task automatic finish_traffic(int bound);
     int start = cycle;
     pick_read_percent = 50;
@@ -1196,6 +1299,14 @@ module tb_que;
       if (own_entries == 0) fail("no read took its own entry beside a picked join target");
       if (targets_turned_back != 0) fail("reads turned back beside a picked join target");
     end
+    $display("%0d reads took their own entry beside a join target out of the last pick", own_after_out);
+    $display("%0d merges, %0d cycles of a write waiting on an entry out of the last pick, at most %0d in a row",
+             merges, writes_rested, rest_run_max);
+    if (rest_run_max > 2) fail($sformatf("a write waited %0d cycles in a row on a rested entry", rest_run_max));
+    if (test_name == "join_after_out" && (joins == 0 || own_after_out == 0))
+      fail("no join, or no read took its own entry beside a target out of the last pick");
+    if (test_name == "merge_after_out" && (merges == 0 || writes_rested == 0))
+      fail("no merge, or no write waited on an entry out of the last pick");
     if (scrub_percent > 0 && fresh_entries + scrubs_dropped < fresh_scrub.num())
       fail($sformatf("%0d scrubs of unwritten lines, %0d allocated and %0d scrubs dropped",
                      fresh_scrub.num(), fresh_entries, scrubs_dropped));
@@ -1305,11 +1416,35 @@ module tb_que;
         line_count = 3;
         read_percent = 50;
         partial_percent = 0;
-        pick_late = 1'b1;
         pick_read_percent = 40;
         pick_write_percent = 60;
         pick_target_percent = 50;
         pick_drop_percent = 30;
+      end
+      // Reads of one word of few lines, so joins meet targets that were out of the last pick
+      "join_after_out": begin
+        line_count = 2;
+        read_percent = 100;
+        one_word_reads = 1'b1;
+        pick_read_percent = 25;
+        pick_write_percent = 0;
+      end
+      // Writes of one word of few lines, so merges meet entries out of the last pick
+      "merge_after_out": begin
+        line_count = 2;
+        read_percent = 0;
+        partial_percent = 0;
+        one_word_writes = 1'b1;
+        pick_read_percent = 0;
+        pick_write_percent = 30;
+      end
+      "merge_every_cycle": begin
+        line_count = 2;
+        partial_percent = 100;
+        pick_read_percent = 30;
+        pick_write_percent = 70;
+        fill_latency_min = 4;
+        fill_latency_max = 8;
       end
       "rq_last_entry": begin
         line_count = PV_RQ_DEPTH;
@@ -1326,6 +1461,7 @@ module tb_que;
     reset_dut();
     fork
       if (test_name == "rq_last_entry") fill_read_queue();
+      else if (test_name == "merge_every_cycle") merge_every_cycle();
       else run_traffic(6000, 40);
       begin
         while (cycle < max_cycles) @(negedge clk);

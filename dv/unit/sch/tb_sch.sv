@@ -85,10 +85,9 @@ module tb_sch;
 
   // QUEUE VIEW, DRIVEN BY THE QUEUE MODEL
   logic [PV_RQ_DEPTH-1:0]               que_rq_valid;
-  logic [PV_RQ_DEPTH-1:0]               que_rq_hold;
+  logic [PV_RQ_DEPTH-1:0]               que_rq_out;
   logic [PV_RQ_DEPTH-1:0]               que_rq_capped;
   logic [PV_RQ_DEPTH-1:0]               que_rq_both;
-  logic [PV_RQ_DEPTH-1:0]               que_rq_alloc;
   logic [PV_RQ_DEPTH*PV_BANK_W-1:0]     que_rq_bank;
   logic [PV_RQ_DEPTH*PV_ROW_W-1:0]      que_rq_row;
   logic [PV_RQ_DEPTH*PV_COL_W-1:0]      que_rq_col;
@@ -96,7 +95,15 @@ module tb_sch;
   logic [PV_RQ_DEPTH*PV_MASK_W-1:0]     que_rq_pred = '0;
   logic [PV_RQ_DEPTH*PV_SLOT_W-1:0]     que_rq_slot;
   logic [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0]  que_rq_qos;
+  logic                                 que_rq_new;
+  logic [PV_RQ_W-1:0]                   que_rq_new_entry;
+  logic [PV_BANK_W-1:0]                 que_rq_new_bank;
+  logic [PV_ROW_W-1:0]                  que_rq_new_row;
+  logic [PV_MASK_W-1:0]                 que_rq_new_mask;
+  logic [PV_MASK_W-1:0]                 que_rq_new_pred = '0;
+  logic [PV_AXI_QOS_W-1:0]              que_rq_new_qos;
   logic [PV_WQ_DEPTH-1:0]               que_wq_valid;
+  logic [PV_WQ_DEPTH-1:0]               que_wq_out;
   logic [PV_WQ_DEPTH-1:0]               que_wq_ready;
   logic [PV_WQ_DEPTH-1:0]               que_wq_rmw;
   logic [PV_WQ_DEPTH-1:0]               que_wq_capped;
@@ -234,6 +241,7 @@ module tb_sch;
     bit [7:0]  rmw_mask;
     int        alloc_at;
     int        free_at;
+    int        new_at;  // new-entry port of a read, allocation pulse of a write
   } entry_t;
 
   entry_t rq[PV_RQ_DEPTH];
@@ -242,7 +250,16 @@ module tb_sch;
   int rd_latency_max, wr_latency_max;
   bit qos_random = 1'b1;
   int war_hold[PV_WQ_DEPTH];  // read entry that holds the write back, or -1
-  int rq_hold_until[PV_RQ_DEPTH];  // last cycle of que_rq_hold after a join
+  // A join or merge puts the entry out of the pick in its cycle and changes the mask from the
+  // next, as pv_que does. One read and one write entry are written a cycle, so entries added
+  // together reach the view in turn.
+  int rq_out_at[PV_RQ_DEPTH];
+  int rq_widen_at[PV_RQ_DEPTH];
+  bit [7:0] rq_widen_mask[PV_RQ_DEPTH];
+  int wq_out_at[PV_WQ_DEPTH];
+  int wq_widen_at[PV_WQ_DEPTH];
+  bit [7:0] wq_widen_mask[PV_WQ_DEPTH];
+  int rq_new_next, wq_new_next;
   int join_percent = 0;  // cycles with a join try on the picked read
   int join_entry = -1;
   bit [7:0] join_words;
@@ -278,19 +295,27 @@ module tb_sch;
 
   function automatic int add_read(bit [5:0] bank, bit [15:0] row, bit [6:0] col, bit [7:0] mask);
     int e = free_rq();
+    int new_at = (rq_new_next > cycle) ? rq_new_next : cycle;
     if (e < 0) return -1;
+    rq_new_next = new_at + 1;
     rq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
               ready: 1'b1, both: 1'b0, capped: 1'b0, rmw: 1'b0, rmw_mask: 8'd0, alloc_at: cycle,
-              free_at: 0};
+              free_at: 0, new_at: new_at};
+    rq_out_at[e] = -1;
+    rq_widen_at[e] = -1;
     return e;
   endfunction
 
   function automatic int add_write(bit [5:0] bank, bit [15:0] row, bit [6:0] col, bit [7:0] mask);
     int e = free_wq();
+    int new_at = (wq_new_next > cycle) ? wq_new_next : cycle;
     if (e < 0) return -1;
+    wq_new_next = new_at + 1;
     wq[e] = '{valid: 1'b1, bank: bank, row: row, col: col, mask: mask, qos: qos_random ? 4'($urandom_range(15, 0)) : 4'd0,
               ready: 1'b1, both: 1'b0, capped: 1'b0, rmw: 1'b0, rmw_mask: 8'd0, alloc_at: cycle,
-              free_at: 0};
+              free_at: 0, new_at: new_at};
+    wq_out_at[e] = -1;
+    wq_widen_at[e] = -1;
     return e;
   endfunction
 
@@ -326,13 +351,48 @@ module tb_sch;
     end
   endfunction
 
+  function automatic bit rq_shown(int e);
+    return rq[e].valid && rq[e].new_at < cycle;
+  endfunction
+
+  function automatic bit wq_shown(int e);
+    return wq[e].valid && wq[e].new_at <= cycle;
+  endfunction
+
+  // Join or merge in this cycle, which widens the entry's mask to the given one from the next
+  function automatic void join_read(int e, bit [7:0] mask);
+    rq_out_at[e] = cycle;
+    rq_widen_at[e] = cycle + 1;
+    rq_widen_mask[e] = mask;
+  endfunction
+
+  function automatic void merge_write(int e, bit [7:0] mask);
+    wq_out_at[e] = cycle;
+    wq_widen_at[e] = cycle + 1;
+    wq_widen_mask[e] = mask;
+  endfunction
+
   function automatic void drive_view();
+    que_rq_new = 1'b0;
+    que_rq_new_entry = '0;
+    que_rq_new_bank = '0;
+    que_rq_new_row = '0;
+    que_rq_new_mask = '0;
+    que_rq_new_qos = '0;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
-      que_rq_valid[e] = rq[e].valid;
-      que_rq_hold[e] = rq[e].valid && (cycle <= rq_hold_until[e]);
-      que_rq_capped[e] = rq[e].valid && (rq[e].capped || cycle - rq[e].alloc_at >= age_cap);
-      que_rq_both[e] = rq[e].valid && rq[e].both;
-      que_rq_alloc[e] = rq[e].valid && rq[e].alloc_at == cycle;
+      if (rq[e].valid && rq_widen_at[e] == cycle) rq[e].mask = rq_widen_mask[e];
+      if (rq[e].valid && rq[e].new_at == cycle) begin
+        que_rq_new = 1'b1;
+        que_rq_new_entry = e;
+        que_rq_new_bank = rq[e].bank;
+        que_rq_new_row = rq[e].row;
+        que_rq_new_mask = rq[e].mask;
+        que_rq_new_qos = rq[e].qos;
+      end
+      que_rq_valid[e] = rq_shown(e);
+      que_rq_out[e] = rq_shown(e) && rq_out_at[e] == cycle;
+      que_rq_capped[e] = rq_shown(e) && (rq[e].capped || cycle - rq[e].alloc_at >= age_cap);
+      que_rq_both[e] = rq_shown(e) && rq[e].both;
       que_rq_bank[6*e+:6] = rq[e].bank;
       que_rq_row[16*e+:16] = rq[e].row;
       que_rq_col[7*e+:7] = rq[e].col;
@@ -341,11 +401,13 @@ module tb_sch;
       que_rq_qos[4*e+:4] = rq[e].qos;
     end
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
-      que_wq_valid[e] = wq[e].valid;
-      que_wq_ready[e] = wq[e].valid && wq[e].ready;
-      que_wq_rmw[e] = wq[e].valid && wq[e].rmw && rmw_inflight < PV_FILL_DEPTH;
-      que_wq_capped[e] = wq[e].valid && (wq[e].capped || cycle - wq[e].alloc_at >= age_cap);
-      que_wq_alloc[e] = wq[e].valid && wq[e].alloc_at == cycle;
+      if (wq[e].valid && wq_widen_at[e] == cycle) wq[e].mask = wq_widen_mask[e];
+      que_wq_valid[e] = wq_shown(e);
+      que_wq_out[e] = wq_shown(e) && wq_out_at[e] == cycle;
+      que_wq_ready[e] = wq_shown(e) && wq[e].ready;
+      que_wq_rmw[e] = wq_shown(e) && wq[e].rmw && rmw_inflight < PV_FILL_DEPTH;
+      que_wq_capped[e] = wq_shown(e) && (wq[e].capped || cycle - wq[e].alloc_at >= age_cap);
+      que_wq_alloc[e] = wq_shown(e) && wq[e].new_at == cycle;
       que_wq_bank[6*e+:6] = wq[e].bank;
       que_wq_row[16*e+:16] = wq[e].row;
       que_wq_col[7*e+:7] = wq[e].col;
@@ -353,7 +415,7 @@ module tb_sch;
       que_wq_rmw_mask[8*e+:8] = wq[e].rmw ? wq[e].rmw_mask : 8'd0;
       que_wq_qos[4*e+:4] = wq[e].qos;
     end
-    que_wq_count = wq_count();
+    que_wq_count = $countones(que_wq_valid);
     que_wq_rmw_room = rmw_inflight < PV_FILL_DEPTH - 1;
   endfunction
 
@@ -860,7 +922,7 @@ module tb_sch;
   int model_prev_clocks = 0, model_next_clocks = 0;  // burst clocks of the column in the pick register
 
   function automatic bit model_in_queue(int c);
-    if (c < PV_WQ_FIRST) return que_rq_valid[c] && !que_rq_alloc[c];
+    if (c < PV_WQ_FIRST) return que_rq_valid[c];
     return que_wq_valid[c-PV_WQ_FIRST] && !que_wq_alloc[c-PV_WQ_FIRST];
   endfunction
 
@@ -1037,7 +1099,10 @@ module tb_sch;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       model_capped[e] = que_rq_capped[e];
       model_class[e] = (que_rq_qos[4*e+:4] >= class_thr);
-      if (que_rq_alloc[e]) model_alloc[e] = cycle;
+      if (que_rq_new && que_rq_new_entry == e) begin
+        model_class[e] = (que_rq_new_qos >= class_thr);
+        model_alloc[e] = cycle;
+      end
     end
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
       model_capped[PV_WQ_FIRST+e] = que_wq_capped[e];
@@ -1102,12 +1167,17 @@ module tb_sch;
     pwr_init_done = 1'b0;
     block_before = '0;
     join_entry = -1;
+    rq_new_next = 0;
+    wq_new_next = 0;
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       rq[e] = '0;
-      rq_hold_until[e] = -1;
+      rq_out_at[e] = -1;
+      rq_widen_at[e] = -1;
     end
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
       wq[e] = '0;
+      wq_out_at[e] = -1;
+      wq_widen_at[e] = -1;
       war_hold[e] = -1;
       fill_at[e] = -1;
     end
@@ -1163,15 +1233,14 @@ module tb_sch;
   endfunction
 
   // JOIN TRIES
-  // A new read of a queued line tries to join its entry, and pv_que holds the entry in the
-  // try cycle. If the entry issues in that cycle, the new read takes an entry of its own.
-  // Otherwise the entry is widened in the next cycle and held once more. Tries are aimed at
-  // the read in the pick register, as sequential narrow reads of one line do at the top level.
+  // A new read of a queued line tries to join its entry. An entry in the pick register takes
+  // no join, so the read joins in the next cycle if the entry is still queued, and takes an
+  // entry of its own otherwise. Tries are aimed at the read in the pick register, as sequential
+  // narrow reads of one line do at the top level.
   function automatic void join_step();
     if (join_entry >= 0) begin
       if (rq[join_entry].valid) begin
-        rq[join_entry].mask |= join_words;
-        rq_hold_until[join_entry] = cycle;
+        join_read(join_entry, rq[join_entry].mask | join_words);
       end else if (add_read(rq[join_entry].bank, rq[join_entry].row, rq[join_entry].col,
                             join_words) >= 0) begin
         join_own++;
@@ -1181,7 +1250,6 @@ module tb_sch;
                  $urandom_range(99, 0) < join_percent) begin
       join_entry = int'(u_sch.pick_col_index);
       join_words = random_mask();
-      rq_hold_until[join_entry] = cycle;
       join_tries++;
     end
   endfunction
@@ -1652,6 +1720,8 @@ module tb_sch;
           "capped_turns": test_capped_turns();
           "guard_either_mode": test_guard_either_mode();
           "tier_masks": test_tier_masks();
+          "join_widens_past_open": test_widen_past_open(1'b0);
+          "merge_widens_past_open": test_widen_past_open(1'b1);
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1687,7 +1757,10 @@ module tb_sch;
   always begin
     @(negedge clk);
     #1;
-    for (int e = 0; e < PV_RQ_DEPTH; e++) que_rq_pred[8*e+:8] = rq[e].valid ? rq_pred[e] : 8'd0;
+    for (int e = 0; e < PV_RQ_DEPTH; e++) begin
+      que_rq_pred[8*e+:8] = rq[e].valid ? rq_pred[e] : 8'd0;
+      if (rq[e].valid && rq[e].new_at == cycle) que_rq_new_pred = rq_pred[e];
+    end
     #2;
     if (running && rst_n && pwr_init_done) begin
       for (int p = 0; p < PV_PHASES; p++) begin
@@ -1732,6 +1805,74 @@ module tb_sch;
     if (rd_moved[entry] != expected)
       fail($sformatf("%s moved %02h, expected %02h", what, rd_moved[entry], expected));
   endfunction
+
+  // WIDENING PAST THE OPEN SECTORS
+  // A row is opened with sector 0 alone, and a request for word 0 to it is ready as a hit. In
+  // the cycle of its first pick a join or merge widens it to words 0 and 6. The entry is out of
+  // that pick by its out bit and out of the next by the compare with its readiness, which still
+  // holds the hit of the old mask, and is back in the pick once the readiness has the new mask.
+  // It then takes a widening PRE and an ACT, and its column command moves both words.
+  task automatic test_widen_past_open(bit write);
+    bit [5:0] bank = 6'd9;
+    bit [7:0] wide = 8'h41;
+    int first;
+    qos_random = 1'b0;
+    reset_dut();
+    repeat (4) step();
+    // A closed bank with no latch opens every sector, so each round's row replaces an open one
+    first = add_predicted(bank, 16'h1F, 7'd0, 8'hFF, 8'd0);
+    wait_issued(first, "first read");
+    for (int round = 0; round < 6; round++) begin
+      bit [15:0] row = 16'h20 + 16'(round);
+      int opener, entry, cand, start, pres;
+      bit live[3];
+
+      opener = add_predicted(bank, row, 7'd1, 8'h01, 8'd0);
+      wait_issued(opener, "opening read");
+      repeat (4) step();
+      if (!bank_open[bank] || bank_row[bank] != row || bank_sectors[bank] != 8'h01)
+        fail($sformatf("round %0d: bank %0d open %02h, expected row %h with sector 0", round, bank,
+                       bank_sectors[bank], row));
+
+      // Writes enter write mode with no read queued, so they are ready one cycle later
+      entry = write ? add_write(bank, row, 7'd2, 8'h01) : add_read(bank, row, 7'd2, 8'h01);
+      cand = write ? PV_WQ_FIRST + entry : entry;
+      pres = pre_seen[bank];
+      start = cycle;
+      while (!u_sch.rdy_col[cand] && cycle - start < 20) step();
+      if (!u_sch.rdy_col[cand]) begin
+        fail($sformatf("round %0d: the request of word 0 did not become ready as a hit", round));
+        continue;
+      end
+      if (write) merge_write(entry, wide);
+      else join_read(entry, wide);
+
+      // The join cycle, the cycle after it and the one with the new readiness
+      for (int n = 0; n < 3; n++) begin
+        #3;
+        live[n] = u_sch.cand_live[cand];
+        if (u_sch.cand_out[cand] != (n == 0))
+          fail($sformatf("round %0d: out bit %0b %0d cycles after the join", round,
+                         u_sch.cand_out[cand], n));
+        if (n > 0 && u_sch.pick_col_valid && u_sch.pick_col_index == cand)
+          fail($sformatf("round %0d: picked %0d cycles after the join with its old mask", round,
+                         n - 1));
+        step();
+      end
+      if (live[0] || live[1] || !live[2])
+        fail($sformatf("round %0d: live %0b %0b %0b in the three cycles from the join", round,
+                       live[0], live[1], live[2]));
+
+      start = cycle;
+      while ((write ? wq[entry].valid : rq[entry].valid) && cycle - start < 2000) step();
+      if (write ? wq[entry].valid : rq[entry].valid)
+        fail($sformatf("round %0d: the widened request did not issue", round));
+      else if (!write) expect_moved(entry, wide, $sformatf("round %0d: widened read", round));
+      if (pre_seen[bank] == pres)
+        fail($sformatf("round %0d: no PRE widened bank %0d for word 6", round, bank));
+    end
+    drain(ISSUE_BOUND);
+  endtask
 
   // A read whose demand words are open is a hit and moves only the open predicted words
   task automatic test_pred_open_words();
@@ -2000,8 +2141,7 @@ module tb_sch;
       if (u_sch.pick_act_valid && u_sch.pick_act_bank == bank && u_sch.out_act_valid) begin
         if (widen) begin
           // The join widens the entry past the sectors this ACT opens
-          rq[first].mask = 8'h83;
-          rq_hold_until[first] = cycle + 1;
+          join_read(first, 8'h83);
           race_count("join in the ACT cycle");
         end else begin
           second = add_predicted(bank, row, 7'd2, 8'h01, 8'd0);
@@ -2320,8 +2460,7 @@ module tb_sch;
       while (!act_hold[0] && cycle - start < 400) step();
       if (!act_hold[0]) fail("the capped read of 0x03 did not become the guard");
       pres = pre_seen[bank];
-      rq[guard].mask |= 8'h30;
-      rq_hold_until[guard] = cycle;
+      join_read(guard, rq[guard].mask | 8'h30);
       wait_issued(guard, "guarded read");
       $display("guard: %0d PREs to bank %0d between the join and the guard's ACT",
                pre_seen[bank] - pres, bank);
