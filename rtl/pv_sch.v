@@ -199,7 +199,7 @@ module pv_sch (
 
   // READ AND WRITE MODE
   reg write_mode_q;
-  wire reads_waiting = (que_rq_valid != {PV_RQ_DEPTH{1'b0}});
+  wire reads_waiting = (que_rq_valid != {PV_RQ_DEPTH{1'b0}}) || que_rq_new;
   wire writes_issuable = ((que_wq_valid & que_wq_ready & ~que_wq_rmw) != {PV_WQ_DEPTH{1'b0}});
   wire writes_capped = ((que_wq_valid & que_wq_capped) != {PV_WQ_DEPTH{1'b0}});
   wire write_enter = writes_issuable &&

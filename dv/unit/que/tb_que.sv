@@ -325,6 +325,9 @@ module tb_que;
   int picks_dropped;
   int writes_held;
   int own_after_out;  // reads that took an entry of their own beside a join target out of the last pick
+  int own_after_new;  // reads of the line of the read entry written in the cycle before
+  bit [28:0] new_line_before;  // line of the read entry written in the previous cycle
+  bit new_before;
   int merges, writes_rested, rest_run, rest_run_max;  // writes that waited on such an entry
   bit [28:0] hot_line;  // the line one port writes every cycle
   int hot_issues;  // column commands on its entries
@@ -771,6 +774,12 @@ module tb_que;
     if (u_que.u_wins.que_wi_valid_s3 && u_que.u_wins.que_wi_held) writes_held++;
     if (que_rins_valid && que_rins_new && u_que.u_rins.que_ri_join_try && u_que.que_rq_join_rest)
       own_after_out++;
+    if (que_rins_valid && new_before && u_que.u_rins.que_ri_line_s3 == new_line_before) begin
+      if (!que_rins_new) fail("a read joined the read entry written in the cycle before");
+      else own_after_new++;
+    end
+    new_before = que_rq_new;
+    new_line_before = u_que.u_rins.que_ri_line_s3;
     if (que_wm_valid && !que_wm_alloc) merges++;
     if (u_que.u_wins.que_wi_valid_s3 && u_que.u_wins.que_wi_merge && u_que.u_wins.que_wi_rest &&
         !u_que.u_wins.que_wi_held) begin
@@ -1299,12 +1308,13 @@ module tb_que;
       if (own_entries == 0) fail("no read took its own entry beside a picked join target");
       if (targets_turned_back != 0) fail("reads turned back beside a picked join target");
     end
-    $display("%0d reads took their own entry beside a join target out of the last pick", own_after_out);
+    $display("%0d reads took their own entry beside a join target out of the last pick, %0d beside one written in the cycle before",
+             own_after_out, own_after_new);
     $display("%0d merges, %0d cycles of a write waiting on an entry out of the last pick, at most %0d in a row",
              merges, writes_rested, rest_run_max);
     if (rest_run_max > 2) fail($sformatf("a write waited %0d cycles in a row on a rested entry", rest_run_max));
-    if (test_name == "join_after_out" && (joins == 0 || own_after_out == 0))
-      fail("no join, or no read took its own entry beside a target out of the last pick");
+    if (test_name == "join_after_out" && (joins == 0 || own_after_out == 0 || own_after_new == 0))
+      fail("no join, or no read took its own entry beside a target out of the last pick or new");
     if (test_name == "merge_after_out" && (merges == 0 || writes_rested == 0))
       fail("no merge, or no write waited on an entry out of the last pick");
     if (scrub_percent > 0 && fresh_entries + scrubs_dropped < fresh_scrub.num())
