@@ -159,7 +159,7 @@ module pv_que_rins (
   reg [PV_RQ_W-1:0] que_ri_coal_entry_s3;
   reg que_ri_join_cand_s3;
 
-  // A read of the line of the entry written in this cycle finds it new in the next
+  // A read of the line of the entry written in this cycle must not join it in the next
   wire que_ri_join_cand_s2 = msk_ins_valid && que_ri_coal_en && que_rq_rd_look_hit &&
       !(que_ri_alloc && (msk_ins_line == que_ri_line_s3));
 

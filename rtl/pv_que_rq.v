@@ -255,8 +255,8 @@ module pv_que_rq (
   // PICK EXCLUSION
   // A join changes the entry's mask at the end of its cycle, so the join candidate is out of
   // that cycle's pick, and pv_sch leaves it out of the next one by comparing the mask with its
-  // readiness. An entry out of the previous pick takes no join, which bounds a run of joins to
-  // two picks out of every three.
+  // readiness. An entry out of the previous pick takes no join, so a run of joins keeps it out
+  // of at most two picks in a row.
   assign que_rq_out = que_rq_cand_dec & ~que_rq_rest_q;
   assign que_rq_join_rest = que_rq_rest_q[que_rq_join_entry];
 

@@ -325,8 +325,8 @@ module pv_que_wq (
   // PICK EXCLUSION
   // A merge changes the entry's words from the next cycle, so the entry a write in the
   // insertion stage targets is out of this cycle's pick, and pv_sch leaves it out of the next
-  // one by comparing the mask and kind with its readiness. A new entry is ready for the pick
-  // only in its second cycle, so it takes no merge in its first two.
+  // one by comparing the mask and kind with its readiness. A new entry reaches the pick only in
+  // its second cycle, so it takes no merge in its first two.
   assign que_wq_rest      = que_wq_rest_q | que_wq_alloc_q;
   assign que_wq_out       = que_wq_busy_dec & ~que_wq_rest;
 

@@ -1188,7 +1188,7 @@ module tb_que;
   // READ QUEUE TO ITS LAST ENTRY
   // Reads of distinct lines fill the read queue while no column command issues. The last one
   // comes after the insertion stages have gone idle, and must take the one free entry at its
-  // first try.
+  // first try. One RD then frees an entry for the next of four rounds.
   task automatic fill_read_queue();
     int start;
     int turned_back;
@@ -1200,16 +1200,27 @@ module tb_que;
     if ($countones(que_rq_valid) != PV_RQ_DEPTH - 1)
       fail($sformatf("%0d read entries valid after %0d reads", $countones(que_rq_valid),
                      PV_RQ_DEPTH - 1));
-    repeat (4) step();
 
-    turned_back = reads_turned_back;
-    offer_read(PV_PORTS - 1, lines[PV_RQ_DEPTH - 1]);
-    start = cycle;
-    while ($countones(que_rq_valid) < PV_RQ_DEPTH && cycle - start < 100) step();
-    if ($countones(que_rq_valid) != PV_RQ_DEPTH) fail("the last free read entry was not taken");
-    if (reads_turned_back != turned_back)
-      fail($sformatf("the last read was turned back %0d times with a read entry free",
-                     reads_turned_back - turned_back));
+    // Each round offers the last read after another number of idle cycles, so that it meets
+    // the insertion stages in either phase of anything that alternates while they are idle
+    for (int round = 0; round < 4; round++) begin
+      repeat (4 + round) step();
+      turned_back = reads_turned_back;
+      offer_read(PV_PORTS - 1, lines[PV_RQ_DEPTH - 1 + round]);
+      start = cycle;
+      while ($countones(que_rq_valid) < PV_RQ_DEPTH && cycle - start < 100) step();
+      if ($countones(que_rq_valid) != PV_RQ_DEPTH)
+        fail($sformatf("round %0d: the last free read entry was not taken", round));
+      if (reads_turned_back != turned_back)
+        fail($sformatf("round %0d: the last read was turned back %0d times with a read entry free",
+                       round, reads_turned_back - turned_back));
+
+      // One RD frees an entry for the next round
+      pick_read_percent = 100;
+      start = cycle;
+      while ($countones(que_rq_valid) == PV_RQ_DEPTH && cycle - start < 100) step();
+      pick_read_percent = 0;
+    end
     finish_traffic(20000);
   endtask
 
@@ -1457,7 +1468,7 @@ module tb_que;
         fill_latency_max = 8;
       end
       "rq_last_entry": begin
-        line_count = PV_RQ_DEPTH;
+        line_count = PV_RQ_DEPTH + 3;
         read_percent = 100;
       end
       "random_traffic": begin
