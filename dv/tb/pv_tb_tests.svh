@@ -2376,6 +2376,7 @@ class pv_tests;
 `include "pv_tb_tests_close.svh"
 `include "pv_tb_tests_pick.svh"
 `include "pv_tb_tests_phase.svh"
+`include "pv_tb_tests_hold.svh"
 
   task run_test(input string name);
     case (name)
@@ -2487,6 +2488,11 @@ class pv_tests;
       "pick_rank_switch_phases": test_pick_rank_switch_phases();
       "pick_act_behind_col":   test_pick_act_behind_col();
       "pick_capped_rows_one_bank": test_pick_capped_rows_one_bank();
+      "hold_join_widen":       test_hold_join_widen();
+      "hold_merge_widen":      test_hold_merge_widen();
+      "latency_same_line":     test_latency_same_line();
+      "hold_write_stream":     test_hold_write_stream();
+      "hold_poll_read":        test_hold_poll_read();
       default: run_cov_test(name);
     endcase
   endtask
