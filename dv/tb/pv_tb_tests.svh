@@ -2377,6 +2377,7 @@ class pv_tests;
 `include "pv_tb_tests_pick.svh"
 `include "pv_tb_tests_phase.svh"
 `include "pv_tb_tests_ret.svh"
+`include "pv_tb_tests_hold.svh"
 
   task run_test(input string name);
     case (name)
@@ -2489,6 +2490,11 @@ class pv_tests;
       "pick_act_behind_col":   test_pick_act_behind_col();
       "pick_capped_rows_one_bank": test_pick_capped_rows_one_bank();
       "ret_min_spacing":       test_ret_min_spacing();
+      "hold_join_widen":       test_hold_join_widen();
+      "hold_merge_widen":      test_hold_merge_widen();
+      "latency_same_line":     test_latency_same_line();
+      "hold_write_stream":     test_hold_write_stream();
+      "hold_poll_read":        test_hold_poll_read();
       default: run_cov_test(name);
     endcase
   endtask
