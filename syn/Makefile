@@ -56,6 +56,10 @@ PNR_UNITS ?= pv_pwr pv_reg pv_bst pv_phy pv_act pv_msk pv_wdp pv_port pv_bnk pv_
 PNR_STAGE ?= finish
 PNR_CORES ?= 4
 PNR_IO_LATENCY ?= 300
+# Repair aims past zero, because the extracted parasitics after routing are a little worse
+# than the estimates that timing repair works from.
+PNR_SETUP_MARGIN ?= 30
+PNR_HOLD_MARGIN ?= 30
 PNR_UTIL_pv_bnk = 34
 # Nine register-file macros leave too few routing channels at 40%
 PNR_UTIL_pv_phy = 30
@@ -78,6 +82,7 @@ $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	  $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS_$*))") \
+	  SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN) HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN) \
 	  SDC_FILE=$(CURDIR)/unit.sdc NUM_CORES=$(PNR_CORES) $(PNR_STAGE) > $(BUILD)/pnr/$*/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status
 
