@@ -9,14 +9,7 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``top_latency_same_line_s1``: two row-hit reads of different words of one
-  line, from two ports and accepted one cycle apart on an idle controller,
-  must put their RD on the DFI within 6 and 7 cycles of their AR handshakes.
-  The second read joins the first, and the one RD that carries both words
-  comes 9 cycles after the first AR and 8 after the second. A lone read of the
-  same row takes 6. The test was written for the scheduler change that keeps
-  a joined entry out of the pick and sends such a read to an entry of its
-  own, which is not on this branch.
+No test is known to fail.
 
 Surviving mutants
 -----------------
