@@ -395,6 +395,13 @@ entry                                                  for the line exists and t
                                                        is always delivered. Both responses report the mask
                                                        delivered to the shared line. Otherwise the new read
                                                        takes its own entry.
+new read line to a line whose read entry was           takes its own entry. An entry written, joined or
+written, joined or turned back a join in the           offered a join in one cycle takes no join in the next,
+previous cycle                                         and one joined two cycles before takes none either.
+write line to a line whose write entry was             the write waits at insertion, at most two cycles, and
+written or merged in the previous two cycles,          then merges. An entry offered a merge in one cycle
+or was offered a merge in the previous cycle           takes none in the next, and one that merged or was
+                                                       written takes none in the next two.
 predictor                                              with ``CTRL.PRED_EN`` set, the predicted words widen the
                                                        delivered mask, less those that a queued write covers
                                                        only in part (see "The predictor")
@@ -402,6 +409,14 @@ corrected error on a read                              with ``CTRL.SCRUB_EN`` se
                                                        written back through the write queue. A newer write to
                                                        the line always wins over the scrub.
 =====================================================  ========================================================
+
+A queue entry that a read joins or a write merges into sits out the
+scheduler's pick in that cycle and in the next, until the scheduler has taken
+its new mask. Because such an entry takes no join or merge in the following
+cycle, a run of joins and merges keeps one entry out of at most two picks in a
+row, and a master that writes or reads one line every cycle cannot stop that
+line's command. Two reads of one line from two ports, accepted one cycle apart
+on an idle controller, reach the DFI 6 and 7 cycles after their AR handshakes.
 
 A coalesced or predicted word is delivered with the data of the read it came
 with, which obeys the memory order like any other word. Which reads coalesce
