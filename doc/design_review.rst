@@ -374,3 +374,71 @@ the rework review.
        ACT pick dropped). Row 78 passed ``top_perf_act_s1`` before that test
        had a limit on dropped ACT picks, and has not been run against the
        top-level tests since
+
+Review of the queue view from flops
+-----------------------------------
+
+pv_top mapped whole missed 2.5 ns on a path from pv_que's insertion stage
+through the queue view into the pick. The plan was changed so that the pick
+reads only flops of pv_que, entries that stage 3 changes are removed by one
+early bit per entry, and each interface's period is split between its two
+units with a wire allowance. One reviewer read the requirements and the
+revised plan and looked for faults that the change brings in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 26
+     - A read joins entry E in cycle N and widens its demand from {0} to
+       {0,6}. The early bit removes E from pick N only. In N+1 E's registered
+       readiness still says hit from the old mask, E wins, and the RD reaches
+       a bank whose sector 6 is closed. A merge that adds a word outside the
+       open sectors loses that word the same way.
+     - high
+     - An entry is also out of the pick while its mask or kind differs from
+       the values its registered readiness was computed from, a compare of
+       flops.
+     - ``unit_sch_join_widens_past_open``,
+       ``unit_sch_merge_widens_past_open``, ``top_hold_join_widen_s1`` and
+       ``_s2``, ``top_hold_merge_widen_s1`` and ``_s2``
+   * - 27
+     - On an idle controller R1 (line L, word 0) is accepted in cycle 0 and R2
+       (line L, word 4) in cycle 1. R2 joins R1's new entry in cycle 4, the
+       early bit and then the widened mask keep it out of picks 4 and 5, and
+       R1 reaches the DFI in cycle 8 against the 6-cycle target.
+     - medium
+     - An entry that was out of the previous pick, a newly written one
+       included, takes no join or merge. R2 takes its own entry, and the two
+       reads reach the DFI in cycles 6 and 7.
+     - ``top_latency_same_line_s1``, ``unit_que_join_after_out``
+   * - 28
+     - A port writes one word of line L every cycle, and each write merges
+       into entry W. If only widening merges hold W out, a merge lands after
+       the burst was chosen and is lost. If every merge holds W out, W never
+       issues, a read of that word waits for ever, and a guard held by W stops
+       every ACT of its rank.
+     - high
+     - Every join and merge holds the entry out of that cycle's pick, and the
+       rule of item 27 keeps it free of merges in the next cycle, so a run
+       holds one entry out of at most two picks in a row. The specification
+       states the bound.
+     - ``top_hold_write_stream_s1`` and ``_s2``, ``top_hold_poll_read_s1``
+       and ``_s2``, ``unit_que_merge_every_cycle``,
+       ``unit_que_merge_after_out``
+   * - 29
+     - The interface split lets the two shares fill the whole period, with
+       nothing left for the wires between units, and pv_sch at about 300,000
+       cells cannot be routed on a 24 GB machine near its budget.
+     - medium
+     - The shares of an interface add up to at most the period less 250 ps.
+       Units above about 60,000 cells are routed at reduced queue and buffer
+       depths from the same config and SDC, and placed at full size. The
+       pv_sch budget stays 200,000 cells.
+     - ``make -C syn synth-top`` (pv_top mapped whole under the split),
+       ``make pnr``
