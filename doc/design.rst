@@ -80,8 +80,8 @@ cycle  stage
 1      pv_port decode, mask and line split. pv_msk picks one of the four ports
        from registered port valids, QoS and age.
 2      predictor read, read-queue and write-queue CAM
-3      forwarding coverage check, pv_que entry write, bank state lookup for the
-       new entry
+3      forwarding coverage check, pv_que entry write, bank state lookup and
+       readiness of the new entry
 4      pv_sch pick
 5      pv_bst phase, pv_phy command register
 6      command on the DFI
@@ -92,9 +92,16 @@ on this path. ARREADY is a flop. An AR that arrives while the split register
 of pv_port is busy waits in a skid register, and ARREADY is low while it does.
 The skid register is bypassed when empty, so an AR reaches the split register
 in the cycle after its handshake, and a port accepts a single-line burst every
-cycle for as long as pv_msk grants it every cycle. The queue view shows a new
-entry in its allocation cycle, straight from the pipeline register, so that
-readiness is computed in cycle 3.
+cycle for as long as pv_msk grants it every cycle.
+
+The queue view shows a new read entry only from the cycle after it is written.
+pv_sch takes the entry from the new-entry port of pv_que in cycle 3 instead,
+so that its readiness is computed in that cycle and the entry is in the pick
+of cycle 4. Of two reads of one line accepted one cycle apart on two ports, the
+second does not join the first (see "Queue view"). It takes an entry of its
+own, and its RD waits a cycle while the first read's RD holds the bank in the
+pick register, so the two reach the DFI 6 and 7 cycles after their ARs
+(``top_latency_same_line_s1``).
 
 Write lines skip pv_msk. They go from the ports to the 4:1 write arbiter and
 the write-queue CAM in pv_que, and a burst's B waits until every one of its
@@ -266,22 +273,25 @@ them. Readiness and the pick each apply the bundle issued in their own cycle.
 For the pick that bundle is the content of the pick register, which makes the
 pick register the one single-cycle loop of the command path.
 
-Each of the 112 candidates keeps the status of its bank in flops in
-pv_sch_st: bank open, open in the candidate's row, the open sectors, latch
-valid, the latched mask, whether the latch was set for the candidate's row,
-and whether it was set for an age-capped request with no column command to the
-bank since. The status is written by one
-lookup of pv_bnk's state when the entry is allocated, with the commands of that
-cycle applied, and is then kept up to date by comparing every issued ACT, PRE,
-PREA, REF and SRE against the candidate's bank and row. pv_bnk does not keep
-the capped bit, so pv_sch_st keeps one per bank for the lookup, written from
-the capped bit of the PRE's request at every PRE and cleared by every column
-command. Only issued commands are applied, so a refused or dropped ACT
-leaves its request closed. The masks are kept rather than hit bits, so a join,
-a merge or the change from RMW read to write needs no new lookup. Each queue
-has one lookup port. An entry that finds its port taken by another entry of
-the same cycle waits a cycle and is not ready meanwhile (the queues allocate
-one entry a cycle in normal operation).
+Each of the 112 candidates keeps the status of its bank in flops in pv_sch_st:
+bank open, open in the candidate's row, the open sectors, latch valid, the
+latched mask, whether the latch was set for the candidate's row, and whether
+it was set for an age-capped request with no column command to the bank since.
+The status is written by one lookup of pv_bnk's state when the entry is new,
+with the commands of that cycle applied, and is then kept up to date by
+comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
+bank and row. pv_bnk does not keep the capped bit, so pv_sch_st keeps one per
+bank for the lookup, written from the capped bit of the PRE's request at every
+PRE and cleared by every column command. Only issued commands are applied, so
+a refused or dropped ACT leaves its request closed. The masks are kept rather
+than hit bits, so a join, a merge or the change from RMW read to write needs
+no new lookup.
+
+Each queue writes at most one entry a cycle, so one lookup port per queue
+serves every new entry without a wait. The read-queue port takes the bank and
+row from que_rq_new_bank and que_rq_new_row in the cycle the entry is written.
+The write-queue port selects them from the view by the que_wq_alloc pulse, in
+the first cycle the entry is valid.
 
 Bank timers and bus rules reach the pick as registered codes, not as timer
 values. The readiness stage forms them a cycle ahead from pv_bnk's and pv_bst's
@@ -472,30 +482,31 @@ pv_sch_chk counts picks and drops.
 Queue fields of the bundle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The bundle stage reads nothing from pv_que in its own cycle, because the
-queue view is formed late in the cycle from the insertion stages. The kind
-and mask of the column command come from the pick register. The row, column,
-slot and predicted words of the picked commands are read by their pick
-register index from a copy of the view that pv_sch registers every cycle,
-which is the view the pick was made from. The copy holds the valid bit, row,
-column and moved words of every candidate and the slot and predicted words of
-every read, and the bank is taken from the existing copy ``bank_q``.
+The bundle stage reads nothing from pv_que in its own cycle. The kind and
+mask of the column command come from the pick register. The row, column, slot
+and predicted words of the picked commands are read by their pick register
+index from a copy of the view that pv_sch registers every cycle, which is the
+view the pick was made from. The copy holds the valid bit, row, column and
+moved words of every candidate and the slot and predicted words of every read,
+and the bank is taken from the existing copy ``bank_q``.
 
-The copy is exact for every picked entry, because pv_que changes no entry
-that is held in the column pick register (see "Queue view"), a joined read
-sits out the pick of its join cycle, and a write entry that a write in the
-entry-write stage targets is offered neither as a WR nor as an RMW read. An
-RMW read in the pick register always has room for its fill (see "Queue
+The copy is exact for every picked entry. The pick takes no entry that is out,
+so no join or merge changes a picked entry at the end of its pick cycle, and
+in the bundle cycle pv_que changes no entry that is held in the column pick
+register (see "Queue view"). A fill completes, and a lost fill may free, only an entry
+whose RMW read is in flight, and such an entry is never offered to the pick.
+An RMW read in the pick register always has room for its fill (see "Queue
 view"), so the bundle stage does not check que_wq_rmw either.
 ``a_pick_kept`` in pv_sch_chk asserts in every cycle that the entry in the
 column pick register still has the kind and mask it was picked with.
 
 The PRE mask is the union over the copy, so it leaves out a request that is
-allocated or widened in the bundle cycle itself. Such a request reads the
-latched mask in its readiness and gets a second PRE with the union when its
-words are outside it, as any request that arrives between a PRE and its ACT
-does. A request whose column command issued in the cycle before cannot share
-the PRE's bank, because the pick left that bank out.
+written or widened at the end of the pick cycle or in the bundle cycle, which
+the view shows only from the cycle after. Such a request reads the latched
+mask in its readiness and gets a second PRE with the union when its words are
+outside it, as any request that arrives between a PRE and its ACT does. A
+request whose column command issued in the cycle before cannot share the
+PRE's bank, because the pick left that bank out.
 
 The inputs that the bundle stage still takes in its own cycle all come from
 the command group, pv_pwr, pv_rdp, pv_phy and pv_reg:
@@ -711,8 +722,8 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 250,815
-cells, 15,146 of them flops, and took 708 s on a loaded machine.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 248,228
+cells, 15,036 of them flops, and took 78 s.
 Each row below counts a module's own cells, without its submodules, and a
 pick's row includes its three pv_sch_win instances. Before the per-queue pick
 the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
@@ -728,10 +739,10 @@ pv_sch_sel           1,691          122
 pv_sch_eff           6,411          676
 pv_sch_age, reads    6,048          2,016
 pv_sch_age, writes   3,384          1,128
-pv_sch_rdy           52,722         3,188
-pv_sch_st            34,621         2,526
+pv_sch_rdy           52,610         3,188
+pv_sch_st            30,589         2,416
 pv_sch_out           20,437         0
-pv_sch itself        12,443         5,490
+pv_sch itself        14,000         5,490
 ===================  =============  =======
 
 Each pick row splits into its three age picks (3 x 9,086 and 3 x 5,278) and its
@@ -746,7 +757,26 @@ bank, the unit had 255,928 cells and the picks 74,569 and 51,304.
 The copy of the view that the bundle stage reads (see "Queue fields of the
 bundle") adds 4,544 flops to pv_sch itself, 112 of them with reset, and took
 pv_sch itself from 7,771 to about 12,400 generic cells while pv_sch_out went
-from 21,691 to 20,437.
+from 21,691 to 20,437. The queue view from the entry flops took pv_sch_st from
+34,621 to 30,589 cells, because its lookup no longer waits for a taken port,
+and pv_sch itself from 12,443 to 14,000 for the selects of the new-entry port.
+
+For pv_que, ``make -C syn generic-pv_que`` gives 71,349 cells, 9,840 of them
+flops, counted per module as for pv_sch:
+
+===========================  =============  =======
+pv_que submodule             generic cells  flops
+===========================  =============  =======
+pv_que_rq                    40,934         5,504
+pv_que_wq                    23,155         2,846
+pv_que_wins                  4,337          1,357
+pv_que_rins                  1,318          81
+pv_msk_arb with pv_arb_rr    780            48
+pv_que itself                825            4
+===========================  =============  =======
+
+Before the view came from the entry flops, pv_que had 74,797 cells, 44,709 of
+them in pv_que_rq.
 
 Interface timing split
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -921,15 +951,15 @@ pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, gua
 pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    52,722   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    52,610   37,025   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
-pv_sch_st            31,000    34,621   40,930   unchanged
+pv_sch_st            31,000    30,589   40,930   unchanged
 pv_sch_out           21,000    20,437   26,516   unchanged
-pv_sch itself        7,500     12,443   7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   250,815  322,918
+pv_sch itself        7,500     14,000   7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   248,228  322,918
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
@@ -942,7 +972,7 @@ pv_sch itself 11,991, of which about 4,500 are the flops of the view copy.
 
 The mapped pick rows include their three pv_sch_win instances (22,791 and
 20,985 cells). Mapping made the unit 1.27 times larger than its generic
-count rather than smaller. The unit is 50,815 generic cells over its budget,
+count rather than smaller. The unit is 48,228 generic cells over its budget,
 and was 122,918 mapped cells over it at the last mapping.
 
 We sized the other ways of taking the per-bank selects out of the picks from
@@ -1432,54 +1462,121 @@ scrub-only entry is freed without a write.
 Queue view, pv_que to pv_sch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Per read-queue entry: que_rq_valid (holds an unissued read), que_rq_hold (not
-pickable this cycle), que_rq_capped (age cap reached), que_rq_both (eligible in
-both modes), que_rq_alloc (pulse on allocation, for the age order), bank
-(``{rank, bg, ba}``), row, col, mask (demand words from DRAM, never empty), pred
-(predicted words from DRAM, apart from mask), slot and qos.
+Per read-queue entry: que_rq_valid (holds an unissued read), que_rq_out (out
+of this cycle's pick), que_rq_capped (age cap reached), que_rq_both (eligible
+in both modes), bank (``{rank, bg, ba}``), row, col, mask (demand words from
+DRAM, never empty), pred (predicted words from DRAM, apart from mask), slot
+and qos.
 
 Per write-queue entry: que_wq_valid (holds a write not yet issued),
-que_wq_ready (the write may be issued), que_wq_rmw (an RMW or scrub read of
-que_wq_rmw_mask is wanted, eligible in both modes), que_wq_capped,
-que_wq_alloc, bank, row, col, mask (every word with a valid byte) and qos.
-que_wq_count counts valid write entries and que_rank_pend flags ranks with any
-queued request. The fields of an entry are defined only while its valid bit is
-set.
+que_wq_out (out of this cycle's pick), que_wq_ready (the write may be
+issued), que_wq_rmw (an RMW or scrub read of que_wq_rmw_mask is wanted,
+eligible in both modes), que_wq_capped, que_wq_alloc (pulse in the first
+cycle the entry is valid), bank, row, col, mask (every word with a valid
+byte) and qos. que_wq_count counts valid write entries and que_rank_pend flags
+ranks with any queued request. The fields of an entry are defined only while
+its valid bit is set.
 
-que_rq_alloc pulses in the cycle the read entry is written, and in that cycle
-the view of the entry already shows its new contents, taken from the insertion
-pipeline register. The free entry promised to the read in the entry-write
-stage shows that read's fields whether or not it is written, so the wide
-select of the view waits only on flops and not on the forwarding check. pv_sch
-computes readiness in that same cycle, which keeps the idle row-hit read within
-six cycles. pv_sch looks up the bank state of one new entry per queue in a
-cycle, so a second read entry shown in the same cycle (the late entry below) is
-ready a cycle later. The one exception is the entry of a
-read whose join target is picked in its entry-write cycle (see "Inside the
-insertion path"), which is shown from its flops in the cycle after, with its
-que_rq_alloc pulse then. The write-queue view is built from flops alone, so
-que_wq_alloc pulses in the cycle after the merge that allocated the entry, the
-first cycle in which que_wq_valid shows it. A widened entry shows que_rq_hold
-in the cycle of the join and in the cycle after, because a pick made from the
-old mask would leave out the new words.
+Every field of the view is formed from flops (the entries, the stage
+registers of the insertion path for the out bits, and the byte-valid bits of
+pv_wdp), and none waits on a decision of the insertion stages. An entry
+therefore shows a write, a join or a merge from the cycle after it. A new
+read entry is also driven on the new-entry port in the cycle it is written:
 
-The read report (que_rins_*), the copy request (que_cpy_*) and the merge
-(que_wm_*) come out of the entry-write stage combinationally. que_rins_slot
-passes rdp_free_slot through, so two insertions in consecutive cycles never
-take the same slot. que_rq_both, que_rq_capped, que_wq_capped and
-que_rank_pend are registered and trail by one cycle.
+=========================  ========  =========================================================
+que_rq_new                 1         a read entry is written at the end of this cycle, the
+                                     decision of the entry-write stage (combinational)
+que_rq_new_entry           6         the entry, which is free in this cycle's view
+que_rq_new_bank, _row      6, 16     bank ``{rank, bg, ba}`` and row of its line
+que_rq_new_mask, _pred     8, 8      demand and predicted words from DRAM
+que_rq_new_qos             4         QoS
+=========================  ========  =========================================================
+
+pv_sch uses the port only for registers: the readiness, the bank copy, the
+class, the age order and the bank status lookup. The entry is therefore in
+the pick of the next cycle, the first in which the view shows it, which keeps
+the idle row-hit read within six cycles. The mode logic counts a new read
+entry as a waiting read already in the cycle it is written, so that pv_sch
+does not take that cycle for one without reads. Write entries have no such
+port. A new write entry is looked up and classified in its first valid cycle,
+by its que_wq_alloc pulse, and reaches the pick in its second.
+
+A join or a merge changes its entry at the end of the cycle. The pick of that
+cycle must not take the entry, because its command would issue in the next
+cycle without the new words, and neither must the pick of the next cycle,
+which is made from the readiness of the old contents. The out bits cover the
+first. que_rq_out marks the join candidate of the read in the entry-write
+stage, the decode of its registered CAM entry ANDed with a registered
+candidate bit, and is set whether or not the read then joins. que_wq_out
+marks the entry that the write in the entry-write stage targets, found by its
+registered lookup or as the entry the previous write took. pv_que joins or
+merges only into an entry whose out bit is set in that cycle.
+
+pv_sch covers the next cycle with its readiness compare. An entry enters the
+candidate sets of the pick only while it is valid in the view, its out bit
+is low, and its kind and mask equal those its readiness registered
+(``cand_live``). All three terms come from flops.
+
+An entry rests after it has been out, so that a stream of joins or merges
+cannot hold it out of every pick. A resting entry has no out bit and takes
+no join or merge:
+
+- A read entry rests in the cycle after it was out and two cycles after a
+  join, also when the join left its mask unchanged. A read whose join
+  candidate rests takes an entry of its own, as when the candidate is held in
+  the column pick register.
+- A write entry rests in the cycle after it was out, two cycles after a
+  merge, and in the first two cycles after its allocation, because it reaches
+  the pick only in its second cycle. A write whose entry rests waits in the
+  entry-write stage.
+- A read of the line of the read entry written in the previous cycle never
+  joins, because that entry is new to the pick and a join would keep it out
+  of its first one. The read takes an entry of its own.
+
+Joins and merges thus keep an entry out of at most two picks in a row.
+que_wq_ready and que_wq_rmw do not drop while a write waits to merge, because
+the out bit and the readiness compare already keep the entry out of every
+pick that a merge would make stale. The entry-write stage neither fills nor
+frees entries. A fill completes, and a lost fill may free, only an entry whose
+RMW read is in flight, which shows neither que_wq_ready nor que_wq_rmw.
+
+The checkers assert these rules in every cycle:
+
+=========================  ============  ===================================================
+assertion                  checker       property
+=========================  ============  ===================================================
+a_join_out, a_merge_out    pv_que_chk    a join or merge goes only into an entry that is
+                                         out in that cycle
+a_join_rested              pv_que_chk    no join into a resting entry or one written in
+                                         the previous cycle
+a_merge_rested             pv_que_chk    no merge into a resting entry
+a_read_out_run,            pv_que_chk    joins or merges keep a valid entry out of at most
+a_write_out_run                          two picks in a row
+a_new_read_free            pv_que_chk    que_rq_new names an entry that is not valid
+a_fill_not_offered         pv_que_chk    the entry of wdp_fill_done shows neither
+                                         que_wq_ready nor que_wq_rmw
+a_pick_col_snapshot,       pv_sch_chk    every pick in the register came from an entry
+_act_snapshot,                           that was valid and not out, with the kind and
+_pre_snapshot                            mask of its readiness
+a_wq_alloc_one             pv_sch_chk    at most one que_wq_alloc pulse a cycle
+a_rq_new_free              pv_sch_chk    que_rq_new names an entry that is not valid
+=========================  ============  ===================================================
+
+The read report (que_rins_*), the copy request (que_cpy_*), the merge
+(que_wm_*) and the new-entry port (que_rq_new_*) come out of the entry-write
+stage combinationally. que_rins_slot passes rdp_free_slot through, so two
+insertions in consecutive cycles never take the same slot. que_rq_both,
+que_rq_capped, que_wq_capped and que_rank_pend are registered and trail by
+one cycle.
 
 pv_sch never picks in cycle N+1 the entry it picked in cycle N, and it gives
 pv_que its column pick register (sch_pick_col_*) straight from the flops. pv_que
 neither merges into nor joins the entry held there, so that entry keeps the
 kind and mask it was picked with through its bundle cycle. A write or scrub in
-the entry-write stage whose entry is held waits one cycle. A second entry for
-the line is not allocated in its place, because the pick may still be dropped
-and two open entries of one line could issue out of order. In the next cycle
-the write merges, or allocates a new entry if the column command issued. While
-a write waits to merge into an entry, the entry shows neither que_wq_ready nor
-que_wq_rmw, because the merge changes its words from the next cycle and a pick
-made from the old words would be stale in its bundle cycle.
+the entry-write stage whose entry is held waits, like one whose entry rests.
+A second entry for the line is not allocated in its place, because the pick
+may still be dropped and two open entries of one line could issue out of
+order. Once the column command has issued, the write allocates a new entry.
 
 que_wq_rmw drops once PV_FILL_DEPTH reads are in flight, which the fill FIFO of
 pv_wdp holds. The pick takes an RMW read only while que_wq_rmw_room is high,
@@ -1577,15 +1674,17 @@ fill stays parked until the fill completes or its entry is freed.
 An entry picked in the CAM cycle is no longer valid in the entry-write cycle,
 so it is never a join target. A read whose join target is held in pv_sch's
 column pick register in its entry-write cycle is not joined either, whether or
-not that pick issues. It takes an entry and a slot of its own, under the same
-conditions as any new read. The entry is written in that cycle but shown from
-the next, with its que_rq_alloc pulse then, which keeps the compare with the
-pick register off the view path and costs the read one cycle. When the pick
-is dropped, the target stays queued beside the new entry of the same line,
-which the read queue allows. pv_sch issues a picked read whose entry is held
-in the join cycle, so the case can occur at the top level. The queue testbench
-covers it in ``unit_que_join_target_picked`` and, with dropped picks, in
-``unit_que_pick_dropped``.
+not that pick issues, and neither is a read whose target rests or whose line
+is that of the read entry written in the cycle before (see "Queue view"). Such
+a read takes an entry and a slot of its own, under the same conditions as any
+new read. When the pick is dropped, or the target only rests, the target stays
+queued beside the new entry of the same line, which the read queue allows.
+pv_sch issues a picked read whose entry is held in the join cycle, so the case
+can occur at the top level. The queue testbench covers it in
+``unit_que_join_target_picked`` and, with dropped picks, in
+``unit_que_pick_dropped``. ``unit_que_join_after_out`` covers targets that
+rest or are new, ``unit_que_merge_after_out`` writes that wait on a resting
+entry, and ``unit_que_merge_every_cycle`` a line written in every cycle.
 
 Inside the command group
 ~~~~~~~~~~~~~~~~~~~~~~~~
