@@ -368,9 +368,7 @@ Weaknesses
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.
-- pv_sch looks up the bank state for one new entry per queue in a cycle, so a
-  second read entry shown in the same cycle is ready a cycle later. An ACT
-  that is legal only in the last phase waits a cycle when the column command
+- An ACT that is legal only in the last phase waits a cycle when the column command
   takes that phase, and so does an ACT whose window has room only from a
   later phase, because the window bit of the pick means room from phase 0.
 - The latency bound of 4 x ``SCHED.AGE_CAP`` in ``interface.rst`` cannot hold
