@@ -847,7 +847,13 @@ signals                                 from      to                        S (p
 ``que_rins_port``, ``que_rins_tag``     pv_que    pv_port, pv_rdp           880     1,370   122     661
 ``que_rins_slot``                       pv_que    pv_port, pv_rdp           1,230   1,020   915     867
 ``que_rins_*``                          pv_que    pv_msk, pv_port, pv_rdp   1,470   780     968     616
-``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   1,112   290
+``que_rq_new``                          pv_que    pv_sch                    1,330   920     1,332   931
+``que_rq_new_mask``, ``_pred``          pv_que    pv_sch                    1,370   880     1,123   630
+``que_rq_new_entry``                    pv_que    pv_sch                    790     1,460   260     927
+``que_rq_new_bank``                     pv_que    pv_sch                    660     1,590   274     1,196
+``que_rq_new_row``                      pv_que    pv_sch                    960     1,290   278     599
+``que_rq_new_qos``                      pv_que    pv_sch                    1,090   1,160   190     258
+``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   1,157   2,067
 ``que_wm_entry``                        pv_que    pv_wdp                    1,060   1,190   924     1,046
 ``que_wm_valid``, ``que_wm_alloc``      pv_que    pv_wdp                    1,300   950     772     586
 ``que_wm_*``                            pv_que    pv_wdp                    960     1,290   99      447
@@ -908,23 +914,37 @@ signals                                 from      to                        S (p
 ``phy_*``                               pv_phy    pv_pwr, pv_rdp, pv_reg    1,100   1,150   104     303
 ======================================  ========  ========================  ======  ======  ======  ======
 
-No net between two measured units has s + r above 2,250 ps, and every path
-straight through a measured unit fits its two shares, except those into the
-queue view. The s of the view row is that of the current pv_que. Two
+The rows of pv_sch's inputs and of the new-entry port were measured again on
+the netlists of ``make -C syn unit-pv_que`` and ``unit-pv_sch`` after the
+queue view moved to the entry flops. For the new-entry port, s counts the
+paths from ``wdp_word_*``, which arrive at 690 ps. The port feeds only the
+readiness registers, which take 931 ps from ``que_rq_new``, so that row
+misses by 13 ps and every other row of the port closes.
+
+The queue view's own fields now leave pv_que 103 to 197 ps after the clock,
+inside their 300 ps share. The pick of pv_sch takes 1,914 to 2,067 ps from
+any input that gates a candidate to ``pick_col_effect``, so every such input
+must reach pv_sch within about 430 ps of the clock, wire included. These
 interfaces do not close as they stand:
 
-- The queue view of the current pv_que. ``que_rq_valid`` and
-  ``que_rq_alloc`` leave the unit 1,112 ps after the clock, and 797 ps after
-  ``wdp_word_part``, which arrives at 690 ps. With its 300 ps share pv_que
-  misses by 1,187 ps at SS, and by 821 ps on ``que_wq_ready``. These paths
-  go when the view is driven from the entry flops.
+- The out bits. ``que_rq_out`` leaves pv_que at 770 ps and ``que_wq_out`` at
+  601 ps, through the decode of a registered entry index. A one-hot copy of
+  the index, registered in stage 2, would leave at flop speed.
+- The kind and masks of a write entry. ``que_wq_ready``, ``que_wq_rmw``,
+  ``que_wq_mask`` and ``que_wq_rmw_mask`` are formed in pv_que from the word
+  state of pv_wdp (``wdp_word_full``, ``wdp_word_part``), and reach 1,157,
+  957, 815 and 815 ps.
+- The gates of pv_pwr. ``pwr_block_next`` needs 804 ps in pv_pwr and
+  ``pwr_cmd_next`` 543 ps, and pv_sch then needs 2,030 and 1,953 ps.
 - The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
-  to its tRRD timers, so ``sch_cmd_*`` get 740 ps. pv_sch forms the bundle
-  from the pick register and from ``bnk_col_now`` and ``bst_col_now``, which
-  arrive at 650 and 660 ps, so that path has 90 ps in pv_sch. From the flops
-  of pv_bnk (298 ps) over two wires into pv_act, the path leaves 294 ps for
-  pv_sch with no margin on any side. pv_sch has not been mapped with the
-  split, and we expect this path to fail there.
+  to its tRRD timers, so ``sch_cmd_*`` get 740 ps, and pv_sch forms the
+  bundle in 1,609 ps.
+
+Under this split pv_sch on its own has -1,060 ps of setup slack at SS, on the
+path from ``pwr_block_next`` into the pick (TNS -149,159 ps), and pv_que
+-857 ps on ``que_wq_ready`` (TNS -469,208 ps). Hold at FF is +35 and +33 ps. Inside
+pv_top, where the paths between units have their real lengths and no wire,
+the same interfaces give the worst paths (see Synthesis above).
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~

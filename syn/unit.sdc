@@ -57,6 +57,10 @@ lappend shares {que_ins_fail 1570} {que_ins_wait 1570} {que_ins_wait_entry 1190}
 # pv_que to pv_port, pv_msk and pv_rdp
 lappend shares {que_rins_port 880} {que_rins_tag 880} {que_rins_slot 1230} {que_rins_* 1470}
 
+# pv_que to pv_sch, the read entry written in stage 3, for the readiness registers only
+lappend shares {que_rq_new 1330} {que_rq_new_mask 1370} {que_rq_new_pred 1370}
+lappend shares {que_rq_new_entry 790} {que_rq_new_bank 660} {que_rq_new_row 960} {que_rq_new_qos 1090}
+
 # pv_que to pv_sch and pv_msk
 lappend shares {que_rq_* 300} {que_wq_* 300}
 
