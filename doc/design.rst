@@ -636,59 +636,58 @@ end in a unit.
 unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at SS
                                (ps)        (ps)        (ps)
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
-pv_port   58,788   7,802       620         0           36          ``rdp_cpl_slot`` to the release FIFO
-pv_msk    40,752   5,588       441         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    84,066   10,515      269         0           37          ``wdp_word_part`` to ``que_rq_alloc``
-pv_wdp    52,117   8,315       704         0           27          ``que_wm_entry`` to the poison flops
-pv_rdp    88,500   13,845      577         0           -2          ``port_lrd_valid`` through the line-read
-                                                                   grant to the error-mask register
-pv_sch    322,918  33,419      -283        -110,924    35          ``que_wq_rmw`` through the bundle stage to
-                                                                   ``sch_cmd_addr``
-pv_bnk    38,828   4,958       751         0           41          ``sch_cmd_addr`` (opcode) to the PRE timers
-pv_act    41,796   4,693       342         0           28          ``sch_cmd_addr`` (ACT phase) to the
-                                                                   tRRD timers
-pv_bst    17,658   1,898       867         0           41          ``sch_cmd_addr`` (column mask) to the
-                                                                   class timers
-pv_phy    31,390   6,945       966         0           28          ``reg_cfg`` (WRLAT) to the write drain
-pv_pwr    4,217    511         324         0           31          ``reg_cfg`` to ``pwr_block_next``
-pv_reg    8,396    1,154       1,353       0           31          core reset synchronizer to the
-                                                                   transfer acknowledge
+pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
+pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
+pv_que    75,888   9,840       -857        -469,208    33          ``wdp_word_full`` to ``que_wq_ready``
+pv_wdp    52,117   8,315       103         0           27          ``sch_col_mask`` to ``drain_mask_q``
+pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
+pv_sch    294,214  31,996      -1,060      -149,159    35          ``pwr_block_next`` through the pick to
+                                                                   ``pick_col_effect``
+pv_bnk    38,828   4,958       101         0           41          ``bnk_rank_closed`` flop to its port
+pv_act    41,796   4,693       100         0           28          ``sch_starve`` to ``act_hold``
+pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
+pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
+pv_pwr    4,217    511         100         0           31          ``timer_q`` to ``pwr_rank_block``
+pv_reg    8,396    1,154       103         0           31          ``sched_q`` to ``reg_cfg``
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
-pv_port is instantiated four times. The pv_sch row is the first mapping of
-the per-queue pick, before the bundle stage stopped reading the queue view,
-and the unit has not been mapped on its own since. ``make -C syn synth-top``
-maps pv_top whole, pv_sch included, to 974,439 cells. Its clk group has -716 ps of setup
-slack at SS and -1.7 ps of hold at FF. The worst path runs from
-``que_ri_prev_match_s3`` in pv_que through the entry logic of the read queue
-(1.35 ns) into the queue view, and on through pv_sch's pick into the column
-effect of the pick register (``pick_col_effect``). The five worst paths
-between units all take it, at -701 to -716 ps. The first mapping with pv_sch
-inside, before the bundle stage stopped reading the queue view (see "Queue
-fields of the bundle") and before the load tables of pv_bst and the
-registered fit codes of pv_act, had -1,448 ps on the same start point through
-the bundle stage into the class timers of pv_bst, and 983,420 cells. The pick
-takes the queue view of its own cycle, so the next step is a view that pv_que
-drives from flops, with the changes of its insertion stages applied in pv_sch
-as a late mask on the candidate sets. Before that, pv_top was mapped only with
-pv_sch as a black box
-(``SYNTH_BLACKBOXES=pv_sch make -C syn synth-top`` with
-``SYNTH_MINIMUM_KEEP_SIZE`` empty, because the flow's keep-hierarchy step
-needs a cost for every module). The netlist then needs the parameters of the
-black-box instance removed before OpenSTA reads it. It has 673,499 cells and
-93,099 um2 without pv_sch. In the clk group it has +478 ps of setup slack at
-SS, no negative TNS, and -2 ps of hold at FF on the write-stage flops of
-pv_rdp that drive the read-buffer macros (see below), and the pclk group has
-+6,809 ps and +33 ps. The five worst paths between units all run from
-``que_ri_prev_match_s3`` in pv_que to ``rdp_free_slot`` in pv_rdp, with
-+478 to +498 ps. Paths into and out of pv_sch are not timed. Before placement
-the reset nets are unbuffered, so the asynchronous group is left out. pv_wdp and pv_rdp include eight
+Every unit was mapped by ``make synth`` and timed under the interface split
+below. The figures near 100 ps are the margins built into the shares, and
+the worst path from a flop to a flop has between +581 ps (pv_act) and
++1,895 ps (pv_reg) in the units that meet their split. pv_port is
+instantiated four times. pv_que and pv_sch were mapped after the queue view
+moved to the entry flops, and miss their split on the interfaces listed
+under "Interface timing split". ``make -C syn synth-top``
+maps pv_top whole, pv_sch included, to 968,856 cells, 294,496 of them in
+pv_sch. Its clk group has -311 ps of setup slack at SS and -1.7 ps of hold at
+FF. These are the five worst paths that leave one unit and end in another:
+
+=====  ===============================  ======================================
+slack  from                             to
+(ps)
+=====  ===============================  ======================================
+-311   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[8]``
+-308   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[9]``
+-308   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[6]``
+-298   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[10]``
+-297   pv_sch, ``pick_act_bank[1]``     pv_act, ``rrd_t_q[113]``
+=====  ===============================  ======================================
+
+The first four run through ``pwr_block_next`` into the candidate sets of the
+pick, and the fifth through the command bundle into pv_act's tRRD timers.
+Both are interfaces that do not close under the split. Before the queue view
+came from the entry flops, pv_top had 974,439 cells and -716 ps, and all five
+worst paths ran from stage 3 of pv_que's read insertion through the entry
+logic of the read queue (1.35 ns) and the view into the pick. The first
+mapping with pv_sch inside had -1,448 ps on the same start point through the
+bundle stage into the class timers of pv_bst, and 983,420 cells.
+
+Before placement the reset nets are unbuffered, so the asynchronous group is
+left out. pv_wdp and pv_rdp include eight
 fakeregfile_64x64 and eight fakeregfile_128x64 macros. The first run, before
 the read-side selects were rewritten, had pv_rdp at -514 ps (a 128-long chain
 selecting the mask of a done slot) and pv_bst at -412 ps (the burst length
-recomputed from the issued command word in front of every timer adder). pv_que
-was at -52 ps until its view took the fields of a new entry on a select that
-waits only on flops.
+recomputed from the issued command word in front of every timer adder).
 pv_bst then took 1,522 ps from ``sch_cmd_addr`` to its class timers, through
 the burst length adders and a compare in each timer, at 12,037 cells and
 +194 ps. With the load tables it takes 846 ps, at the cost of 5,621 more
