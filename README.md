@@ -55,8 +55,8 @@ Release 1.0 is the tree of 2026-12-21. It contains:
 - the specification (`doc/interface.rst`), the microarchitecture
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
-- the top-level testbench with 255 tests in `dv/tests/top.list`, six unit
-  benches with 77 tests, the bound checkers of every unit, the proofs of
+- the top-level testbench with 266 tests in `dv/tests/top.list`, six unit
+  benches with 82 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
@@ -111,9 +111,11 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
+| idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
+| tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 113 and 112 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet it on their own, and pv_sch had -283 ps at its last mapping alone, on the bundle-stage paths since removed. pv_top mapped whole (974,439 cells) has -716 ps, from pv_que's insertion stage through the queue view into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 295,766 inside pv_top, 322,918 mapped alone at its first attempt, 250,815 generic cells now | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | 10 of 12 units meet their share of the interface split on their own. pv_sch has -1,060 ps and pv_que -857 ps under it, on interfaces that do not close yet. pv_top mapped whole (968,856 cells) has -311 ps, from pv_pwr's refresh rank through `pwr_block_next` into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 294,214 mapped alone, 294,496 inside pv_top, 248,228 generic cells | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 73 rows: 64 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
