@@ -207,28 +207,31 @@ Missed targets
 --------------
 
 The clock target is 2.5 ns at the slow ASAP7 corner. ``make synth`` maps each
-unit on its own with ``syn/unit.sdc``, which gives 30% of the period to the
-logic outside the unit on every input and output.
+unit on its own with ``syn/unit.sdc``, which splits every net between two
+units into a sender and a receiver share of the period less 250 ps of wire
+(``design.rst``, Interface timing split).
 
 - pv_sch misses its budget of 200,000 cells after two attempts. The first
-  mapping of the per-queue pick gave 322,918 cells on its own (``make -C syn
-  unit-pv_sch``, submodules kept, every submodule in under two minutes of
-  ABC, 22 minutes in all) and 317,122 inside pv_top (``make -C syn
-  synth-top``). The second, with the read class and the tRRD phase joined
-  into per-bank codes, gives 295,766 cells inside pv_top, its best figure.
-  The unit is now 250,815 generic cells (``make -C syn generic-pv_sch``),
-  with the view copy of the bundle stage. The split is in the Synthesis section of
-  ``design.rst``. Most of the picks' cells are the selects of the per-bank
-  codes by each candidate's bank, and the ways left to shrink them lengthen
-  the pick loop. The unit has not been mapped on its own since the first
-  attempt.
-- pv_sch had -283 ps of setup slack at SS under ``syn/unit.sdc`` at its first
-  mapping (TNS -110,924 ps), on paths from the queue view through the bundle
-  stage to the DFI command outputs. The bundle stage has since stopped
-  reading the queue view of its own cycle, which removes those paths, and
-  the unit has not been mapped on its own again. Every path from a register
-  to a register had at least +250 ps, the pick loop included, and hold at FF
-  was +35 ps.
+  mapping of the per-queue pick gave 322,918 cells on its own and 317,122
+  inside pv_top. The second, with the read class and the tRRD phase joined
+  into per-bank codes, gave 295,766 inside pv_top. With the queue view from
+  the entry flops the unit maps to 294,214 cells on its own (``make -C syn
+  unit-pv_sch``, submodules kept) and 294,496 inside pv_top (``make -C syn
+  synth-top``), its best figure, and is 248,228 generic cells (``make -C syn
+  generic-pv_sch``). The split is in the Synthesis section of ``design.rst``.
+  Most of the picks' cells are the selects of the per-bank codes by each
+  candidate's bank, and the ways left to shrink them lengthen the pick loop.
+- pv_sch misses its share of the interface split on its own, by -1,060 ps
+  at SS (TNS -149,159 ps, ``make -C syn unit-pv_sch``, 294,214 cells, hold
+  +35 ps at FF), and pv_que by -857 ps (TNS -469,208 ps, 75,888 cells). The
+  pick takes about 2.0 ns from any input that gates a candidate, so those
+  inputs must leave their units at flop speed, and four kinds do not: the
+  out bits of pv_que (770 and 601 ps, through the decode of a registered
+  index), the kind and masks of a write entry (formed in pv_que from the
+  word state of pv_wdp, up to 1,157 ps), the next-cycle gates of pv_pwr
+  (``pwr_block_next`` at 804 ps) and, on the way out, the command bundle
+  (1,609 ps against the 740 ps that pv_act leaves it). The worst paths of
+  pv_top run through the third and the fourth.
 - pv_act maps to 41,796 cells (``make -C syn unit-pv_act``, +342 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
@@ -238,18 +241,17 @@ logic outside the unit on every input and output.
   against its first figure of 12,037, which is its budget. The class timers
   now load from tables of stepped sums, so that the issued command reaches
   them through a decode and a select, which the late bundle stage needs.
-- pv_top misses the clock after two attempts. Mapped whole with pv_sch
-  inside (``make -C syn synth-top``, 974,439 cells), its clk group has
-  -716 ps of setup slack at SS before placement, its best figure, on the path
-  from ``que_ri_prev_match_s3`` in pv_que through the read queue's entry
-  logic and the queue view into the pick of pv_sch (``pick_col_effect``).
-  The five worst paths between units all take it, at -701 to -716 ps. The
-  first attempt had -1,448 ps on the same start point through the bundle
-  stage into the class timers of pv_bst. pv_que spends 1.35 ns of the path
-  before its output, so the fix is a queue view driven from flops, with the
-  changes of the insertion stages applied as a late mask in the pick. Hold at
-  FF is -1.7 ps before placement. The reset nets are unbuffered before
-  placement, so the asynchronous group is not timed.
+- pv_top misses the clock. Mapped whole with pv_sch inside (``make -C syn
+  synth-top``, 968,856 cells) after the queue view moved to the entry flops,
+  its clk group has -311 ps of setup slack at SS before placement, its best
+  figure, on the path from the refresh rank register of pv_pwr through
+  ``pwr_block_next`` into the candidate sets of the pick
+  (``pick_col_effect``). The fifth worst path between units, at -297 ps,
+  runs from the pick register of pv_sch through the command bundle into the
+  tRRD timers of pv_act. Hold at FF is -1.7 ps before placement. This is the
+  first mapping with the flop view. The two before it had -1,448 ps and
+  -716 ps, through the insertion stage of pv_que. The reset nets are
+  unbuffered before placement, so the asynchronous group is not timed.
 - Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
   no negative slack (``make pnr``), before the port clock latency of the
   layout SDC and before their last RTL changes. pv_msk and pv_wdp, with the
