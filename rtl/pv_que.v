@@ -100,6 +100,11 @@ module pv_que (
   `include "pv_cmd.vh"
   `include "pv_regs.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;  // read-queue entries, a power of two for pv_sch
+  parameter WQ_DEPTH = PV_WQ_DEPTH;  // write-queue entries, no more than the read queue's
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
   input wire clk;
   input wire rst_n;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,7 +131,7 @@ module pv_que (
   input wire msk_ins_kill;
   output wire que_ins_fail;
   output wire que_ins_wait;
-  output wire [PV_WQ_W-1:0] que_ins_wait_entry;
+  output wire [WQ_W-1:0] que_ins_wait_entry;
   output wire que_rins_valid;
   output wire [PV_PORT_W-1:0] que_rins_port;
   output wire [PV_TAG_W-1:0] que_rins_tag;
@@ -139,62 +144,62 @@ module pv_que (
   input wire [PV_PORTS-1:0] rdp_port_room;
   input wire rdp_cfifo_ready;
   output wire que_wm_valid;
-  output wire [PV_WQ_W-1:0] que_wm_entry;
+  output wire [WQ_W-1:0] que_wm_entry;
   output wire que_wm_alloc;
   output wire [PV_LINE_STRB_W-1:0] que_wm_strb;
   output wire [PV_LINE_DATA_W-1:0] que_wm_data;
   output wire que_wm_poison;
   output wire que_cpy_valid;
-  output wire [PV_WQ_W-1:0] que_cpy_entry;
+  output wire [WQ_W-1:0] que_cpy_entry;
   output wire [PV_SLOT_W-1:0] que_cpy_slot;
   output wire [PV_MASK_W-1:0] que_cpy_mask;
-  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
-  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
+  input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
   input wire wdp_fill_done;
-  input wire [PV_WQ_W-1:0] wdp_fill_done_entry;
+  input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire wdp_wr_stall;
   input wire rdp_fill_valid;
-  input wire [PV_WQ_W-1:0] rdp_fill_entry;
+  input wire [WQ_W-1:0] rdp_fill_entry;
   input wire rdp_fill_phyerr;
   output wire que_scrub_drop;
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
-  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire [RQ_W-1:0] sch_col_entry;
   input wire sch_pick_col_valid;  // column pick register of pv_sch
   input wire sch_pick_col_wq;
-  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_valid;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_out;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_capped;
-  output wire [PV_RQ_DEPTH-1:0] que_rq_both;
-  output wire [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
-  output wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
-  output wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
-  output wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
-  output wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
-  output wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
-  output wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
+  input wire [RQ_W-1:0] sch_pick_col_entry;
+  output wire [RQ_DEPTH-1:0] que_rq_valid;
+  output wire [RQ_DEPTH-1:0] que_rq_out;
+  output wire [RQ_DEPTH-1:0] que_rq_capped;
+  output wire [RQ_DEPTH-1:0] que_rq_both;
+  output wire [RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
+  output wire [RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
+  output wire [RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
+  output wire [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  output wire [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  output wire [RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  output wire [RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
   output wire que_rq_new;  // read entry written in this cycle, for the readiness of pv_sch
-  output wire [PV_RQ_W-1:0] que_rq_new_entry;
+  output wire [RQ_W-1:0] que_rq_new_entry;
   output wire [PV_BANK_W-1:0] que_rq_new_bank;
   output wire [PV_ROW_W-1:0] que_rq_new_row;
   output wire [PV_MASK_W-1:0] que_rq_new_mask;
   output wire [PV_MASK_W-1:0] que_rq_new_pred;
   output wire [PV_AXI_QOS_W-1:0] que_rq_new_qos;
-  output wire [PV_WQ_DEPTH-1:0] que_wq_valid;
-  output wire [PV_WQ_DEPTH-1:0] que_wq_out;
-  output wire [PV_WQ_DEPTH-1:0] que_wq_ready;
-  output wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  output wire [WQ_DEPTH-1:0] que_wq_valid;
+  output wire [WQ_DEPTH-1:0] que_wq_out;
+  output wire [WQ_DEPTH-1:0] que_wq_ready;
+  output wire [WQ_DEPTH-1:0] que_wq_rmw;
   output wire que_wq_rmw_room;  // the pick may take an RMW read
-  output wire [PV_WQ_DEPTH-1:0] que_wq_capped;
-  output wire [PV_WQ_DEPTH-1:0] que_wq_alloc;
-  output wire [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
-  output wire [PV_WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
-  output wire [PV_WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
-  output wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
-  output wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
-  output wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
-  output wire [PV_WQ_W:0] que_wq_count;
+  output wire [WQ_DEPTH-1:0] que_wq_capped;
+  output wire [WQ_DEPTH-1:0] que_wq_alloc;
+  output wire [WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
+  output wire [WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
+  output wire [WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
+  output wire [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  output wire [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  output wire [WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
+  output wire [WQ_W:0] que_wq_count;
   output wire [PV_RANKS-1:0] que_rank_pend;
 
   wire [PV_AGE_W-1:0] que_age_cap = reg_cfg[PV_CFG_AGE_CAP+:PV_AGE_W];
@@ -202,39 +207,39 @@ module pv_que (
 
   // LOOKUPS AND FREE ENTRIES
   wire que_wq_rd_look_hit;
-  wire [PV_WQ_W-1:0] que_wq_rd_look_entry;
+  wire [WQ_W-1:0] que_wq_rd_look_entry;
   wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   wire que_wq_wr_look_hit;
-  wire [PV_WQ_W-1:0] que_wq_wr_look_entry;
+  wire [WQ_W-1:0] que_wq_wr_look_entry;
   wire que_wq_free_any;
-  wire [PV_WQ_W-1:0] que_wq_free_entry;
+  wire [WQ_W-1:0] que_wq_free_entry;
   wire que_rq_free_any;
-  wire [PV_RQ_W-1:0] que_rq_free_entry;
+  wire [RQ_W-1:0] que_rq_free_entry;
   wire [PV_LINE_W-1:0] que_rq_look_line;
-  wire [PV_RQ_DEPTH-1:0] que_rq_look_match;
-  wire [PV_WQ_DEPTH-1:0] que_rq_war_hold;
+  wire [RQ_DEPTH-1:0] que_rq_look_match;
+  wire [WQ_DEPTH-1:0] que_rq_war_hold;
   wire [PV_RANKS-1:0] que_rq_rank_busy;
   wire [PV_RANKS-1:0] que_wq_rank_busy;
 
   // READ INSERTION STAGE
   wire que_ri_alloc;
-  wire [PV_RQ_W-1:0] que_ri_entry;
+  wire [RQ_W-1:0] que_ri_entry;
   wire [PV_LINE_W-1:0] que_ri_line;
   wire [PV_MASK_W-1:0] que_ri_mask;
   wire [PV_MASK_W-1:0] que_ri_pred;
   wire [PV_AXI_QOS_W-1:0] que_ri_qos;
   wire que_ri_war;
-  wire [PV_WQ_W-1:0] que_ri_war_entry;
+  wire [WQ_W-1:0] que_ri_war_entry;
   wire que_ri_resv;
   wire [PV_MASK_W-1:0] que_ri_dlv;
-  wire [PV_RQ_W-1:0] que_ri_join_entry;
+  wire [RQ_W-1:0] que_ri_join_entry;
   wire que_ri_join_cand;
   wire que_rq_join_rest;
   wire que_ri_join_valid;
   wire [PV_MASK_W-1:0] que_ri_join_demand;
   wire [PV_MASK_W-1:0] que_ri_join_pred;
   wire que_rq_rd_look_hit;
-  wire [PV_RQ_W-1:0] que_rq_rd_look_entry;
+  wire [RQ_W-1:0] que_rq_rd_look_entry;
   wire que_rq_join_live;
   wire [PV_SLOT_W-1:0] que_rq_join_slot;
   wire [PV_MASK_W-1:0] que_rq_join_dlv;
@@ -243,37 +248,40 @@ module pv_que (
   // WRITE INSERTION STAGE
   wire que_wi_go;
   wire que_wi_go_alloc;
-  wire [PV_WQ_W-1:0] que_wi_go_entry;
+  wire [WQ_W-1:0] que_wi_go_entry;
   wire [PV_LINE_W-1:0] que_wi_go_line;
   wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
   wire que_wi_go_scrub;
   wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   wire que_wi_busy;
-  wire [PV_WQ_W-1:0] que_wi_busy_entry;
-  wire [PV_WQ_DEPTH-1:0] que_wq_rest;
-  wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
+  wire [WQ_W-1:0] que_wi_busy_entry;
+  wire [WQ_DEPTH-1:0] que_wq_rest;
+  wire [RQ_DEPTH-1:0] que_wi_war_set;
   wire que_wi_last_valid;
-  wire [PV_WQ_W-1:0] que_wi_last_entry;
+  wire [WQ_W-1:0] que_wi_last_entry;
 
   reg [PV_RANKS-1:0] que_rank_pend_q;
 
   // WORD STATE
   // A scrub allocates without a merge, and the write buffer may show the entry's
   // old words until the allocation is in the view, so they are ignored for a cycle.
-  wire [PV_WQ_DEPTH-1:0] que_wq_scrub_new;
-  reg [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_keep;
+  wire [WQ_DEPTH-1:0] que_wq_scrub_new;
+  reg [WQ_DEPTH*PV_WORDS-1:0] que_word_keep;
   integer entry;
 
   always @(*) begin
-    for (entry = 0; entry < PV_WQ_DEPTH; entry = entry + 1) begin
+    for (entry = 0; entry < WQ_DEPTH; entry = entry + 1) begin
       que_word_keep[entry*PV_WORDS+:PV_WORDS] = {PV_WORDS{!que_wq_scrub_new[entry]}};
     end
   end
 
-  wire [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_full = wdp_word_full & que_word_keep;
-  wire [PV_WQ_DEPTH*PV_WORDS-1:0] que_word_part = wdp_word_part & que_word_keep;
+  wire [WQ_DEPTH*PV_WORDS-1:0] que_word_full = wdp_word_full & que_word_keep;
+  wire [WQ_DEPTH*PV_WORDS-1:0] que_word_part = wdp_word_part & que_word_keep;
 
-  pv_que_rins u_rins (
+  pv_que_rins #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_rins (
       .clk                 (clk),
       .rst_n               (rst_n),
       .msk_ins_valid       (msk_ins_valid),
@@ -344,7 +352,10 @@ module pv_que (
       .que_cpy_mask        (que_cpy_mask)
   );
 
-  pv_que_wins u_wins (
+  pv_que_wins #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_wins (
       .clk                 (clk),
       .rst_n               (rst_n),
       .que_wi_age_cap      (que_age_cap),
@@ -396,7 +407,10 @@ module pv_que (
       .que_wm_poison       (que_wm_poison)
   );
 
-  pv_que_rq u_rq (
+  pv_que_rq #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_rq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .que_rq_age_cap      (que_age_cap),
@@ -450,7 +464,10 @@ module pv_que (
       .que_rq_qos          (que_rq_qos)
   );
 
-  pv_que_wq u_wq (
+  pv_que_wq #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_wq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .que_wq_age_cap      (que_age_cap),

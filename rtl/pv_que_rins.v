@@ -73,6 +73,11 @@ module pv_que_rins (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
   input wire clk;
   input wire rst_n;
   input wire msk_ins_valid;
@@ -85,29 +90,29 @@ module pv_que_rins (
   input wire msk_ins_kill;
   input wire que_ri_coal_en;
   input wire que_rq_rd_look_hit;
-  input wire [PV_RQ_W-1:0] que_rq_rd_look_entry;
+  input wire [RQ_W-1:0] que_rq_rd_look_entry;
   input wire que_rq_join_live;
   input wire [PV_SLOT_W-1:0] que_rq_join_slot;
   input wire [PV_MASK_W-1:0] que_rq_join_dlv;
   input wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
-  output wire [PV_RQ_W-1:0] que_ri_join_entry;
+  output wire [RQ_W-1:0] que_ri_join_entry;
   output wire que_ri_join_cand;  // from flops, the pick leaves the join entry out
   input wire que_rq_join_rest;  // the join entry was out of the previous pick
   output wire que_ri_join_valid;
   output wire [PV_MASK_W-1:0] que_ri_join_demand;
   output wire [PV_MASK_W-1:0] que_ri_join_pred;
   input wire que_wq_rd_look_hit;
-  input wire [PV_WQ_W-1:0] que_wq_rd_look_entry;
+  input wire [WQ_W-1:0] que_wq_rd_look_entry;
   input wire que_rq_free_any;
-  input wire [PV_RQ_W-1:0] que_rq_free_entry;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
+  input wire [RQ_W-1:0] que_rq_free_entry;
+  input wire [WQ_DEPTH-1:0] que_wq_valid;
   input wire que_wi_last_valid;  // a write was inserted in the previous cycle
-  input wire [PV_WQ_W-1:0] que_wi_last_entry;
+  input wire [WQ_W-1:0] que_wi_last_entry;
   input wire que_wi_go;  // a write is inserted in this cycle
   input wire [PV_LINE_W-1:0] que_wi_go_line;
-  input wire [PV_WQ_W-1:0] que_wi_go_entry;
-  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
-  input wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input wire [WQ_W-1:0] que_wi_go_entry;
+  input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
+  input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
   input wire rdp_free_valid;
   input wire [PV_SLOT_W-1:0] rdp_free_slot;
   input wire [PV_PORTS-1:0] rdp_port_room;
@@ -116,19 +121,19 @@ module pv_que_rins (
   input wire [PV_KIND_W-1:0] sch_col_kind;
   input wire sch_pick_col_valid;
   input wire sch_pick_col_wq;
-  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
+  input wire [RQ_W-1:0] sch_pick_col_entry;
   output wire que_ins_fail;
   output wire que_ins_wait;
-  output wire [PV_WQ_W-1:0] que_ins_wait_entry;
+  output wire [WQ_W-1:0] que_ins_wait_entry;
   output wire que_ri_alloc;
-  output wire [PV_RQ_W-1:0] que_ri_entry;
+  output wire [RQ_W-1:0] que_ri_entry;
   output wire [PV_LINE_W-1:0] que_ri_line;
   output wire [PV_MASK_W-1:0] que_ri_mask;  // demand words from DRAM
   output wire [PV_MASK_W-1:0] que_ri_pred;  // predicted words from DRAM
   output wire [PV_MASK_W-1:0] que_ri_dlv;  // delivered mask of the new slot
   output wire [PV_AXI_QOS_W-1:0] que_ri_qos;
   output wire que_ri_war;
-  output wire [PV_WQ_W-1:0] que_ri_war_entry;
+  output wire [WQ_W-1:0] que_ri_war_entry;
   output wire que_ri_resv;
   output wire que_rins_valid;
   output wire [PV_PORT_W-1:0] que_rins_port;
@@ -138,7 +143,7 @@ module pv_que_rins (
   output wire [PV_MASK_W-1:0] que_rins_mask;
   output wire [PV_MASK_W-1:0] que_rins_dram;
   output wire que_cpy_valid;
-  output wire [PV_WQ_W-1:0] que_cpy_entry;
+  output wire [WQ_W-1:0] que_cpy_entry;
   output wire [PV_SLOT_W-1:0] que_cpy_slot;
   output wire [PV_MASK_W-1:0] que_cpy_mask;
 
@@ -151,12 +156,12 @@ module pv_que_rins (
   reg [PV_AXI_QOS_W-1:0] que_ri_qos_s3;
   reg [PV_TAG_W-1:0] que_ri_tag_s3;
   reg que_ri_hit_s3;
-  reg [PV_WQ_W-1:0] que_ri_hit_entry_s3;
+  reg [WQ_W-1:0] que_ri_hit_entry_s3;
   reg que_ri_free_s3;
-  reg [PV_RQ_W-1:0] que_ri_free_entry_s3;
+  reg [RQ_W-1:0] que_ri_free_entry_s3;
   reg que_ri_drain_q;  // pv_wdp read port belongs to a write drain
   reg que_ri_last_match_s3;  // same line as the write in the insertion stage
-  reg [PV_RQ_W-1:0] que_ri_coal_entry_s3;
+  reg [RQ_W-1:0] que_ri_coal_entry_s3;
   reg que_ri_join_cand_s3;
 
   // A read of the line of the entry written in this cycle must not join it in the next
@@ -173,12 +178,12 @@ module pv_que_rins (
       que_ri_qos_s3        <= {PV_AXI_QOS_W{1'b0}};
       que_ri_tag_s3        <= {PV_TAG_W{1'b0}};
       que_ri_hit_s3        <= 1'b0;
-      que_ri_hit_entry_s3  <= {PV_WQ_W{1'b0}};
+      que_ri_hit_entry_s3  <= {WQ_W{1'b0}};
       que_ri_free_s3       <= 1'b0;
-      que_ri_free_entry_s3 <= {PV_RQ_W{1'b0}};
+      que_ri_free_entry_s3 <= {RQ_W{1'b0}};
       que_ri_drain_q       <= 1'b0;
       que_ri_last_match_s3 <= 1'b0;
-      que_ri_coal_entry_s3 <= {PV_RQ_W{1'b0}};
+      que_ri_coal_entry_s3 <= {RQ_W{1'b0}};
       que_ri_join_cand_s3  <= 1'b0;
     end else begin
       que_ri_valid_s3      <= msk_ins_valid;
@@ -203,7 +208,7 @@ module pv_que_rins (
   // The lookup missed a write inserted while it ran, and an entry whose
   // write was issued since then no longer counts.
   wire que_ri_last_hit = que_wi_last_valid && que_ri_last_match_s3;
-  wire [PV_WQ_W-1:0] que_ri_wq_entry = que_ri_last_hit ? que_wi_last_entry : que_ri_hit_entry_s3;
+  wire [WQ_W-1:0] que_ri_wq_entry = que_ri_last_hit ? que_wi_last_entry : que_ri_hit_entry_s3;
   wire que_ri_wq_hit = (que_ri_last_hit || que_ri_hit_s3) && que_wq_valid[que_ri_wq_entry];
 
   // FORWARDING CHECK

@@ -56,25 +56,30 @@ module pv_que_rq (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
-  localparam N = PV_RQ_DEPTH;
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
+  localparam N = RQ_DEPTH;
 
   input wire clk;
   input wire rst_n;
   input wire [PV_AGE_W-1:0] que_rq_age_cap;
   input wire que_rq_ins_valid;  // insertion stage writes an entry
-  input wire [PV_RQ_W-1:0] que_rq_ins_entry;
+  input wire [RQ_W-1:0] que_rq_ins_entry;
   input wire [PV_LINE_W-1:0] que_rq_ins_line;
   input wire [PV_MASK_W-1:0] que_rq_ins_mask;  // demand words from DRAM
   input wire [PV_MASK_W-1:0] que_rq_ins_pred;  // predicted words from DRAM
   input wire [PV_SLOT_W-1:0] que_rq_ins_slot;
   input wire [PV_AXI_QOS_W-1:0] que_rq_ins_qos;
   input wire que_rq_ins_war;  // a write to the line is inserted in the same cycle
-  input wire [PV_WQ_W-1:0] que_rq_ins_war_entry;
+  input wire [WQ_W-1:0] que_rq_ins_war_entry;
   input wire [PV_MASK_W-1:0] que_rq_ins_dlv;  // the slot's delivered mask
   input wire [PV_LINE_W-1:0] que_rq_rd_look_line;
   output wire que_rq_rd_look_hit;
-  output reg [PV_RQ_W-1:0] que_rq_rd_look_entry;
-  input wire [PV_RQ_W-1:0] que_rq_join_entry;  // entry a read may join
+  output reg [RQ_W-1:0] que_rq_rd_look_entry;
+  input wire [RQ_W-1:0] que_rq_join_entry;  // entry a read may join
   output wire que_rq_join_live;
   output wire [PV_SLOT_W-1:0] que_rq_join_slot;
   output wire [PV_MASK_W-1:0] que_rq_join_dlv;
@@ -85,19 +90,19 @@ module pv_que_rq (
   input wire [PV_MASK_W-1:0] que_rq_join_mask;  // demand words of the joining read
   input wire [PV_MASK_W-1:0] que_rq_join_pred;  // and its predicted words
   input wire que_rq_resv_valid;  // entry promised to the read in the insertion stage
-  input wire [PV_RQ_W-1:0] que_rq_resv_entry;
+  input wire [RQ_W-1:0] que_rq_resv_entry;
   output wire que_rq_free_any;
-  output reg [PV_RQ_W-1:0] que_rq_free_entry;
+  output reg [RQ_W-1:0] que_rq_free_entry;
   input wire [PV_LINE_W-1:0] que_rq_look_line;
   output reg [N-1:0] que_rq_look_match;
   input wire [N-1:0] que_rq_war_set;  // these reads now hold a younger write
-  input wire [PV_WQ_W-1:0] que_rq_war_set_entry;
-  output reg [PV_WQ_DEPTH-1:0] que_rq_war_hold;
+  input wire [WQ_W-1:0] que_rq_war_set_entry;
+  output reg [WQ_DEPTH-1:0] que_rq_war_hold;
   output reg [PV_RANKS-1:0] que_rq_rank_busy;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_capped;
+  input wire [WQ_DEPTH-1:0] que_wq_capped;
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
-  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire [RQ_W-1:0] sch_col_entry;
   output wire [N-1:0] que_rq_valid;
   output wire [N-1:0] que_rq_out;  // out of this cycle's pick
   output wire [N-1:0] que_rq_capped;
@@ -118,7 +123,7 @@ module pv_que_rq (
   reg [N*PV_SLOT_W-1:0] que_rq_slot_q;
   reg [N*PV_AXI_QOS_W-1:0] que_rq_qos_q;
   reg [N-1:0] que_rq_war_q;  // a younger write waits for this read
-  reg [N*PV_WQ_W-1:0] que_rq_war_entry_q;
+  reg [N*WQ_W-1:0] que_rq_war_entry_q;
   reg [N*PV_AGE_W-1:0] que_rq_age_q;
   reg [N-1:0] que_rq_capped_q;
   reg [N-1:0] que_rq_both_q;
@@ -162,7 +167,7 @@ module pv_que_rq (
       que_rq_slot_q      <= {(N * PV_SLOT_W) {1'b0}};
       que_rq_qos_q       <= {(N * PV_AXI_QOS_W) {1'b0}};
       que_rq_war_q       <= {N{1'b0}};
-      que_rq_war_entry_q <= {(N * PV_WQ_W) {1'b0}};
+      que_rq_war_entry_q <= {(N * WQ_W) {1'b0}};
       que_rq_age_q       <= {(N * PV_AGE_W) {1'b0}};
       que_rq_capped_q    <= {N{1'b0}};
       que_rq_both_q      <= {N{1'b0}};
@@ -181,7 +186,7 @@ module pv_que_rq (
           que_rq_slot_q[entry*PV_SLOT_W+:PV_SLOT_W] <= que_rq_ins_slot;
           que_rq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_rq_ins_qos;
           que_rq_war_q[entry] <= que_rq_ins_war;
-          que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W] <= que_rq_ins_war_entry;
+          que_rq_war_entry_q[entry*WQ_W+:WQ_W] <= que_rq_ins_war_entry;
           que_rq_dlv_q[entry*PV_MASK_W+:PV_MASK_W] <= que_rq_ins_dlv;
           que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= {PV_AGE_W{1'b0}};
         end else begin
@@ -196,7 +201,7 @@ module pv_que_rq (
           end
           if (que_rq_war_set[entry]) begin
             que_rq_war_q[entry] <= 1'b1;
-            que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W] <= que_rq_war_set_entry;
+            que_rq_war_entry_q[entry*WQ_W+:WQ_W] <= que_rq_war_set_entry;
           end
           if (que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] != {PV_AGE_W{1'b1}}) begin
             que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] + 1'b1;
@@ -205,20 +210,20 @@ module pv_que_rq (
         que_rq_capped_q[entry] <= que_rq_valid_q[entry] &&
             (que_rq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_rq_age_cap);
         que_rq_both_q[entry] <= que_rq_valid_q[entry] && que_rq_war_q[entry] &&
-            que_wq_capped[que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W]];
+            que_wq_capped[que_rq_war_entry_q[entry*WQ_W+:WQ_W]];
       end
     end
   end
 
   // FREE ENTRY FOR THE CAM STAGE
   always @(*) begin
-    que_rq_free_entry = {PV_RQ_W{1'b0}};
+    que_rq_free_entry = {RQ_W{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_rq_taken[entry] = que_rq_valid_q[entry] || que_rq_resv_dec[entry];
     end
     for (entry = N - 1; entry >= 0; entry = entry - 1) begin
       if (!que_rq_taken[entry]) begin
-        que_rq_free_entry = entry[PV_RQ_W-1:0];
+        que_rq_free_entry = entry[RQ_W-1:0];
       end
     end
   end
@@ -227,20 +232,20 @@ module pv_que_rq (
 
   // LINE LOOKUPS AND WRITE HOLDS
   always @(*) begin
-    que_rq_war_hold = {PV_WQ_DEPTH{1'b0}};
-    que_rq_rd_look_entry = {PV_RQ_W{1'b0}};
+    que_rq_war_hold = {WQ_DEPTH{1'b0}};
+    que_rq_rd_look_entry = {RQ_W{1'b0}};
     for (entry = N - 1; entry >= 0; entry = entry - 1) begin
       que_rq_rd_match[entry] = que_rq_valid_q[entry] &&
           (que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_rq_rd_look_line);
       if (que_rq_rd_match[entry]) begin
-        que_rq_rd_look_entry = entry[PV_RQ_W-1:0];
+        que_rq_rd_look_entry = entry[RQ_W-1:0];
       end
     end
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_rq_look_match[entry] = que_rq_valid_q[entry] &&
           (que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_rq_look_line);
       if (que_rq_valid_q[entry] && que_rq_war_q[entry]) begin
-        que_rq_war_hold[que_rq_war_entry_q[entry*PV_WQ_W+:PV_WQ_W]] = 1'b1;
+        que_rq_war_hold[que_rq_war_entry_q[entry*WQ_W+:WQ_W]] = 1'b1;
       end
     end
   end

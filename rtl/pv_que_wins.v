@@ -54,6 +54,11 @@ module pv_que_wins (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
   input wire clk;
   input wire rst_n;
   input wire [PV_AGE_W-1:0] que_wi_age_cap;
@@ -72,33 +77,33 @@ module pv_que_wins (
   input wire wdp_wr_stall;
   input wire sch_pick_col_valid;
   input wire sch_pick_col_wq;
-  input wire [PV_RQ_W-1:0] sch_pick_col_entry;
+  input wire [RQ_W-1:0] sch_pick_col_entry;
   output wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   input wire que_wq_wr_look_hit;
-  input wire [PV_WQ_W-1:0] que_wq_wr_look_entry;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_rest;
+  input wire [WQ_W-1:0] que_wq_wr_look_entry;
+  input wire [WQ_DEPTH-1:0] que_wq_valid;
+  input wire [WQ_DEPTH-1:0] que_wq_rest;
   input wire que_wq_free_any;
-  input wire [PV_WQ_W-1:0] que_wq_free_entry;
+  input wire [WQ_W-1:0] que_wq_free_entry;
   output wire [PV_LINE_W-1:0] que_rq_look_line;
-  input wire [PV_RQ_DEPTH-1:0] que_rq_look_match;
+  input wire [RQ_DEPTH-1:0] que_rq_look_match;
   input wire que_ri_alloc;  // a read queue entry is written in this cycle
-  input wire [PV_RQ_W-1:0] que_ri_entry;
+  input wire [RQ_W-1:0] que_ri_entry;
   input wire [PV_LINE_W-1:0] que_ri_line;
   output wire que_wi_go;
   output wire que_wi_go_alloc;
-  output wire [PV_WQ_W-1:0] que_wi_go_entry;
+  output wire [WQ_W-1:0] que_wi_go_entry;
   output wire [PV_LINE_W-1:0] que_wi_go_line;
   output wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
   output wire que_wi_go_scrub;
   output wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   output wire que_wi_busy;
-  output wire [PV_WQ_W-1:0] que_wi_busy_entry;
-  output wire [PV_RQ_DEPTH-1:0] que_wi_war_set;
+  output wire [WQ_W-1:0] que_wi_busy_entry;
+  output wire [RQ_DEPTH-1:0] que_wi_war_set;
   output reg que_wi_last_valid;
-  output reg [PV_WQ_W-1:0] que_wi_last_entry;
+  output reg [WQ_W-1:0] que_wi_last_entry;
   output wire que_wm_valid;
-  output wire [PV_WQ_W-1:0] que_wm_entry;
+  output wire [WQ_W-1:0] que_wm_entry;
   output wire que_wm_alloc;
   output wire [PV_LINE_STRB_W-1:0] que_wm_strb;
   output wire [PV_LINE_DATA_W-1:0] que_wm_data;
@@ -133,8 +138,8 @@ module pv_que_wins (
   reg que_wi_scrub_s3;
   reg [PV_MASK_W-1:0] que_wi_scrub_mask_s3;
   reg que_wi_hit_s3;
-  reg [PV_WQ_W-1:0] que_wi_hit_entry_s3;
-  reg [PV_RQ_DEPTH-1:0] que_wi_reads_s3;  // older reads of the line
+  reg [WQ_W-1:0] que_wi_hit_entry_s3;
+  reg [RQ_DEPTH-1:0] que_wi_reads_s3;  // older reads of the line
   reg que_wi_last_match_s3;  // same line as the write ahead of it
 
   wire [PV_PORTS-1:0] que_wi_grant;
@@ -145,14 +150,14 @@ module pv_que_wins (
   // The entry that the previous write allocated is not in this write's lookup.
   wire que_wi_last_hit = que_wi_last_valid && que_wi_last_match_s3;
   wire que_wi_hit = que_wi_last_hit || que_wi_hit_s3;
-  wire [PV_WQ_W-1:0] que_wi_hit_entry = que_wi_last_hit ? que_wi_last_entry : que_wi_hit_entry_s3;
+  wire [WQ_W-1:0] que_wi_hit_entry = que_wi_last_hit ? que_wi_last_entry : que_wi_hit_entry_s3;
 
   // An entry held in the column pick register takes no merge in its bundle cycle. The write
   // waits a cycle rather than open a second entry of the line, because the pick may be dropped.
   // It then merges, or allocates if the entry was issued. A write also waits while its entry
   // was out of the previous pick or is new, so that merges cannot keep it out of every pick.
   wire que_wi_held = que_wi_hit && sch_pick_col_valid && sch_pick_col_wq &&
-      (sch_pick_col_entry[PV_WQ_W-1:0] == que_wi_hit_entry);
+      (sch_pick_col_entry[WQ_W-1:0] == que_wi_hit_entry);
   wire que_wi_rest = que_wi_hit && que_wq_rest[que_wi_hit_entry];
   wire que_wi_merge = que_wi_hit && que_wq_valid[que_wi_hit_entry];
   wire que_wi_go_s3 = que_wi_valid_s3 && !wdp_wr_stall && !que_wi_held &&
@@ -184,9 +189,9 @@ module pv_que_wins (
   // Reads written into the read queue in this cycle are older than the write.
   wire que_wi_new_read_s2 = que_ri_alloc && (que_ri_line == que_wi_line_s2);
   wire que_wi_new_read_s3 = que_ri_alloc && (que_ri_line == que_wi_line_s3);
-  reg [PV_RQ_DEPTH-1:0] que_wi_new_read_vec;
+  reg [RQ_DEPTH-1:0] que_wi_new_read_vec;
   always @(*) begin
-    que_wi_new_read_vec = {PV_RQ_DEPTH{1'b0}};
+    que_wi_new_read_vec = {RQ_DEPTH{1'b0}};
     que_wi_new_read_vec[que_ri_entry] = 1'b1;
   end
 
@@ -255,11 +260,11 @@ module pv_que_wins (
       que_wi_scrub_s2      <= 1'b0;
       que_wi_scrub_s3      <= 1'b0;
       que_wi_hit_s3        <= 1'b0;
-      que_wi_hit_entry_s3  <= {PV_WQ_W{1'b0}};
-      que_wi_reads_s3      <= {PV_RQ_DEPTH{1'b0}};
+      que_wi_hit_entry_s3  <= {WQ_W{1'b0}};
+      que_wi_reads_s3      <= {RQ_DEPTH{1'b0}};
       que_wi_last_match_s3 <= 1'b0;
       que_wi_last_valid    <= 1'b0;
-      que_wi_last_entry    <= {PV_WQ_W{1'b0}};
+      que_wi_last_entry    <= {WQ_W{1'b0}};
       que_aw_done          <= {PV_PORTS{1'b0}};
     end else begin
       if (que_wi_take) begin
@@ -276,7 +281,7 @@ module pv_que_wins (
         que_wi_hit_entry_s3 <= que_wq_wr_look_entry;
         que_wi_last_match_s3 <= (que_wi_line_s2 == que_wi_line_s3);
         que_wi_reads_s3     <= que_rq_look_match |
-            (que_wi_new_read_vec & {PV_RQ_DEPTH{que_wi_new_read_s2}});
+            (que_wi_new_read_vec & {RQ_DEPTH{que_wi_new_read_s2}});
       end else if (que_wi_go_s3 || que_wi_scrub_full_s3) begin
         que_wi_valid_s3 <= 1'b0;
       end else if (que_wi_valid_s3) begin
@@ -284,8 +289,8 @@ module pv_que_wins (
         que_wi_hit_s3 <= que_wi_hit;
         que_wi_hit_entry_s3 <= que_wi_hit_entry;
         // A read entry reused for another line no longer holds the write.
-        que_wi_reads_s3     <= (que_wi_reads_s3 & ~(que_wi_new_read_vec & {PV_RQ_DEPTH{que_ri_alloc}})) |
-            (que_wi_new_read_vec & {PV_RQ_DEPTH{que_wi_new_read_s3}});
+        que_wi_reads_s3     <= (que_wi_reads_s3 & ~(que_wi_new_read_vec & {RQ_DEPTH{que_ri_alloc}})) |
+            (que_wi_new_read_vec & {RQ_DEPTH{que_wi_new_read_s3}});
       end
 
       que_wi_last_valid <= que_wi_go_s3;
@@ -343,7 +348,7 @@ module pv_que_wins (
   assign que_wi_busy_entry    = que_wi_hit_entry;
 
   // The read queue ignores the bits of reads that have issued.
-  assign que_wi_war_set       = que_wi_reads_s3 & {PV_RQ_DEPTH{que_wi_go_s3}};
+  assign que_wi_war_set       = que_wi_reads_s3 & {RQ_DEPTH{que_wi_go_s3}};
 
   // A scrub writes nothing to the buffer, which clears an entry when it drains.
   assign que_wm_valid         = que_wi_go_s3 && !que_wi_scrub_s3;

@@ -53,42 +53,47 @@ module pv_que_wq (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
-  localparam N = PV_WQ_DEPTH;
-  localparam [PV_WQ_W:0] RMW_LIMIT = PV_FILL_DEPTH;
-  localparam [PV_WQ_W:0] RMW_PICK_LIMIT = PV_FILL_DEPTH - 1;  // the pick of the cycle before may issue
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
+  localparam N = WQ_DEPTH;
+  localparam [WQ_W:0] RMW_LIMIT = PV_FILL_DEPTH;
+  localparam [WQ_W:0] RMW_PICK_LIMIT = PV_FILL_DEPTH - 1;  // the pick of the cycle before may issue
 
   input wire clk;
   input wire rst_n;
   input wire [PV_AGE_W-1:0] que_wq_age_cap;
   input wire que_wq_go;  // the insertion stage merges or allocates
   input wire que_wq_go_alloc;
-  input wire [PV_WQ_W-1:0] que_wq_go_entry;
+  input wire [WQ_W-1:0] que_wq_go_entry;
   input wire [PV_LINE_W-1:0] que_wq_go_line;
   input wire [PV_AXI_QOS_W-1:0] que_wq_go_qos;
   input wire que_wq_go_scrub;  // the insertion is a scrub with no bytes
   input wire [PV_MASK_W-1:0] que_wq_go_scrub_mask;
   input wire que_wq_busy;  // a write in the insertion stage targets this entry
-  input wire [PV_WQ_W-1:0] que_wq_busy_entry;
+  input wire [WQ_W-1:0] que_wq_busy_entry;
   output wire [N-1:0] que_wq_rest;  // out of the previous pick or new, takes no merge
   input wire [N-1:0] que_wq_war_hold;
   input wire [PV_LINE_W-1:0] que_wq_rd_look_line;
   output wire que_wq_rd_look_hit;
-  output reg [PV_WQ_W-1:0] que_wq_rd_look_entry;
+  output reg [WQ_W-1:0] que_wq_rd_look_entry;
   input wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   output wire que_wq_wr_look_hit;
-  output reg [PV_WQ_W-1:0] que_wq_wr_look_entry;
+  output reg [WQ_W-1:0] que_wq_wr_look_entry;
   output wire que_wq_free_any;
-  output reg [PV_WQ_W-1:0] que_wq_free_entry;
+  output reg [WQ_W-1:0] que_wq_free_entry;
   output reg [PV_RANKS-1:0] que_wq_rank_busy;
   input wire sch_col_valid;
   input wire [PV_KIND_W-1:0] sch_col_kind;
-  input wire [PV_RQ_W-1:0] sch_col_entry;
+  input wire [RQ_W-1:0] sch_col_entry;
   input wire [N*PV_WORDS-1:0] wdp_word_full;
   input wire [N*PV_WORDS-1:0] wdp_word_part;
   input wire wdp_fill_done;
-  input wire [PV_WQ_W-1:0] wdp_fill_done_entry;
+  input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire rdp_fill_valid;
-  input wire [PV_WQ_W-1:0] rdp_fill_entry;
+  input wire [WQ_W-1:0] rdp_fill_entry;
   input wire rdp_fill_phyerr;
   output wire [N-1:0] que_wq_valid;
   output wire [N-1:0] que_wq_out;  // out of this cycle's pick
@@ -104,7 +109,7 @@ module pv_que_wq (
   output reg [N*PV_MASK_W-1:0] que_wq_mask;
   output reg [N*PV_MASK_W-1:0] que_wq_rmw_mask;
   output wire [N*PV_AXI_QOS_W-1:0] que_wq_qos;
-  output wire [PV_WQ_W:0] que_wq_count;
+  output wire [WQ_W:0] que_wq_count;
 
   // ENTRY STATE
   reg [N-1:0] que_wq_valid_q;
@@ -119,12 +124,12 @@ module pv_que_wq (
   reg [N-1:0] que_wq_scrub_new_q;
   reg [N-1:0] que_wq_merged_q;  // merged in the previous cycle
   reg [N-1:0] que_wq_rest_q;
-  reg [PV_WQ_W:0] que_wq_count_q;
-  reg [PV_WQ_W:0] que_wq_rmw_count_q;
+  reg [WQ_W:0] que_wq_count_q;
+  reg [WQ_W:0] que_wq_rmw_count_q;
 
   wire que_wq_col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   wire que_wq_col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
-  wire [PV_WQ_W-1:0] que_wq_col_entry = sch_col_entry[PV_WQ_W-1:0];
+  wire [WQ_W-1:0] que_wq_col_entry = sch_col_entry[WQ_W-1:0];
   wire que_wq_fill_lost = rdp_fill_valid && rdp_fill_phyerr;
   wire que_wq_done_lost = que_wq_lost_q[wdp_fill_done_entry] ||
       (que_wq_fill_lost && (rdp_fill_entry == wdp_fill_done_entry));
@@ -246,20 +251,20 @@ module pv_que_wq (
   // COUNTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      que_wq_count_q     <= {(PV_WQ_W + 1) {1'b0}};
-      que_wq_rmw_count_q <= {(PV_WQ_W + 1) {1'b0}};
+      que_wq_count_q     <= {(WQ_W + 1) {1'b0}};
+      que_wq_rmw_count_q <= {(WQ_W + 1) {1'b0}};
     end else begin
-      que_wq_count_q <= que_wq_count_q + {{PV_WQ_W{1'b0}}, que_wq_alloc_now} -
-          {{PV_WQ_W{1'b0}}, que_wq_col_wr} - {{PV_WQ_W{1'b0}}, que_wq_drop};
-      que_wq_rmw_count_q <= que_wq_rmw_count_q + {{PV_WQ_W{1'b0}}, que_wq_col_rmw} -
-          {{PV_WQ_W{1'b0}}, wdp_fill_done};
+      que_wq_count_q <= que_wq_count_q + {{WQ_W{1'b0}}, que_wq_alloc_now} -
+          {{WQ_W{1'b0}}, que_wq_col_wr} - {{WQ_W{1'b0}}, que_wq_drop};
+      que_wq_rmw_count_q <= que_wq_rmw_count_q + {{WQ_W{1'b0}}, que_wq_col_rmw} -
+          {{WQ_W{1'b0}}, wdp_fill_done};
     end
   end
 
   // LINE LOOKUPS
   always @(*) begin
-    que_wq_rd_look_entry = {PV_WQ_W{1'b0}};
-    que_wq_wr_look_entry = {PV_WQ_W{1'b0}};
+    que_wq_rd_look_entry = {WQ_W{1'b0}};
+    que_wq_wr_look_entry = {WQ_W{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_rd_match[entry] = que_wq_valid_q[entry] &&
           (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_rd_look_line);
@@ -267,10 +272,10 @@ module pv_que_wq (
           (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_wr_look_line);
       // At most one valid entry holds a line, so the OR is the encoder.
       if (que_wq_rd_match[entry]) begin
-        que_wq_rd_look_entry = que_wq_rd_look_entry | entry[PV_WQ_W-1:0];
+        que_wq_rd_look_entry = que_wq_rd_look_entry | entry[WQ_W-1:0];
       end
       if (que_wq_wr_match[entry]) begin
-        que_wq_wr_look_entry = que_wq_wr_look_entry | entry[PV_WQ_W-1:0];
+        que_wq_wr_look_entry = que_wq_wr_look_entry | entry[WQ_W-1:0];
       end
     end
   end
@@ -280,10 +285,10 @@ module pv_que_wq (
 
   // FREE ENTRY
   always @(*) begin
-    que_wq_free_entry = {PV_WQ_W{1'b0}};
+    que_wq_free_entry = {WQ_W{1'b0}};
     for (entry = N - 1; entry >= 0; entry = entry - 1) begin
       if (!que_wq_valid_q[entry]) begin
-        que_wq_free_entry = entry[PV_WQ_W-1:0];
+        que_wq_free_entry = entry[WQ_W-1:0];
       end
     end
   end

@@ -91,6 +91,19 @@ module pv_sch (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;  // read-queue entries, a power of two
+  parameter WQ_DEPTH = PV_WQ_DEPTH;  // write-queue entries, no more than the read queue's
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
+  // Candidates are the read-queue entries, then the write-queue entries from WQ_FIRST, and an
+  // index is {write, entry}.
+  localparam CANDS = RQ_DEPTH + WQ_DEPTH;
+  localparam CAND_W = RQ_W + 1;
+  localparam WQ_FIRST = RQ_DEPTH;
+  localparam [CAND_W-1:0] WQ_FIRST_INDEX = {1'b1, {RQ_W{1'b0}}};
+  localparam WM_W = 6;  // width of the watermark fields
+
   input wire clk;
   input wire rst_n;
 
@@ -102,35 +115,35 @@ module pv_sch (
   input wire reg_upd_stop;
 
   // QUEUE VIEW
-  input wire [PV_RQ_DEPTH-1:0] que_rq_valid;
-  input wire [PV_RQ_DEPTH-1:0] que_rq_out;  // out of this cycle's pick
-  input wire [PV_RQ_DEPTH-1:0] que_rq_capped;
-  input wire [PV_RQ_DEPTH-1:0] que_rq_both;
-  input wire [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
-  input wire [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
-  input wire [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
-  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
-  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
-  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_valid;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_out;  // out of this cycle's pick
-  input wire [PV_WQ_DEPTH-1:0] que_wq_ready;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_rmw;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_capped;
-  input wire [PV_WQ_DEPTH-1:0] que_wq_alloc;
-  input wire [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
-  input wire [PV_WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
-  input wire [PV_WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
-  input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
-  input wire [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
-  input wire [PV_WQ_W:0] que_wq_count;
+  input wire [RQ_DEPTH-1:0] que_rq_valid;
+  input wire [RQ_DEPTH-1:0] que_rq_out;  // out of this cycle's pick
+  input wire [RQ_DEPTH-1:0] que_rq_capped;
+  input wire [RQ_DEPTH-1:0] que_rq_both;
+  input wire [RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
+  input wire [RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
+  input wire [RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
+  input wire [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input wire [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  input wire [RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input wire [WQ_DEPTH-1:0] que_wq_valid;
+  input wire [WQ_DEPTH-1:0] que_wq_out;  // out of this cycle's pick
+  input wire [WQ_DEPTH-1:0] que_wq_ready;
+  input wire [WQ_DEPTH-1:0] que_wq_rmw;
+  input wire [WQ_DEPTH-1:0] que_wq_capped;
+  input wire [WQ_DEPTH-1:0] que_wq_alloc;
+  input wire [WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
+  input wire [WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
+  input wire [WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
+  input wire [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  input wire [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input wire [WQ_W:0] que_wq_count;
   input wire que_wq_rmw_room;  // another RMW or scrub read may be picked
-  input wire [PV_RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
-  input wire [PV_WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
+  input wire [RQ_DEPTH*PV_AXI_QOS_W-1:0] que_rq_qos;
+  input wire [WQ_DEPTH*PV_AXI_QOS_W-1:0] que_wq_qos;
 
   // READ ENTRY WRITTEN IN THIS CYCLE, FOR THE REGISTERS ONLY
   input wire que_rq_new;
-  input wire [PV_RQ_W-1:0] que_rq_new_entry;
+  input wire [RQ_W-1:0] que_rq_new_entry;
   input wire [PV_BANK_W-1:0] que_rq_new_bank;
   input wire [PV_ROW_W-1:0] que_rq_new_row;
   input wire [PV_MASK_W-1:0] que_rq_new_mask;
@@ -180,7 +193,7 @@ module pv_sch (
   output wire sch_col_valid;
   output wire [PV_PHASE_W-1:0] sch_col_phase;
   output wire [PV_KIND_W-1:0] sch_col_kind;
-  output wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire [RQ_W-1:0] sch_col_entry;
   output wire [PV_DEST_W-1:0] sch_col_dest;
   output wire [PV_MASK_W-1:0] sch_col_mask;
   output wire [PV_LINE_W-1:0] sch_col_line;
@@ -189,23 +202,26 @@ module pv_sch (
   output wire [PV_ROW_W-1:0] sch_pre_row;  // to pv_bnk with the PRE of the bundle
   output wire sch_pick_col_valid;  // column pick register, for the merges and joins of pv_que
   output wire sch_pick_col_wq;
-  output wire [PV_RQ_W-1:0] sch_pick_col_entry;
+  output wire [RQ_W-1:0] sch_pick_col_entry;
   output reg sch_quiet;
 
-  wire [PV_WQ_W:0] cfg_wm_high = {1'b0, reg_cfg[PV_CFG_WM_HIGH+:PV_WQ_W]};
-  wire [PV_WQ_W:0] cfg_wm_low = {1'b0, reg_cfg[PV_CFG_WM_LOW+:PV_WQ_W]};
+  // The count is compared with the whole of each six-bit watermark field, so that a write queue
+  // of up to 64 entries keeps the reset watermarks.
+  wire [WM_W:0] wq_count = {{(WM_W - WQ_W) {1'b0}}, que_wq_count};
+  wire [WM_W:0] cfg_wm_high = {1'b0, reg_cfg[PV_CFG_WM_HIGH+:WM_W]};
+  wire [WM_W:0] cfg_wm_low = {1'b0, reg_cfg[PV_CFG_WM_LOW+:WM_W]};
   wire cfg_fullrow = reg_cfg[PV_CFG_FULLROW];
   wire [PV_AXI_QOS_W-1:0] cfg_class_thr = reg_cfg[PV_CFG_QOS_THR+:PV_AXI_QOS_W];
 
   // READ AND WRITE MODE
   reg write_mode_q;
-  wire reads_waiting = (que_rq_valid != {PV_RQ_DEPTH{1'b0}}) || que_rq_new;
-  wire writes_issuable = ((que_wq_valid & que_wq_ready & ~que_wq_rmw) != {PV_WQ_DEPTH{1'b0}});
-  wire writes_capped = ((que_wq_valid & que_wq_capped) != {PV_WQ_DEPTH{1'b0}});
+  wire reads_waiting = (que_rq_valid != {RQ_DEPTH{1'b0}}) || que_rq_new;
+  wire writes_issuable = ((que_wq_valid & que_wq_ready & ~que_wq_rmw) != {WQ_DEPTH{1'b0}});
+  wire writes_capped = ((que_wq_valid & que_wq_capped) != {WQ_DEPTH{1'b0}});
   wire write_enter = writes_issuable &&
-      ((que_wq_count >= cfg_wm_high) || writes_capped || !reads_waiting);
+      ((wq_count >= cfg_wm_high) || writes_capped || !reads_waiting);
   wire write_leave = reads_waiting &&
-      (((que_wq_count <= cfg_wm_low) && !writes_capped) || !writes_issuable);
+      (((wq_count <= cfg_wm_low) && !writes_capped) || !writes_issuable);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,28 +238,28 @@ module pv_sch (
   // The view comes from the entry flops of pv_que. The read entry written in this cycle is
   // not in it yet, and the readiness and the bank copy take it from the new-entry port, so that
   // it is in the pick of the next cycle.
-  wire [PV_RQ_DEPTH-1:0] rq_new = {{(PV_RQ_DEPTH - 1) {1'b0}}, que_rq_new} << que_rq_new_entry;
+  wire [RQ_DEPTH-1:0] rq_new = {{(RQ_DEPTH - 1) {1'b0}}, que_rq_new} << que_rq_new_entry;
   wire new_class = (que_rq_new_qos >= cfg_class_thr);
-  reg [PV_CANDS-1:0] cand_valid;
-  reg [PV_CANDS-1:0] cand_present;
-  reg [PV_CANDS-1:0] cand_elig;
-  reg [PV_CANDS-1:0] cand_capped;
-  reg [PV_CANDS-1:0] cand_urgent;  // read that may hold writes off its rank
-  reg [PV_CANDS-1:0] cand_write;
-  reg [PV_CANDS-1:0] cand_alloc;
-  reg [PV_CANDS*PV_BANK_W-1:0] cand_bank;
-  reg [PV_CANDS*PV_ROW_W-1:0] cand_row;
-  reg [PV_CANDS*PV_COL_W-1:0] cand_col;
-  reg [PV_CANDS*PV_MASK_W-1:0] cand_mask;
-  reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_mask;
-  reg [PV_CANDS*PV_BANK_W-1:0] snap_bank;  // the readiness snapshot
-  reg [PV_CANDS*PV_MASK_W-1:0] snap_mask;
-  reg [PV_CANDS*PV_MASK_W-1:0] snap_pred;
+  reg [CANDS-1:0] cand_valid;
+  reg [CANDS-1:0] cand_present;
+  reg [CANDS-1:0] cand_elig;
+  reg [CANDS-1:0] cand_capped;
+  reg [CANDS-1:0] cand_urgent;  // read that may hold writes off its rank
+  reg [CANDS-1:0] cand_write;
+  reg [CANDS-1:0] cand_alloc;
+  reg [CANDS*PV_BANK_W-1:0] cand_bank;
+  reg [CANDS*PV_ROW_W-1:0] cand_row;
+  reg [CANDS*PV_COL_W-1:0] cand_col;
+  reg [CANDS*PV_MASK_W-1:0] cand_mask;
+  reg [CANDS*PV_MASK_W-1:0] cand_wide_mask;
+  reg [CANDS*PV_BANK_W-1:0] snap_bank;  // the readiness snapshot
+  reg [CANDS*PV_MASK_W-1:0] snap_mask;
+  reg [CANDS*PV_MASK_W-1:0] snap_pred;
   integer rq_entry;
   integer wq_entry;
 
   always @(*) begin
-    for (rq_entry = 0; rq_entry < PV_RQ_DEPTH; rq_entry = rq_entry + 1) begin
+    for (rq_entry = 0; rq_entry < RQ_DEPTH; rq_entry = rq_entry + 1) begin
       cand_valid[rq_entry] = que_rq_valid[rq_entry];
       cand_present[rq_entry] = que_rq_valid[rq_entry];
       cand_elig[rq_entry] = (que_rq_valid[rq_entry] || rq_new[rq_entry]) &&
@@ -265,42 +281,42 @@ module pv_sch (
       snap_pred[rq_entry*PV_MASK_W+:PV_MASK_W] = rq_new[rq_entry] ? que_rq_new_pred :
           que_rq_pred[rq_entry*PV_MASK_W+:PV_MASK_W];
     end
-    for (wq_entry = 0; wq_entry < PV_WQ_DEPTH; wq_entry = wq_entry + 1) begin
-      cand_valid[PV_WQ_FIRST+wq_entry] = que_wq_valid[wq_entry];
-      cand_present[PV_WQ_FIRST+wq_entry] = que_wq_valid[wq_entry] &&
+    for (wq_entry = 0; wq_entry < WQ_DEPTH; wq_entry = wq_entry + 1) begin
+      cand_valid[WQ_FIRST+wq_entry] = que_wq_valid[wq_entry];
+      cand_present[WQ_FIRST+wq_entry] = que_wq_valid[wq_entry] &&
           (que_wq_rmw[wq_entry] || que_wq_ready[wq_entry]);
-      cand_elig[PV_WQ_FIRST+wq_entry] = cand_present[PV_WQ_FIRST+wq_entry] &&
+      cand_elig[WQ_FIRST+wq_entry] = cand_present[WQ_FIRST+wq_entry] &&
           (que_wq_rmw[wq_entry] || write_mode_q || que_wq_capped[wq_entry]);
-      cand_capped[PV_WQ_FIRST+wq_entry] = que_wq_capped[wq_entry];
-      cand_write[PV_WQ_FIRST+wq_entry] = !que_wq_rmw[wq_entry];
-      cand_alloc[PV_WQ_FIRST+wq_entry] = que_wq_alloc[wq_entry];
-      cand_urgent[PV_WQ_FIRST+wq_entry] = que_wq_rmw[wq_entry] && que_wq_capped[wq_entry] &&
+      cand_capped[WQ_FIRST+wq_entry] = que_wq_capped[wq_entry];
+      cand_write[WQ_FIRST+wq_entry] = !que_wq_rmw[wq_entry];
+      cand_alloc[WQ_FIRST+wq_entry] = que_wq_alloc[wq_entry];
+      cand_urgent[WQ_FIRST+wq_entry] = que_wq_rmw[wq_entry] && que_wq_capped[wq_entry] &&
           !phy_rd_pause;
-      cand_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
+      cand_bank[(WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
           que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W];
-      cand_row[(PV_WQ_FIRST+wq_entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W];
-      cand_col[(PV_WQ_FIRST+wq_entry)*PV_COL_W+:PV_COL_W] = que_wq_col[wq_entry*PV_COL_W+:PV_COL_W];
-      cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[wq_entry] ?
+      cand_row[(WQ_FIRST+wq_entry)*PV_ROW_W+:PV_ROW_W] = que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W];
+      cand_col[(WQ_FIRST+wq_entry)*PV_COL_W+:PV_COL_W] = que_wq_col[wq_entry*PV_COL_W+:PV_COL_W];
+      cand_mask[(WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[wq_entry] ?
           que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] :
           que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
-      cand_wide_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
+      cand_wide_mask[(WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
           que_wq_mask[wq_entry*PV_MASK_W+:PV_MASK_W] |
           que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W];
-      snap_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
-          cand_bank[(PV_WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W];
-      snap_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
-          cand_mask[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W];
-      snap_pred[(PV_WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
+      snap_bank[(WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W] =
+          cand_bank[(WQ_FIRST+wq_entry)*PV_BANK_W+:PV_BANK_W];
+      snap_mask[(WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] =
+          cand_mask[(WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W];
+      snap_pred[(WQ_FIRST+wq_entry)*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
     end
   end
 
   // Bank of each entry as its readiness saw it. It changes only when the entry is written,
   // so the copy is exact for the pick.
-  reg [PV_CANDS*PV_BANK_W-1:0] bank_q;
+  reg [CANDS*PV_BANK_W-1:0] bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q <= {(PV_CANDS * PV_BANK_W) {1'b0}};
+      bank_q <= {(CANDS * PV_BANK_W) {1'b0}};
     end else begin
       bank_q <= snap_bank;
     end
@@ -310,16 +326,16 @@ module pv_sch (
   // The bundle stage reads its queue fields from these copies. pv_que changes no entry held in
   // the pick register, so the copy of a picked entry is exact in its bundle cycle. The PRE mask
   // misses entries allocated or widened in the bundle cycle, which a second PRE then covers.
-  reg [PV_CANDS-1:0] cand_valid_q;
-  reg [PV_CANDS*PV_ROW_W-1:0] cand_row_q;
-  reg [PV_CANDS*PV_COL_W-1:0] cand_col_q;
-  reg [PV_CANDS*PV_MASK_W-1:0] cand_wide_q;
-  reg [PV_RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;
-  reg [PV_RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
+  reg [CANDS-1:0] cand_valid_q;
+  reg [CANDS*PV_ROW_W-1:0] cand_row_q;
+  reg [CANDS*PV_COL_W-1:0] cand_col_q;
+  reg [CANDS*PV_MASK_W-1:0] cand_wide_q;
+  reg [RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;
+  reg [RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= {PV_CANDS{1'b0}};
+      cand_valid_q <= {CANDS{1'b0}};
     end else begin
       cand_valid_q <= cand_valid;
     end
@@ -335,7 +351,7 @@ module pv_sch (
 
   // COMMANDS OF THIS CYCLE, FROM THE BUNDLE STAGE
   wire out_col_valid;
-  wire [PV_CAND_W-1:0] out_col_index;
+  wire [CAND_W-1:0] out_col_index;
   wire [PV_BANK_W-1:0] out_col_bank;
   wire [PV_PHASE_W-1:0] out_col_phase;
   wire out_col_write;
@@ -352,15 +368,18 @@ module pv_sch (
   wire out_pre_capped;
 
   // BANK STATUS PER REQUEST
-  wire [PV_CANDS-1:0] st_open;
-  wire [PV_CANDS-1:0] st_row_open;
-  wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
-  wire [PV_CANDS-1:0] st_lat_valid;
-  wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
-  wire [PV_CANDS-1:0] st_lat_own;
-  wire [PV_CANDS-1:0] st_lat_capped;
+  wire [CANDS-1:0] st_open;
+  wire [CANDS-1:0] st_row_open;
+  wire [CANDS*PV_MASK_W-1:0] st_open_mask;
+  wire [CANDS-1:0] st_lat_valid;
+  wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
+  wire [CANDS-1:0] st_lat_own;
+  wire [CANDS-1:0] st_lat_capped;
 
-  pv_sch_st u_st (
+  pv_sch_st #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_st (
       .clk           (clk),
       .rst_n         (rst_n),
       .cand_alloc    (cand_alloc),
@@ -430,15 +449,15 @@ module pv_sch (
   );
 
   // READINESS STAGE
-  wire [PV_CANDS-1:0] rdy_col;
-  wire [PV_CANDS-1:0] rdy_act;
-  wire [PV_CANDS-1:0] rdy_pre;
-  wire [PV_CANDS-1:0] rdy_pre_closed;
-  wire [PV_CANDS-1:0] rdy_pre_free;
-  wire [PV_CANDS-1:0] rdy_pre_pred;
-  wire [PV_CANDS*PV_COST_W-1:0] rdy_cost;
-  wire [PV_CANDS*2-1:0] rdy_clocks;
-  wire [PV_CANDS*PV_MASK_W-1:0] rdy_mask;
+  wire [CANDS-1:0] rdy_col;
+  wire [CANDS-1:0] rdy_act;
+  wire [CANDS-1:0] rdy_pre;
+  wire [CANDS-1:0] rdy_pre_closed;
+  wire [CANDS-1:0] rdy_pre_free;
+  wire [CANDS-1:0] rdy_pre_pred;
+  wire [CANDS*PV_COST_W-1:0] rdy_cost;
+  wire [CANDS*2-1:0] rdy_clocks;
+  wire [CANDS*PV_MASK_W-1:0] rdy_mask;
   wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;
   wire [PV_BANKS-1:0] rdy_bank_pre_ok;
   wire [PV_BANKS-1:0] rdy_bank_pre_late;
@@ -447,7 +466,10 @@ module pv_sch (
   wire [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
   wire [PV_BANKS*PV_CODE_W-1:0] rdy_read_code;
 
-  pv_sch_rdy u_rdy (
+  pv_sch_rdy #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_rdy (
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_cfg          (reg_cfg),
@@ -510,21 +532,21 @@ module pv_sch (
 
   // The pick drops a request that pv_que changes in this cycle, and one whose kind or mask
   // changed after its readiness was computed. Both are formed from flops.
-  wire [PV_CANDS-1:0] cand_out = {que_wq_out, que_rq_out};
-  reg [PV_CANDS-1:0] rdy_write_q;
-  reg [PV_CANDS-1:0] cand_live;
+  wire [CANDS-1:0] cand_out = {que_wq_out, que_rq_out};
+  reg [CANDS-1:0] rdy_write_q;
+  reg [CANDS-1:0] cand_live;
   integer live_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdy_write_q <= {PV_CANDS{1'b0}};
+      rdy_write_q <= {CANDS{1'b0}};
     end else begin
       rdy_write_q <= cand_write;
     end
   end
 
   always @(*) begin
-    for (live_entry = 0; live_entry < PV_CANDS; live_entry = live_entry + 1) begin
+    for (live_entry = 0; live_entry < CANDS; live_entry = live_entry + 1) begin
       cand_live[live_entry] = cand_present[live_entry] && !cand_out[live_entry] &&
           (cand_write[live_entry] == rdy_write_q[live_entry]) &&
           (cand_mask[live_entry*PV_MASK_W+:PV_MASK_W] ==
@@ -535,27 +557,27 @@ module pv_sch (
   // PRIORITY BITS
   // Age cap and class are registered with the readiness, so that the pick orders by the same
   // snapshot the readiness was computed from and the order is built from flops alone.
-  reg [PV_CANDS-1:0] cand_class;
-  reg [PV_CANDS-1:0] prio_capped_q;
-  reg [PV_CANDS-1:0] prio_class_q;
+  reg [CANDS-1:0] cand_class;
+  reg [CANDS-1:0] prio_capped_q;
+  reg [CANDS-1:0] prio_class_q;
   integer class_rq;
   integer class_wq;
 
   always @(*) begin
-    for (class_rq = 0; class_rq < PV_RQ_DEPTH; class_rq = class_rq + 1) begin
+    for (class_rq = 0; class_rq < RQ_DEPTH; class_rq = class_rq + 1) begin
       cand_class[class_rq] = rq_new[class_rq] ? new_class :
           (que_rq_qos[class_rq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
     end
-    for (class_wq = 0; class_wq < PV_WQ_DEPTH; class_wq = class_wq + 1) begin
-      cand_class[PV_WQ_FIRST+class_wq] =
+    for (class_wq = 0; class_wq < WQ_DEPTH; class_wq = class_wq + 1) begin
+      cand_class[WQ_FIRST+class_wq] =
           (que_wq_qos[class_wq*PV_AXI_QOS_W+:PV_AXI_QOS_W] >= cfg_class_thr);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prio_capped_q <= {PV_CANDS{1'b0}};
-      prio_class_q  <= {PV_CANDS{1'b0}};
+      prio_capped_q <= {CANDS{1'b0}};
+      prio_class_q  <= {CANDS{1'b0}};
     end else begin
       prio_capped_q <= cand_capped;
       prio_class_q  <= cand_class;
@@ -563,11 +585,11 @@ module pv_sch (
   end
 
   // AGE ORDER PER QUEUE
-  wire [PV_RQ_DEPTH*PV_RQ_DEPTH-1:0] rq_older;
-  wire [PV_WQ_DEPTH*PV_WQ_DEPTH-1:0] wq_older;
+  wire [RQ_DEPTH*RQ_DEPTH-1:0] rq_older;
+  wire [WQ_DEPTH*WQ_DEPTH-1:0] wq_older;
 
   pv_sch_age #(
-      .DEPTH(PV_RQ_DEPTH)
+      .DEPTH(RQ_DEPTH)
   ) u_rq_age (
       .clk  (clk),
       .rst_n(rst_n),
@@ -576,7 +598,7 @@ module pv_sch (
   );
 
   pv_sch_age #(
-      .DEPTH(PV_WQ_DEPTH)
+      .DEPTH(WQ_DEPTH)
   ) u_wq_age (
       .clk  (clk),
       .rst_n(rst_n),
@@ -597,18 +619,18 @@ module pv_sch (
   wire [PV_RANKS-1:0] pick_rank_open = ~(pwr_rank_block | pwr_block_next);
 
   wire pick_col_valid;
-  wire [PV_CAND_W-1:0] pick_col_index;
+  wire [CAND_W-1:0] pick_col_index;
   wire [PV_PHASE_W-1:0] pick_col_phase;
   wire [PV_BANK_W-1:0] pick_col_bank;
   wire [PV_MASK_W-1:0] pick_col_mask;
   wire pick_col_write;
   wire [8*PV_CODE_W-1:0] pick_col_effect;
   wire pick_act_valid;
-  wire [PV_CAND_W-1:0] pick_act_index;
+  wire [CAND_W-1:0] pick_act_index;
   wire [PV_PHASE_W-1:0] pick_act_phase;
   wire [PV_BANK_W-1:0] pick_act_bank;
   wire pick_pre_valid;
-  wire [PV_CAND_W-1:0] pick_pre_index;
+  wire [CAND_W-1:0] pick_pre_index;
   wire [PV_BANK_W-1:0] pick_pre_bank;
   wire pick_pre_closed;
   wire [PV_CODE_W-1:0] rrd_s_code;
@@ -616,13 +638,13 @@ module pv_sch (
   wire [PV_RANKS*PV_MASK_W-1:0] fit_rank;
   wire guard_valid;
   wire guard_write;
-  wire [PV_RQ_W-1:0] guard_index;
+  wire [RQ_W-1:0] guard_index;
   wire [PV_RANKS-1:0] rank_held;
 
   // Read-queue winners
   wire rq_col_valid;
   wire [PV_TIER_W-1:0] rq_col_tier;
-  wire [PV_RQ_W-1:0] rq_col_index;
+  wire [RQ_W-1:0] rq_col_index;
   wire [PV_PHASE_W-1:0] rq_col_phase;
   wire [PV_BANK_W-1:0] rq_col_bank;
   wire [PV_MASK_W-1:0] rq_col_mask;
@@ -630,14 +652,14 @@ module pv_sch (
   wire rq_col_write;
   wire rq_act_valid;
   wire [PV_TIER_W-1:0] rq_act_tier;
-  wire [PV_RQ_W-1:0] rq_act_index;
+  wire [RQ_W-1:0] rq_act_index;
   wire [PV_PHASE_W-1:0] rq_act_phase;
   wire [PV_BANK_W-1:0] rq_act_bank;
   wire [PV_COST_W-1:0] rq_act_cost;
   wire rq_act_fits;
   wire rq_pre_valid;
   wire [PV_TIER_W-1:0] rq_pre_tier;
-  wire [PV_RQ_W-1:0] rq_pre_index;
+  wire [RQ_W-1:0] rq_pre_index;
   wire [PV_BANK_W-1:0] rq_pre_bank;
   wire rq_pre_closed;
   wire rq_guard_present;
@@ -646,7 +668,7 @@ module pv_sch (
   // Write-queue winners
   wire wq_col_valid;
   wire [PV_TIER_W-1:0] wq_col_tier;
-  wire [PV_RQ_W-1:0] wq_col_index;
+  wire [RQ_W-1:0] wq_col_index;
   wire [PV_PHASE_W-1:0] wq_col_phase;
   wire [PV_BANK_W-1:0] wq_col_bank;
   wire [PV_MASK_W-1:0] wq_col_mask;
@@ -654,40 +676,41 @@ module pv_sch (
   wire wq_col_write;
   wire wq_act_valid;
   wire [PV_TIER_W-1:0] wq_act_tier;
-  wire [PV_RQ_W-1:0] wq_act_index;
+  wire [RQ_W-1:0] wq_act_index;
   wire [PV_PHASE_W-1:0] wq_act_phase;
   wire [PV_BANK_W-1:0] wq_act_bank;
   wire [PV_COST_W-1:0] wq_act_cost;
   wire wq_act_fits;
   wire wq_pre_valid;
   wire [PV_TIER_W-1:0] wq_pre_tier;
-  wire [PV_RQ_W-1:0] wq_pre_index;
+  wire [RQ_W-1:0] wq_pre_index;
   wire [PV_BANK_W-1:0] wq_pre_bank;
   wire wq_pre_closed;
   wire wq_guard_present;
   wire [PV_COST_W-1:0] wq_guard_cost;
 
   pv_sch_pick #(
-      .DEPTH (PV_RQ_DEPTH),
-      .WRITES(0)
+      .DEPTH  (RQ_DEPTH),
+      .INDEX_W(RQ_W),
+      .WRITES (0)
   ) u_rq_pick (
-      .cand_live      (cand_live[0+:PV_RQ_DEPTH]),
-      .cand_valid     (cand_valid[0+:PV_RQ_DEPTH]),
-      .cand_alloc     (cand_alloc[0+:PV_RQ_DEPTH]),
-      .cand_capped    (prio_capped_q[0+:PV_RQ_DEPTH]),
-      .cand_class     (prio_class_q[0+:PV_RQ_DEPTH]),
-      .cand_write     (rdy_write_q[0+:PV_RQ_DEPTH]),
-      .bank_q         (bank_q[0+:PV_RQ_DEPTH*PV_BANK_W]),
+      .cand_live      (cand_live[0+:RQ_DEPTH]),
+      .cand_valid     (cand_valid[0+:RQ_DEPTH]),
+      .cand_alloc     (cand_alloc[0+:RQ_DEPTH]),
+      .cand_capped    (prio_capped_q[0+:RQ_DEPTH]),
+      .cand_class     (prio_class_q[0+:RQ_DEPTH]),
+      .cand_write     (rdy_write_q[0+:RQ_DEPTH]),
+      .bank_q         (bank_q[0+:RQ_DEPTH*PV_BANK_W]),
       .age_older      (rq_older),
-      .rdy_col        (rdy_col[0+:PV_RQ_DEPTH]),
-      .rdy_act        (rdy_act[0+:PV_RQ_DEPTH]),
-      .rdy_pre        (rdy_pre[0+:PV_RQ_DEPTH]),
-      .rdy_pre_closed (rdy_pre_closed[0+:PV_RQ_DEPTH]),
-      .rdy_pre_free   (rdy_pre_free[0+:PV_RQ_DEPTH]),
-      .rdy_pre_pred   (rdy_pre_pred[0+:PV_RQ_DEPTH]),
-      .rdy_cost       (rdy_cost[0+:PV_RQ_DEPTH*PV_COST_W]),
-      .rdy_clocks     (rdy_clocks[0+:PV_RQ_DEPTH*2]),
-      .rdy_mask       (rdy_mask[0+:PV_RQ_DEPTH*PV_MASK_W]),
+      .rdy_col        (rdy_col[0+:RQ_DEPTH]),
+      .rdy_act        (rdy_act[0+:RQ_DEPTH]),
+      .rdy_pre        (rdy_pre[0+:RQ_DEPTH]),
+      .rdy_pre_closed (rdy_pre_closed[0+:RQ_DEPTH]),
+      .rdy_pre_free   (rdy_pre_free[0+:RQ_DEPTH]),
+      .rdy_pre_pred   (rdy_pre_pred[0+:RQ_DEPTH]),
+      .rdy_cost       (rdy_cost[0+:RQ_DEPTH*PV_COST_W]),
+      .rdy_clocks     (rdy_clocks[0+:RQ_DEPTH*2]),
+      .rdy_mask       (rdy_mask[0+:RQ_DEPTH*PV_MASK_W]),
       .rdy_bank_code  (rdy_read_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
       .rdy_bank_guard (rdy_bank_guard),
@@ -736,26 +759,27 @@ module pv_sch (
   );
 
   pv_sch_pick #(
-      .DEPTH (PV_WQ_DEPTH),
-      .WRITES(1)
+      .DEPTH  (WQ_DEPTH),
+      .INDEX_W(RQ_W),
+      .WRITES (1)
   ) u_wq_pick (
-      .cand_live      (cand_live[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .cand_valid     (cand_valid[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .cand_alloc     (cand_alloc[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .cand_capped    (prio_capped_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .cand_class     (prio_class_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .cand_write     (rdy_write_q[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .bank_q         (bank_q[PV_WQ_FIRST*PV_BANK_W+:PV_WQ_DEPTH*PV_BANK_W]),
+      .cand_live      (cand_live[WQ_FIRST+:WQ_DEPTH]),
+      .cand_valid     (cand_valid[WQ_FIRST+:WQ_DEPTH]),
+      .cand_alloc     (cand_alloc[WQ_FIRST+:WQ_DEPTH]),
+      .cand_capped    (prio_capped_q[WQ_FIRST+:WQ_DEPTH]),
+      .cand_class     (prio_class_q[WQ_FIRST+:WQ_DEPTH]),
+      .cand_write     (rdy_write_q[WQ_FIRST+:WQ_DEPTH]),
+      .bank_q         (bank_q[WQ_FIRST*PV_BANK_W+:WQ_DEPTH*PV_BANK_W]),
       .age_older      (wq_older),
-      .rdy_col        (rdy_col[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_act        (rdy_act[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_pre        (rdy_pre[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_pre_closed (rdy_pre_closed[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_pre_free   (rdy_pre_free[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_pre_pred   (rdy_pre_pred[PV_WQ_FIRST+:PV_WQ_DEPTH]),
-      .rdy_cost       (rdy_cost[PV_WQ_FIRST*PV_COST_W+:PV_WQ_DEPTH*PV_COST_W]),
-      .rdy_clocks     (rdy_clocks[PV_WQ_FIRST*2+:PV_WQ_DEPTH*2]),
-      .rdy_mask       (rdy_mask[PV_WQ_FIRST*PV_MASK_W+:PV_WQ_DEPTH*PV_MASK_W]),
+      .rdy_col        (rdy_col[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_act        (rdy_act[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_pre        (rdy_pre[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_pre_closed (rdy_pre_closed[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_pre_free   (rdy_pre_free[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_pre_pred   (rdy_pre_pred[WQ_FIRST+:WQ_DEPTH]),
+      .rdy_cost       (rdy_cost[WQ_FIRST*PV_COST_W+:WQ_DEPTH*PV_COST_W]),
+      .rdy_clocks     (rdy_clocks[WQ_FIRST*2+:WQ_DEPTH*2]),
+      .rdy_mask       (rdy_mask[WQ_FIRST*PV_MASK_W+:WQ_DEPTH*PV_MASK_W]),
       .rdy_bank_code  (rdy_bank_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
       .rdy_bank_guard (rdy_bank_guard),
@@ -804,7 +828,9 @@ module pv_sch (
   );
 
   // CHOICE AND PICK REGISTER
-  pv_sch_sel u_sel (
+  pv_sch_sel #(
+      .RQ_DEPTH(RQ_DEPTH)
+  ) u_sel (
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_cfg          (reg_cfg),
@@ -892,7 +918,10 @@ module pv_sch (
   // The PRE of the bundle is the one in the pick register, and its capped bit marks the latch.
   assign out_pre_capped = prio_capped_q[pick_pre_index];
 
-  pv_sch_out u_out (
+  pv_sch_out #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_out (
       .pick_col_valid (pick_col_valid),
       .pick_col_index (pick_col_index),
       .pick_col_phase (pick_col_phase),
@@ -964,8 +993,8 @@ module pv_sch (
 
   // COLUMN PICK FOR PV_QUE
   assign sch_pick_col_valid = pick_col_valid;
-  assign sch_pick_col_wq = (pick_col_index >= PV_WQ_FIRST);
-  assign sch_pick_col_entry = pick_col_index[PV_RQ_W-1:0];
+  assign sch_pick_col_wq = (pick_col_index >= WQ_FIRST_INDEX);
+  assign sch_pick_col_entry = pick_col_index[RQ_W-1:0];
 
   // UPDATE HANDSHAKE
   // The bundle stage issues nothing while the stop is high, so quiet follows it by a cycle.

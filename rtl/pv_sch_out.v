@@ -74,30 +74,39 @@ module pv_sch_out (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+  localparam WQ_W = $clog2(WQ_DEPTH);
+
+  localparam CANDS = RQ_DEPTH + WQ_DEPTH;
+  localparam CAND_W = RQ_W + 1;
+  localparam [CAND_W-1:0] WQ_FIRST_INDEX = {1'b1, {RQ_W{1'b0}}};
+
   // PICK REGISTER
   input wire pick_col_valid;
-  input wire [PV_CAND_W-1:0] pick_col_index;
+  input wire [CAND_W-1:0] pick_col_index;
   input wire [PV_PHASE_W-1:0] pick_col_phase;
   input wire [PV_BANK_W-1:0] pick_col_bank;
   input wire [PV_MASK_W-1:0] pick_col_mask;
   input wire pick_col_write;
   input wire pick_act_valid;
-  input wire [PV_CAND_W-1:0] pick_act_index;
+  input wire [CAND_W-1:0] pick_act_index;
   input wire [PV_PHASE_W-1:0] pick_act_phase;
   input wire [PV_BANK_W-1:0] pick_act_bank;
   input wire pick_pre_valid;
-  input wire [PV_CAND_W-1:0] pick_pre_index;
+  input wire [CAND_W-1:0] pick_pre_index;
   input wire [PV_BANK_W-1:0] pick_pre_bank;
   input wire pick_pre_closed;
 
   // CANDIDATE PAYLOAD, AS THE PREVIOUS CYCLE SHOWED IT
-  input wire [PV_CANDS-1:0] cand_valid_q;
-  input wire [PV_CANDS*PV_BANK_W-1:0] bank_q;
-  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row_q;
-  input wire [PV_CANDS*PV_COL_W-1:0] cand_col_q;
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_wide_q;  // every word the request will move
-  input wire [PV_RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;  // predicted words of each read
-  input wire [PV_RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
+  input wire [CANDS-1:0] cand_valid_q;
+  input wire [CANDS*PV_BANK_W-1:0] bank_q;
+  input wire [CANDS*PV_ROW_W-1:0] cand_row_q;
+  input wire [CANDS*PV_COL_W-1:0] cand_col_q;
+  input wire [CANDS*PV_MASK_W-1:0] cand_wide_q;  // every word the request will move
+  input wire [RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;  // predicted words of each read
+  input wire [RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
   input wire [PV_BANKS-1:0] bnk_open;
   input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
   input wire [PV_BANKS-1:0] bnk_lat_valid;
@@ -130,7 +139,7 @@ module pv_sch_out (
   output wire sch_col_valid;
   output wire [PV_PHASE_W-1:0] sch_col_phase;
   output wire [PV_KIND_W-1:0] sch_col_kind;
-  output wire [PV_RQ_W-1:0] sch_col_entry;
+  output wire [RQ_W-1:0] sch_col_entry;
   output wire [PV_DEST_W-1:0] sch_col_dest;
   output wire [PV_MASK_W-1:0] sch_col_mask;
   output wire [PV_LINE_W-1:0] sch_col_line;
@@ -140,7 +149,7 @@ module pv_sch_out (
 
   // ISSUED COMMANDS FOR THE READINESS STAGE
   output wire out_col_valid;
-  output wire [PV_CAND_W-1:0] out_col_index;
+  output wire [CAND_W-1:0] out_col_index;
   output wire [PV_BANK_W-1:0] out_col_bank;
   output wire [PV_PHASE_W-1:0] out_col_phase;
   output wire out_col_write;
@@ -156,9 +165,9 @@ module pv_sch_out (
   output wire [PV_ROW_W-1:0] out_pre_row;
 
   // COLUMN COMMAND
-  wire col_from_wq = (pick_col_index >= PV_WQ_FIRST);
+  wire col_from_wq = (pick_col_index >= WQ_FIRST_INDEX);
   // The read queue has a power-of-two depth, so the low bits name the write-queue entry.
-  wire [PV_WQ_W-1:0] col_wq_index = pick_col_index[PV_WQ_W-1:0];
+  wire [WQ_W-1:0] col_wq_index = pick_col_index[WQ_W-1:0];
   wire col_read = !pick_col_write;
   // The pick saw the rank and bus rules without the previous bundle, so every command is
   // checked against this cycle's timers and dropped if it does not fit.
@@ -176,11 +185,11 @@ module pv_sch_out (
       (col_from_wq ? PV_KIND_RMW : PV_KIND_RD);
   wire [PV_ROW_W-1:0] col_row = cand_row_q[pick_col_index*PV_ROW_W+:PV_ROW_W];
   wire [PV_COL_W-1:0] col_column = cand_col_q[pick_col_index*PV_COL_W+:PV_COL_W];
-  wire [PV_SLOT_W-1:0] col_slot = rq_slot_q[pick_col_index[PV_RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
+  wire [PV_SLOT_W-1:0] col_slot = rq_slot_q[pick_col_index[RQ_W-1:0]*PV_SLOT_W+:PV_SLOT_W];
 
   // Words moved: the demand words and the predicted words that are open
   wire [PV_MASK_W-1:0] col_pred = (col_from_wq || pick_col_write) ? {PV_MASK_W{1'b0}} :
-      rq_pred_q[pick_col_index[PV_RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
+      rq_pred_q[pick_col_index[RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
   wire [PV_MASK_W-1:0] col_mask = pick_col_mask |
       (col_pred & bnk_open_mask[pick_col_bank*PV_MASK_W+:PV_MASK_W]);
 
@@ -304,33 +313,33 @@ module pv_sch_out (
   // predicted words included, so the ACT opens all of them.
   wire [PV_ROW_W-1:0] pre_row = cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W];
   // Each mask bit is one wide OR, with the words of every request laid out per bit.
-  reg [PV_CANDS-1:0] pre_same_row;
-  reg [PV_MASK_W*PV_CANDS-1:0] pre_words;  // bit w*PV_CANDS+c: word w of request c
-  reg [PV_MASK_W*PV_RQ_DEPTH-1:0] pre_pred_words;
+  reg [CANDS-1:0] pre_same_row;
+  reg [PV_MASK_W*CANDS-1:0] pre_words;  // bit w*CANDS+c: word w of request c
+  reg [PV_MASK_W*RQ_DEPTH-1:0] pre_pred_words;
   reg [PV_MASK_W-1:0] pre_union;
   reg [PV_MASK_W-1:0] pre_mask;
   integer cand;
   integer word;
 
   always @(*) begin
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
       pre_same_row[cand] = cand_valid_q[cand] &&
           (bank_q[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
           (cand_row_q[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
-        pre_words[word*PV_CANDS+cand] = pre_same_row[cand] &&
+        pre_words[word*CANDS+cand] = pre_same_row[cand] &&
             cand_wide_q[cand*PV_MASK_W+word];
       end
     end
-    for (cand = 0; cand < PV_RQ_DEPTH; cand = cand + 1) begin
+    for (cand = 0; cand < RQ_DEPTH; cand = cand + 1) begin
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
-        pre_pred_words[word*PV_RQ_DEPTH+cand] = pre_same_row[cand] &&
+        pre_pred_words[word*RQ_DEPTH+cand] = pre_same_row[cand] &&
             rq_pred_q[cand*PV_MASK_W+word];
       end
     end
     for (word = 0; word < PV_MASK_W; word = word + 1) begin
-      pre_union[word] = (|pre_words[word*PV_CANDS+:PV_CANDS]) ||
-          (|pre_pred_words[word*PV_RQ_DEPTH+:PV_RQ_DEPTH]) ||
+      pre_union[word] = (|pre_words[word*CANDS+:CANDS]) ||
+          (|pre_pred_words[word*RQ_DEPTH+:RQ_DEPTH]) ||
           (pick_pre_closed && bnk_lat_mask[pick_pre_bank*PV_MASK_W+word]);
     end
     pre_mask = cfg_fullrow ? {PV_MASK_W{1'b1}} : pre_union;
@@ -396,8 +405,9 @@ module pv_sch_out (
   assign sch_col_valid = col_go;
   assign sch_col_phase = col_phase;
   assign sch_col_kind = col_kind;
-  assign sch_col_entry = col_from_wq ? col_wq_index : pick_col_index[PV_RQ_W-1:0];
-  assign sch_col_dest = col_from_wq ? {1'b0, col_wq_index} : col_slot;
+  assign sch_col_entry = col_from_wq ? {{(RQ_W - WQ_W) {1'b0}}, col_wq_index} :
+      pick_col_index[RQ_W-1:0];
+  assign sch_col_dest = col_from_wq ? {{(PV_DEST_W - WQ_W) {1'b0}}, col_wq_index} : col_slot;
   assign sch_col_mask = col_mask;
   assign sch_col_line = {
     pick_col_bank[PV_BANK_W-1-:PV_RANK_W],

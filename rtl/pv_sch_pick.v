@@ -1,7 +1,8 @@
 // Column, ACT and PRE picks over one queue, with the rules the bundle in between sets
 module pv_sch_pick #(
-    parameter DEPTH  = 64,
-    parameter WRITES = 1    // the queue holds writes, and its reads are RMW reads
+    parameter DEPTH   = 64,
+    parameter INDEX_W = 6,   // entry of a candidate index, as wide for both queues
+    parameter WRITES  = 1    // the queue holds writes, and its reads are RMW reads
 ) (
     cand_live,
     cand_valid,
@@ -71,7 +72,6 @@ module pv_sch_pick #(
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
-  localparam INDEX_W = PV_RQ_W;
   localparam CLOCKS_W = 2;
   localparam RELATIONS = 8;  // {same rank, same bg, next write}
 

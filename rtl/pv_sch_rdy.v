@@ -66,6 +66,13 @@ module pv_sch_rdy (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+  localparam RQ_W = $clog2(RQ_DEPTH);
+
+  localparam CANDS = RQ_DEPTH + WQ_DEPTH;
+  localparam CAND_W = RQ_W + 1;
+
   localparam CLOCKS_W = 2;  // burst clocks minus one
   localparam PRE_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
   localparam STEP_W = 3;
@@ -81,23 +88,23 @@ module pv_sch_rdy (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CANDIDATES
-  input wire [PV_CANDS-1:0] cand_elig;  // may issue in the current mode
-  input wire [PV_CANDS-1:0] cand_capped;
-  input wire [PV_CANDS-1:0] cand_urgent;  // read eligible in both modes that writes may starve
-  input wire [PV_CANDS-1:0] cand_write;
-  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_mask;  // demand words
-  input wire [PV_CANDS*PV_MASK_W-1:0] cand_pred;  // predicted words, none for writes
-  input wire [PV_CANDS*PV_BANK_W-1:0] bank_q;  // banks of the previous cycle
+  input wire [CANDS-1:0] cand_elig;  // may issue in the current mode
+  input wire [CANDS-1:0] cand_capped;
+  input wire [CANDS-1:0] cand_urgent;  // read eligible in both modes that writes may starve
+  input wire [CANDS-1:0] cand_write;
+  input wire [CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [CANDS*PV_MASK_W-1:0] cand_mask;  // demand words
+  input wire [CANDS*PV_MASK_W-1:0] cand_pred;  // predicted words, none for writes
+  input wire [CANDS*PV_BANK_W-1:0] bank_q;  // banks of the previous cycle
 
   // STATUS OF EACH REQUEST'S BANK AFTER THIS CYCLE'S BUNDLE
-  input wire [PV_CANDS-1:0] st_open;
-  input wire [PV_CANDS-1:0] st_row_open;
-  input wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
-  input wire [PV_CANDS-1:0] st_lat_valid;
-  input wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
-  input wire [PV_CANDS-1:0] st_lat_own;
-  input wire [PV_CANDS-1:0] st_lat_capped;
+  input wire [CANDS-1:0] st_open;
+  input wire [CANDS-1:0] st_row_open;
+  input wire [CANDS*PV_MASK_W-1:0] st_open_mask;
+  input wire [CANDS-1:0] st_lat_valid;
+  input wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
+  input wire [CANDS-1:0] st_lat_own;
+  input wire [CANDS-1:0] st_lat_capped;
 
   // BANK TIMERS AND BUS RULES, TWO CYCLES ON
   input wire [PV_BANKS-1:0] bnk_open;
@@ -108,7 +115,7 @@ module pv_sch_rdy (
 
   // COMMANDS OF THIS CYCLE
   input wire out_col_valid;
-  input wire [PV_CAND_W-1:0] out_col_index;
+  input wire [CAND_W-1:0] out_col_index;
   input wire [PV_BANK_W-1:0] out_col_bank;
   input wire [PV_PHASE_W-1:0] out_col_phase;
   input wire out_col_write;
@@ -132,15 +139,15 @@ module pv_sch_rdy (
   output wire [CLOCKS_W-1:0] out_col_clocks;
 
   // READINESS FOR THE PICK OF THE NEXT CYCLE
-  output reg [PV_CANDS-1:0] rdy_col;  // hit, bank and bus timing left to the pick
-  output reg [PV_CANDS-1:0] rdy_act;
-  output reg [PV_CANDS-1:0] rdy_pre;
-  output reg [PV_CANDS-1:0] rdy_pre_closed;  // the PRE widens the latched mask of a closed bank
-  output reg [PV_CANDS-1:0] rdy_pre_free;  // needs no bank guard (own row, or age cap)
-  output reg [PV_CANDS-1:0] rdy_pre_pred;  // widens for predicted words, only while ACT waits
-  output reg [PV_CANDS*PV_COST_W-1:0] rdy_cost;  // ACT cost minus one
-  output reg [PV_CANDS*CLOCKS_W-1:0] rdy_clocks;  // burst clocks of the column command, minus one
-  output reg [PV_CANDS*PV_MASK_W-1:0] rdy_mask;  // mask the readiness was computed with
+  output reg [CANDS-1:0] rdy_col;  // hit, bank and bus timing left to the pick
+  output reg [CANDS-1:0] rdy_act;
+  output reg [CANDS-1:0] rdy_pre;
+  output reg [CANDS-1:0] rdy_pre_closed;  // the PRE widens the latched mask of a closed bank
+  output reg [CANDS-1:0] rdy_pre_free;  // needs no bank guard (own row, or age cap)
+  output reg [CANDS-1:0] rdy_pre_pred;  // widens for predicted words, only while ACT waits
+  output reg [CANDS*PV_COST_W-1:0] rdy_cost;  // ACT cost minus one
+  output reg [CANDS*CLOCKS_W-1:0] rdy_clocks;  // burst clocks of the column command, minus one
+  output reg [CANDS*PV_MASK_W-1:0] rdy_mask;  // mask the readiness was computed with
 
   // PER BANK AND CLASS, FOR THE BUNDLE OF THE NEXT CYCLE
   output reg [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;  // column code when open, ACT code when closed
@@ -241,10 +248,10 @@ module pv_sch_rdy (
   // current mode that hits its open row or is to the latched row of its closed bank is folded
   // into the rank and bank group part, so each bank bit is one AND-OR over the entries. The two
   // cases cannot hold for one request at once, so one OR per bank serves both.
-  reg [PV_CANDS-1:0] wanted_q;
-  reg [PV_RANKS*PV_CANDS-1:0] rank_hot;  // bit r*PV_CANDS+c: request c is to rank r
-  reg [PV_RRD_GROUPS*PV_CANDS-1:0] group_wanted;  // by {rank, bg}, the request is wanted
-  reg [PV_BANKS_PER_BG*PV_CANDS-1:0] ba_hot;
+  reg [CANDS-1:0] wanted_q;
+  reg [PV_RANKS*CANDS-1:0] rank_hot;  // bit r*CANDS+c: request c is to rank r
+  reg [PV_RRD_GROUPS*CANDS-1:0] group_wanted;  // by {rank, bg}, the request is wanted
+  reg [PV_BANKS_PER_BG*CANDS-1:0] ba_hot;
   reg [PV_RANKS-1:0] rank_bits;
   reg [PV_BGS-1:0] group_bits;
   reg [PV_BANKS_PER_BG-1:0] ba_bits;
@@ -253,7 +260,7 @@ module pv_sch_rdy (
   integer hot_idx;
 
   always @(*) begin
-    for (hot_cand = 0; hot_cand < PV_CANDS; hot_cand = hot_cand + 1) begin
+    for (hot_cand = 0; hot_cand < CANDS; hot_cand = hot_cand + 1) begin
       hot_bank = bank_q[hot_cand*PV_BANK_W+:PV_BANK_W];
       rank_bits = {PV_RANKS{1'b0}};
       group_bits = {PV_BGS{1'b0}};
@@ -262,14 +269,14 @@ module pv_sch_rdy (
       group_bits[hot_bank[PV_BA_W+:PV_BG_W]] = 1'b1;
       ba_bits[hot_bank[0+:PV_BA_W]] = 1'b1;
       for (hot_idx = 0; hot_idx < PV_RANKS; hot_idx = hot_idx + 1) begin
-        rank_hot[hot_idx*PV_CANDS+hot_cand] = rank_bits[hot_idx];
+        rank_hot[hot_idx*CANDS+hot_cand] = rank_bits[hot_idx];
       end
       for (hot_idx = 0; hot_idx < PV_RRD_GROUPS; hot_idx = hot_idx + 1) begin
-        group_wanted[hot_idx*PV_CANDS+hot_cand] = wanted_q[hot_cand] &&
+        group_wanted[hot_idx*CANDS+hot_cand] = wanted_q[hot_cand] &&
             rank_bits[hot_idx/PV_BGS] && group_bits[hot_idx%PV_BGS];
       end
       for (hot_idx = 0; hot_idx < PV_BANKS_PER_BG; hot_idx = hot_idx + 1) begin
-        ba_hot[hot_idx*PV_CANDS+hot_cand] = ba_bits[hot_idx];
+        ba_hot[hot_idx*CANDS+hot_cand] = ba_bits[hot_idx];
       end
     end
   end
@@ -280,8 +287,8 @@ module pv_sch_rdy (
 
   always @(*) begin
     for (agg_bank = 0; agg_bank < PV_BANKS; agg_bank = agg_bank + 1) begin
-      bank_wanted[agg_bank] = |(group_wanted[(agg_bank/PV_BANKS_PER_BG)*PV_CANDS+:PV_CANDS] &
-                                ba_hot[(agg_bank%PV_BANKS_PER_BG)*PV_CANDS+:PV_CANDS]);
+      bank_wanted[agg_bank] = |(group_wanted[(agg_bank/PV_BANKS_PER_BG)*CANDS+:CANDS] &
+                                ba_hot[(agg_bank%PV_BANKS_PER_BG)*CANDS+:CANDS]);
     end
   end
 
@@ -350,28 +357,28 @@ module pv_sch_rdy (
   // Back-to-back writes reload the write-to-read turnaround of their rank before it runs
   // out, so an urgent read that hits could wait forever. Its rank takes no new write column
   // commands until the read has issued.
-  reg [PV_CANDS-1:0] urgent_q;
+  reg [CANDS-1:0] urgent_q;
   reg [PV_RANKS-1:0] write_hold_q;
   reg [PV_RANKS-1:0] write_hold_d;
   integer rank;
 
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
-      write_hold_d[rank] = |(urgent_q & rank_hot[rank*PV_CANDS+:PV_CANDS]);
+      write_hold_d[rank] = |(urgent_q & rank_hot[rank*CANDS+:CANDS]);
     end
   end
 
   // PER REQUEST
-  reg [PV_CANDS-1:0] col_d;
-  reg [PV_CANDS-1:0] act_d;
-  reg [PV_CANDS-1:0] pre_d;
-  reg [PV_CANDS-1:0] pre_closed_d;
-  reg [PV_CANDS-1:0] pre_free_d;
-  reg [PV_CANDS-1:0] pre_pred_d;
-  reg [PV_CANDS*PV_COST_W-1:0] cost_d;
-  reg [PV_CANDS*CLOCKS_W-1:0] clocks_d;
-  reg [PV_CANDS-1:0] wanted_d;
-  reg [PV_CANDS-1:0] urgent_d;
+  reg [CANDS-1:0] col_d;
+  reg [CANDS-1:0] act_d;
+  reg [CANDS-1:0] pre_d;
+  reg [CANDS-1:0] pre_closed_d;
+  reg [CANDS-1:0] pre_free_d;
+  reg [CANDS-1:0] pre_pred_d;
+  reg [CANDS*PV_COST_W-1:0] cost_d;
+  reg [CANDS*CLOCKS_W-1:0] clocks_d;
+  reg [CANDS-1:0] wanted_d;
+  reg [CANDS-1:0] urgent_d;
 
   reg [PV_MASK_W-1:0] mask;
   reg [PV_MASK_W-1:0] pred;
@@ -395,13 +402,13 @@ module pv_sch_rdy (
   integer word;
 
   always @(*) begin
-    for (cand = 0; cand < PV_CANDS; cand = cand + 1) begin
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
       mask = cand_mask[cand*PV_MASK_W+:PV_MASK_W];
       pred = cand_pred[cand*PV_MASK_W+:PV_MASK_W];
       open_mask = st_open_mask[cand*PV_MASK_W+:PV_MASK_W];
       lat_mask = st_lat_mask[cand*PV_MASK_W+:PV_MASK_W];
       cand_rank = cand_bank[cand*PV_BANK_W+PV_BANK_W-1-:PV_RANK_W];
-      own_col = out_col_valid && (out_col_index == cand[PV_CAND_W-1:0]);
+      own_col = out_col_valid && (out_col_index == cand[CAND_W-1:0]);
       ready = cand_elig[cand] && !own_col;
 
       // Sector classification on the demand words
@@ -448,15 +455,15 @@ module pv_sch_rdy (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdy_col           <= {PV_CANDS{1'b0}};
-      rdy_act           <= {PV_CANDS{1'b0}};
-      rdy_pre           <= {PV_CANDS{1'b0}};
-      rdy_pre_closed    <= {PV_CANDS{1'b0}};
-      rdy_pre_free      <= {PV_CANDS{1'b0}};
-      rdy_pre_pred      <= {PV_CANDS{1'b0}};
-      rdy_cost          <= {(PV_CANDS * PV_COST_W) {1'b0}};
-      rdy_clocks        <= {(PV_CANDS * CLOCKS_W) {1'b0}};
-      rdy_mask          <= {(PV_CANDS * PV_MASK_W) {1'b0}};
+      rdy_col           <= {CANDS{1'b0}};
+      rdy_act           <= {CANDS{1'b0}};
+      rdy_pre           <= {CANDS{1'b0}};
+      rdy_pre_closed    <= {CANDS{1'b0}};
+      rdy_pre_free      <= {CANDS{1'b0}};
+      rdy_pre_pred      <= {CANDS{1'b0}};
+      rdy_cost          <= {(CANDS * PV_COST_W) {1'b0}};
+      rdy_clocks        <= {(CANDS * CLOCKS_W) {1'b0}};
+      rdy_mask          <= {(CANDS * PV_MASK_W) {1'b0}};
       rdy_bank_code     <= {(PV_BANKS * PV_CODE_W) {1'b0}};
       rdy_bank_pre_ok   <= {PV_BANKS{1'b0}};
       rdy_bank_pre_late <= {PV_BANKS{1'b0}};
@@ -464,8 +471,8 @@ module pv_sch_rdy (
       rdy_bank_open     <= {PV_BANKS{1'b0}};
       rdy_class_code    <= {(PV_COL_CLASSES * PV_CODE_W) {1'b0}};
       rdy_read_code     <= {(PV_BANKS * PV_CODE_W) {1'b0}};
-      wanted_q          <= {PV_CANDS{1'b0}};
-      urgent_q          <= {PV_CANDS{1'b0}};
+      wanted_q          <= {CANDS{1'b0}};
+      urgent_q          <= {CANDS{1'b0}};
       write_hold_q      <= {PV_RANKS{1'b0}};
     end else begin
       rdy_col           <= col_d;

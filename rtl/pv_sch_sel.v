@@ -88,7 +88,11 @@ module pv_sch_sel (
   `include "pv_timer.vh"
   `include "pv_sch_cand.vh"
 
-  localparam INDEX_W = PV_RQ_W;
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+
+  // A candidate index is {write, entry}, the entry as wide as a read-queue index
+  localparam INDEX_W = $clog2(RQ_DEPTH);
+  localparam CAND_W = INDEX_W + 1;
   localparam FIT_COSTS = 2 * PV_MASK_W;  // a cost plus the ACT of the bundle in between
   localparam CLOCKS_W = 2;
   localparam RELATIONS = 8;  // {same rank, same bg, next write}
@@ -164,18 +168,18 @@ module pv_sch_sel (
 
   // PICK REGISTER, THE COMMANDS OF THE NEXT CYCLE
   output reg pick_col_valid;
-  output reg [PV_CAND_W-1:0] pick_col_index;
+  output reg [CAND_W-1:0] pick_col_index;
   output reg [PV_PHASE_W-1:0] pick_col_phase;
   output reg [PV_BANK_W-1:0] pick_col_bank;
   output reg [PV_MASK_W-1:0] pick_col_mask;
   output reg pick_col_write;
   output reg [RELATIONS*PV_CODE_W-1:0] pick_col_effect;  // by {same rank, same bg, next write}
   output reg pick_act_valid;
-  output reg [PV_CAND_W-1:0] pick_act_index;
+  output reg [CAND_W-1:0] pick_act_index;
   output reg [PV_PHASE_W-1:0] pick_act_phase;  // earliest legal phase
   output reg [PV_BANK_W-1:0] pick_act_bank;
   output reg pick_pre_valid;
-  output reg [PV_CAND_W-1:0] pick_pre_index;
+  output reg [CAND_W-1:0] pick_pre_index;
   output reg [PV_BANK_W-1:0] pick_pre_bank;
   output reg pick_pre_closed;
 
@@ -411,20 +415,20 @@ module pv_sch_sel (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_col_valid  <= 1'b0;
-      pick_col_index  <= {PV_CAND_W{1'b0}};
+      pick_col_index  <= {CAND_W{1'b0}};
       pick_col_phase  <= {PV_PHASE_W{1'b0}};
       pick_col_bank   <= {PV_BANK_W{1'b0}};
       pick_col_mask   <= {PV_MASK_W{1'b0}};
       pick_col_write  <= 1'b0;
       pick_col_effect <= {RELATIONS{CODE_FREE}};
       pick_act_valid  <= 1'b0;
-      pick_act_index  <= {PV_CAND_W{1'b0}};
+      pick_act_index  <= {CAND_W{1'b0}};
       pick_act_phase  <= {PV_PHASE_W{1'b0}};
       pick_act_placed <= {PV_PHASE_W{1'b0}};
       pick_act_bank   <= {PV_BANK_W{1'b0}};
       pick_act_cost   <= {PV_COST_W{1'b0}};
       pick_pre_valid  <= 1'b0;
-      pick_pre_index  <= {PV_CAND_W{1'b0}};
+      pick_pre_index  <= {CAND_W{1'b0}};
       pick_pre_bank   <= {PV_BANK_W{1'b0}};
       pick_pre_closed <= 1'b0;
     end else begin

@@ -39,6 +39,12 @@ module pv_sch_st (
   `include "pv_cmd.vh"
   `include "pv_sch_cand.vh"
 
+  parameter RQ_DEPTH = PV_RQ_DEPTH;
+  parameter WQ_DEPTH = PV_WQ_DEPTH;
+
+  localparam CANDS = RQ_DEPTH + WQ_DEPTH;
+  localparam WQ_FIRST = RQ_DEPTH;
+
   localparam STATUS_W = 5 + 2 * PV_MASK_W;  // {lat_capped, lat_own, lat_mask, lat_valid, open_mask, ...}
   localparam ST_OPEN = 0;
   localparam ST_ROW_OPEN = 1;
@@ -53,9 +59,9 @@ module pv_sch_st (
   input wire rst_n;
 
   // CANDIDATES
-  input wire [PV_CANDS-1:0] cand_alloc;  // at most one of each queue, bank and row new
-  input wire [PV_CANDS*PV_BANK_W-1:0] cand_bank;
-  input wire [PV_CANDS*PV_ROW_W-1:0] cand_row;
+  input wire [CANDS-1:0] cand_alloc;  // at most one of each queue, bank and row new
+  input wire [CANDS*PV_BANK_W-1:0] cand_bank;
+  input wire [CANDS*PV_ROW_W-1:0] cand_row;
   input wire [PV_BANK_W-1:0] rq_new_bank;  // the read entry written in this cycle
   input wire [PV_ROW_W-1:0] rq_new_row;
 
@@ -83,13 +89,13 @@ module pv_sch_st (
   input wire [PV_OP_W-1:0] pwr_cmd_op;
 
   // STATUS AFTER THIS CYCLE'S BUNDLE
-  output wire [PV_CANDS-1:0] st_open;  // bank open in any row
-  output wire [PV_CANDS-1:0] st_row_open;  // bank open in the request's row
-  output wire [PV_CANDS*PV_MASK_W-1:0] st_open_mask;
-  output wire [PV_CANDS-1:0] st_lat_valid;
-  output wire [PV_CANDS*PV_MASK_W-1:0] st_lat_mask;
-  output wire [PV_CANDS-1:0] st_lat_own;  // the latch was set for the request's row
-  output wire [PV_CANDS-1:0] st_lat_capped;  // set for a capped request, no column since
+  output wire [CANDS-1:0] st_open;  // bank open in any row
+  output wire [CANDS-1:0] st_row_open;  // bank open in the request's row
+  output wire [CANDS*PV_MASK_W-1:0] st_open_mask;
+  output wire [CANDS-1:0] st_lat_valid;
+  output wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
+  output wire [CANDS-1:0] st_lat_own;  // the latch was set for the request's row
+  output wire [CANDS-1:0] st_lat_capped;  // set for a capped request, no column since
 
   // RANK COMMANDS
   wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
@@ -173,20 +179,20 @@ module pv_sch_st (
         assign bank = rq_new_bank;
         assign row  = rq_new_row;
       end else begin : g_select
-        wire [PV_WQ_DEPTH-1:0] pick = cand_alloc[PV_WQ_FIRST+:PV_WQ_DEPTH];
+        wire [WQ_DEPTH-1:0] pick = cand_alloc[WQ_FIRST+:WQ_DEPTH];
 
         // Bank and row of that entry, one AND-OR per bit
         for (gb = 0; gb < PV_BANK_W; gb = gb + 1) begin : g_bank_bit
-          wire [PV_WQ_DEPTH-1:0] plane;
-          for (gg = 0; gg < PV_WQ_DEPTH; gg = gg + 1) begin : g_entry
-            assign plane[gg] = cand_bank[(PV_WQ_FIRST+gg)*PV_BANK_W+gb];
+          wire [WQ_DEPTH-1:0] plane;
+          for (gg = 0; gg < WQ_DEPTH; gg = gg + 1) begin : g_entry
+            assign plane[gg] = cand_bank[(WQ_FIRST+gg)*PV_BANK_W+gb];
           end
           assign bank[gb] = |(pick & plane);
         end
         for (gb = 0; gb < PV_ROW_W; gb = gb + 1) begin : g_row_bit
-          wire [PV_WQ_DEPTH-1:0] plane;
-          for (gg = 0; gg < PV_WQ_DEPTH; gg = gg + 1) begin : g_entry
-            assign plane[gg] = cand_row[(PV_WQ_FIRST+gg)*PV_ROW_W+gb];
+          wire [WQ_DEPTH-1:0] plane;
+          for (gg = 0; gg < WQ_DEPTH; gg = gg + 1) begin : g_entry
+            assign plane[gg] = cand_row[(WQ_FIRST+gg)*PV_ROW_W+gb];
           end
           assign row[gb] = |(pick & plane);
         end
@@ -209,14 +215,14 @@ module pv_sch_st (
   endgenerate
 
   // PER ENTRY
-  reg [STATUS_W-1:0] status_q[PV_CANDS];
-  reg [STATUS_W-1:0] status_d[PV_CANDS];
+  reg [STATUS_W-1:0] status_q[CANDS];
+  reg [STATUS_W-1:0] status_d[CANDS];
   integer entry;
 
   always @(*) begin
-    for (entry = 0; entry < PV_CANDS; entry = entry + 1) begin
+    for (entry = 0; entry < CANDS; entry = entry + 1) begin
       if (cand_alloc[entry]) begin
-        status_d[entry] = port_status[((entry<PV_WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
+        status_d[entry] = port_status[((entry<WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
       end else begin
         status_d[entry] = status_apply(
             status_q[entry],
@@ -231,11 +237,11 @@ module pv_sch_st (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
+      for (flop = 0; flop < CANDS; flop = flop + 1) begin
         status_q[flop] <= {STATUS_W{1'b0}};
       end
     end else begin
-      for (flop = 0; flop < PV_CANDS; flop = flop + 1) begin
+      for (flop = 0; flop < CANDS; flop = flop + 1) begin
         status_q[flop] <= status_d[flop];
       end
     end
@@ -243,7 +249,7 @@ module pv_sch_st (
 
   genvar ge;
   generate
-    for (ge = 0; ge < PV_CANDS; ge = ge + 1) begin : g_out
+    for (ge = 0; ge < CANDS; ge = ge + 1) begin : g_out
       assign st_open[ge] = status_d[ge][ST_OPEN];
       assign st_row_open[ge] = status_d[ge][ST_ROW_OPEN];
       assign st_open_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_OPEN_MASK+:PV_MASK_W];

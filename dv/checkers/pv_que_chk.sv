@@ -52,6 +52,11 @@ module pv_que_chk (
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
 
+  parameter int RQ_DEPTH = PV_RQ_DEPTH;
+  parameter int WQ_DEPTH = PV_WQ_DEPTH;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
+  localparam int WQ_W = $clog2(WQ_DEPTH);
+
   input logic clk;
   input logic rst_n;
   input logic que_rins_valid;
@@ -64,41 +69,41 @@ module pv_que_chk (
   input logic [PV_PORTS-1:0] rdp_port_room;
   input logic rdp_cfifo_ready;
   input logic que_wm_valid;
-  input logic [PV_WQ_W-1:0] que_wm_entry;
+  input logic [WQ_W-1:0] que_wm_entry;
   input logic que_wm_alloc;
   input logic [PV_LINE_W-1:0] que_wm_line;
   input logic que_cpy_valid;
-  input logic [PV_WQ_W-1:0] que_cpy_entry;
+  input logic [WQ_W-1:0] que_cpy_entry;
   input logic [PV_MASK_W-1:0] que_cpy_mask;
-  input logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
-  input logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input logic [WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
+  input logic [WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
   input logic wdp_fill_done;
-  input logic [PV_WQ_W-1:0] wdp_fill_done_entry;
+  input logic [WQ_W-1:0] wdp_fill_done_entry;
   input logic wdp_wr_stall;
   input logic sch_col_valid;
   input logic [PV_KIND_W-1:0] sch_col_kind;
-  input logic [PV_RQ_W-1:0] sch_col_entry;
+  input logic [RQ_W-1:0] sch_col_entry;
   input logic sch_pick_col_valid;
   input logic sch_pick_col_wq;
-  input logic [PV_RQ_W-1:0] sch_pick_col_entry;
+  input logic [RQ_W-1:0] sch_pick_col_entry;
   input logic que_ri_join_valid;
-  input logic [PV_RQ_W-1:0] que_ri_join_entry;
+  input logic [RQ_W-1:0] que_ri_join_entry;
   input logic que_wi_go;  // the write stage merges or allocates
   input logic que_wi_go_alloc;
-  input logic [PV_WQ_W-1:0] que_wi_go_entry;
-  input logic [PV_RQ_DEPTH-1:0] que_rq_out;
+  input logic [WQ_W-1:0] que_wi_go_entry;
+  input logic [RQ_DEPTH-1:0] que_rq_out;
   input logic que_rq_new;
-  input logic [PV_RQ_W-1:0] que_rq_new_entry;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_out;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_ready;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
-  input logic [PV_WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
-  input logic [PV_WQ_DEPTH-1:0] que_wq_rmw;
+  input logic [RQ_W-1:0] que_rq_new_entry;
+  input logic [WQ_DEPTH-1:0] que_wq_out;
+  input logic [WQ_DEPTH-1:0] que_wq_ready;
+  input logic [WQ_DEPTH-1:0] que_wq_valid;
+  input logic [WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
+  input logic [WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
+  input logic [WQ_DEPTH-1:0] que_wq_rmw;
   input logic que_wq_rmw_room;
-  input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
-  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
-  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  input logic [RQ_DEPTH-1:0] que_rq_valid;
+  input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -117,15 +122,15 @@ module pv_que_chk (
 
   logic col_wr;
   logic col_rmw;
-  logic [PV_WQ_W-1:0] col_entry;
-  logic [PV_WQ_DEPTH-1:0] rmw_open_q;
-  logic [PV_WQ_W+1:0] rmw_count_q;
+  logic [WQ_W-1:0] col_entry;
+  logic [WQ_DEPTH-1:0] rmw_open_q;
+  logic [WQ_W+1:0] rmw_count_q;
   logic line_twice;
   logic rq_pred_bad;
 
   assign col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   assign col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
-  assign col_entry = sch_col_entry[PV_WQ_W-1:0];
+  assign col_entry = sch_col_entry[WQ_W-1:0];
 
   // RMW READS IN FLIGHT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,8 +151,8 @@ module pv_que_chk (
   // OPEN ENTRIES BY LINE
   always_comb begin
     line_twice = 1'b0;
-    for (int first = 0; first < PV_WQ_DEPTH; first++) begin
-      for (int second = first + 1; second < PV_WQ_DEPTH; second++) begin
+    for (int first = 0; first < WQ_DEPTH; first++) begin
+      for (int second = first + 1; second < WQ_DEPTH; second++) begin
         if (que_wq_valid[first] && que_wq_valid[second] &&
             (que_wq_line[first*PV_LINE_W+:PV_LINE_W] == que_wq_line[second*PV_LINE_W+:PV_LINE_W])) begin
           line_twice = 1'b1;
@@ -162,7 +167,7 @@ module pv_que_chk (
   // DEMAND AND PREDICTED WORDS OF READ ENTRIES
   always_comb begin
     rq_pred_bad = 1'b0;
-    for (int entry = 0; entry < PV_RQ_DEPTH; entry++) begin
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
       if (que_rq_valid[entry] && ((que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] == '0) ||
           ((que_rq_mask[entry*PV_MASK_W+:PV_MASK_W] & que_rq_pred[entry*PV_MASK_W+:PV_MASK_W]) != '0))) begin
         rq_pred_bad = 1'b1;
@@ -196,7 +201,7 @@ module pv_que_chk (
   assert property (que_wm_valid && !que_wm_alloc |-> !(col_wr && (col_entry == que_wm_entry)));
   a_merge_not_held :
   assert property (que_wm_valid && !que_wm_alloc |->
-      !(sch_pick_col_valid && sch_pick_col_wq && (sch_pick_col_entry[PV_WQ_W-1:0] == que_wm_entry)));
+      !(sch_pick_col_valid && sch_pick_col_wq && (sch_pick_col_entry[WQ_W-1:0] == que_wm_entry)));
   a_join_not_held :
   assert property (que_ri_join_valid |->
       !(sch_pick_col_valid && !sch_pick_col_wq && (sch_pick_col_entry == que_ri_join_entry)));
@@ -210,18 +215,18 @@ module pv_que_chk (
   // it is written, a write entry in that cycle and the next, because its readiness comes a
   // cycle later. So joins and merges keep an entry out of at most two picks in a row.
   logic merge;
-  logic [PV_RQ_DEPTH-1:0] rq_join_dec, rq_new_dec;
-  logic [PV_RQ_DEPTH-1:0] rq_out_q, rq_join_q, rq_join2_q, rq_new_q;
-  logic [PV_RQ_DEPTH-1:0] rq_excl, rq_excl_q, rq_excl2_q;
-  logic [PV_WQ_DEPTH-1:0] wq_merge_dec, wq_alloc_dec;
-  logic [PV_WQ_DEPTH-1:0] wq_out_q, wq_merge_q, wq_merge2_q, wq_alloc_q, wq_alloc2_q;
-  logic [PV_WQ_DEPTH-1:0] wq_excl, wq_excl_q, wq_excl2_q;
+  logic [RQ_DEPTH-1:0] rq_join_dec, rq_new_dec;
+  logic [RQ_DEPTH-1:0] rq_out_q, rq_join_q, rq_join2_q, rq_new_q;
+  logic [RQ_DEPTH-1:0] rq_excl, rq_excl_q, rq_excl2_q;
+  logic [WQ_DEPTH-1:0] wq_merge_dec, wq_alloc_dec;
+  logic [WQ_DEPTH-1:0] wq_out_q, wq_merge_q, wq_merge2_q, wq_alloc_q, wq_alloc2_q;
+  logic [WQ_DEPTH-1:0] wq_excl, wq_excl_q, wq_excl2_q;
 
   assign merge = que_wi_go && !que_wi_go_alloc;
-  assign rq_join_dec = que_ri_join_valid ? (PV_RQ_DEPTH'(1) << que_ri_join_entry) : '0;
-  assign rq_new_dec = que_rq_new ? (PV_RQ_DEPTH'(1) << que_rq_new_entry) : '0;
-  assign wq_merge_dec = merge ? (PV_WQ_DEPTH'(1) << que_wi_go_entry) : '0;
-  assign wq_alloc_dec = (que_wi_go && que_wi_go_alloc) ? (PV_WQ_DEPTH'(1) << que_wi_go_entry) : '0;
+  assign rq_join_dec = que_ri_join_valid ? (RQ_DEPTH'(1) << que_ri_join_entry) : '0;
+  assign rq_new_dec = que_rq_new ? (RQ_DEPTH'(1) << que_rq_new_entry) : '0;
+  assign wq_merge_dec = merge ? (WQ_DEPTH'(1) << que_wi_go_entry) : '0;
+  assign wq_alloc_dec = (que_wi_go && que_wi_go_alloc) ? (WQ_DEPTH'(1) << que_wi_go_entry) : '0;
   assign rq_excl = que_rq_valid & (que_rq_out | rq_join_q);
   assign wq_excl = que_wq_valid & (que_wq_out | wq_merge_q);
 
@@ -308,7 +313,10 @@ module pv_que_chk (
 
 endmodule
 
-bind pv_que pv_que_chk u_que_chk (
+bind pv_que pv_que_chk #(
+    .RQ_DEPTH(RQ_DEPTH),
+    .WQ_DEPTH(WQ_DEPTH)
+) u_que_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .que_rins_valid     (que_rins_valid),

@@ -71,30 +71,45 @@ module pv_sch_chk (
   `include "pv_chk_dfi.svh"
   `include "pv_sch_cand.vh"
 
+  parameter int RQ_DEPTH = PV_RQ_DEPTH;
+  parameter int WQ_DEPTH = PV_WQ_DEPTH;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
+  localparam int WQ_W = $clog2(WQ_DEPTH);
+  localparam int CANDS = RQ_DEPTH + WQ_DEPTH;
+  localparam int CAND_W = RQ_W + 1;
+  localparam int WQ_FIRST = RQ_DEPTH;
+
+  // pv_sch forms a candidate index as {write, entry}, which needs a read queue whose depth is a
+  // power of two and no shallower than the write queue. Its watermark fields are six bits wide.
+  if ((RQ_DEPTH != (1 << RQ_W)) || (WQ_DEPTH > RQ_DEPTH) || (WQ_DEPTH > 64)) begin : g_depths
+    $error("pv_sch cannot take a read queue of %0d and a write queue of %0d entries", RQ_DEPTH,
+           WQ_DEPTH);
+  end
+
   input logic clk;
   input logic rst_n;
   input logic [PV_CFG_W-1:0] reg_cfg;
   input logic reg_upd_stop;
-  input logic [PV_RQ_DEPTH-1:0] que_rq_valid;
-  input logic [PV_RQ_DEPTH-1:0] que_rq_out;
+  input logic [RQ_DEPTH-1:0] que_rq_valid;
+  input logic [RQ_DEPTH-1:0] que_rq_out;
   input logic que_rq_new;
-  input logic [PV_RQ_W-1:0] que_rq_new_entry;
-  input logic [PV_RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
-  input logic [PV_RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
-  input logic [PV_RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
-  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
-  input logic [PV_RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
-  input logic [PV_RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_valid;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_out;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_alloc;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_ready;
-  input logic [PV_WQ_DEPTH-1:0] que_wq_rmw;
-  input logic [PV_WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
-  input logic [PV_WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
-  input logic [PV_WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
-  input logic [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
-  input logic [PV_WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input logic [RQ_W-1:0] que_rq_new_entry;
+  input logic [RQ_DEPTH*PV_BANK_W-1:0] que_rq_bank;
+  input logic [RQ_DEPTH*PV_ROW_W-1:0] que_rq_row;
+  input logic [RQ_DEPTH*PV_COL_W-1:0] que_rq_col;
+  input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
+  input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  input logic [RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input logic [WQ_DEPTH-1:0] que_wq_valid;
+  input logic [WQ_DEPTH-1:0] que_wq_out;
+  input logic [WQ_DEPTH-1:0] que_wq_alloc;
+  input logic [WQ_DEPTH-1:0] que_wq_ready;
+  input logic [WQ_DEPTH-1:0] que_wq_rmw;
+  input logic [WQ_DEPTH*PV_BANK_W-1:0] que_wq_bank;
+  input logic [WQ_DEPTH*PV_ROW_W-1:0] que_wq_row;
+  input logic [WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
+  input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
   input logic pwr_cmd_valid;
   input logic [PV_RANK_W-1:0] pwr_cmd_rank;
   input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
@@ -113,7 +128,7 @@ module pv_sch_chk (
   input logic sch_col_valid;
   input logic [PV_PHASE_W-1:0] sch_col_phase;
   input logic [PV_KIND_W-1:0] sch_col_kind;
-  input logic [PV_RQ_W-1:0] sch_col_entry;
+  input logic [RQ_W-1:0] sch_col_entry;
   input logic [PV_DEST_W-1:0] sch_col_dest;
   input logic [PV_MASK_W-1:0] sch_col_mask;
   input logic [PV_LINE_W-1:0] sch_col_line;
@@ -121,18 +136,18 @@ module pv_sch_chk (
   input logic [PV_MASK_W-1:0] sch_act_mask;
   input logic [PV_ROW_W-1:0] sch_pre_row;
   input logic pick_col_valid;  // pick register, the commands offered to this cycle's bundle
-  input logic [PV_CAND_W-1:0] pick_col_index;
+  input logic [CAND_W-1:0] pick_col_index;
   input logic [PV_MASK_W-1:0] pick_col_mask;
   input logic pick_col_write;
   input logic pick_act_valid;
-  input logic [PV_CAND_W-1:0] pick_act_index;
+  input logic [CAND_W-1:0] pick_act_index;
   input logic pick_pre_valid;
-  input logic [PV_CAND_W-1:0] pick_pre_index;
-  input logic [(PV_RQ_DEPTH+PV_WQ_DEPTH)*PV_MASK_W-1:0] rdy_mask;  // mask of the readiness
-  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_write_q;  // kind of the readiness
-  input logic [(PV_RQ_DEPTH+PV_WQ_DEPTH)*PV_BANK_W-1:0] bank_q;
-  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_col;
-  input logic [PV_RQ_DEPTH+PV_WQ_DEPTH-1:0] rdy_act;
+  input logic [CAND_W-1:0] pick_pre_index;
+  input logic [CANDS*PV_MASK_W-1:0] rdy_mask;  // mask of the readiness
+  input logic [CANDS-1:0] rdy_write_q;  // kind of the readiness
+  input logic [CANDS*PV_BANK_W-1:0] bank_q;
+  input logic [CANDS-1:0] rdy_col;
+  input logic [CANDS-1:0] rdy_act;
   input logic [PV_BANKS-1:0] rdy_bank_open;
 
   // Checks start at the first reset, because the state before it is random.
@@ -267,8 +282,8 @@ module pv_sch_chk (
   // QUEUE ENTRIES
   // The column command carries the entry and its payload, ACT and PRE only a bank and a row,
   // so those two must match some valid entry.
-  logic [PV_RQ_W-1:0] rq_entry;
-  logic [PV_WQ_W-1:0] wq_entry;
+  logic [RQ_W-1:0] rq_entry;
+  logic [WQ_W-1:0] wq_entry;
   logic [PV_ROW_W-1:0] col_row;
   logic rd_entry_ok;
   logic rmw_entry_ok;
@@ -277,7 +292,7 @@ module pv_sch_chk (
   logic pre_entry_seen;
 
   assign rq_entry = sch_col_entry;
-  assign wq_entry = sch_col_entry[PV_WQ_W-1:0];
+  assign wq_entry = sch_col_entry[WQ_W-1:0];
   assign col_row  = sch_col_line[PV_LA_ROW_LSB+:PV_ROW_W];
 
   always_comb begin
@@ -291,13 +306,13 @@ module pv_sch_chk (
         (que_rq_col[rq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
         ((demand & ~sch_col_mask) == '0) && ((sch_col_mask & ~offered) == '0) &&
         (sch_col_dest == que_rq_slot[rq_entry*PV_SLOT_W+:PV_SLOT_W]);
-    rmw_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
+    rmw_entry_ok = (int'(sch_col_entry) < WQ_DEPTH) && que_wq_valid[wq_entry] &&
         (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
         (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
         (que_wq_col[wq_entry*PV_COL_W+:PV_COL_W] == col_column) &&
         (que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == sch_col_mask) &&
         (int'(sch_col_dest) == int'(wq_entry));
-    wr_entry_ok = (int'(sch_col_entry) < PV_WQ_DEPTH) && que_wq_valid[wq_entry] &&
+    wr_entry_ok = (int'(sch_col_entry) < WQ_DEPTH) && que_wq_valid[wq_entry] &&
         (que_wq_rmw_mask[wq_entry*PV_MASK_W+:PV_MASK_W] == '0) &&
         (que_wq_bank[wq_entry*PV_BANK_W+:PV_BANK_W] == col_bank) &&
         (que_wq_row[wq_entry*PV_ROW_W+:PV_ROW_W] == col_row) &&
@@ -307,7 +322,7 @@ module pv_sch_chk (
 
     act_entry_seen = 1'b0;
     pre_entry_seen = 1'b0;
-    for (int entry = 0; entry < PV_RQ_DEPTH; entry++) begin
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
       if (que_rq_valid[entry] && (que_rq_bank[entry*PV_BANK_W+:PV_BANK_W] == act_bank) &&
           (que_rq_row[entry*PV_ROW_W+:PV_ROW_W] == act_row)) begin
         act_entry_seen = 1'b1;
@@ -317,7 +332,7 @@ module pv_sch_chk (
         pre_entry_seen = 1'b1;
       end
     end
-    for (int entry = 0; entry < PV_WQ_DEPTH; entry++) begin
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
       if (que_wq_valid[entry] && (que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] == act_bank) &&
           (que_wq_row[entry*PV_ROW_W+:PV_ROW_W] == act_row)) begin
         act_entry_seen = 1'b1;
@@ -341,14 +356,14 @@ module pv_sch_chk (
   // The bundle stage takes the kind and mask of the column command from the pick register, so
   // pv_que must not have changed the entry since the view the pick was made from.
   logic pick_kept;
-  logic [PV_RQ_W-1:0] pick_rq_entry;
-  logic [PV_WQ_W-1:0] pick_wq_entry;
+  logic [RQ_W-1:0] pick_rq_entry;
+  logic [WQ_W-1:0] pick_wq_entry;
 
-  assign pick_rq_entry = pick_col_index[PV_RQ_W-1:0];
-  assign pick_wq_entry = pick_col_index[PV_WQ_W-1:0];
+  assign pick_rq_entry = pick_col_index[RQ_W-1:0];
+  assign pick_wq_entry = pick_col_index[WQ_W-1:0];
 
   always_comb begin
-    if (int'(pick_col_index) < PV_WQ_FIRST) begin
+    if (int'(pick_col_index) < WQ_FIRST) begin
       pick_kept = !pick_col_write && que_rq_valid[pick_rq_entry] &&
           (que_rq_mask[pick_rq_entry*PV_MASK_W+:PV_MASK_W] == pick_col_mask);
     end else if (pick_col_write) begin
@@ -369,7 +384,6 @@ module pv_sch_chk (
   // PICKS AGAINST THE READINESS SNAPSHOT
   // Every pick in the register was made from an entry that was in the view, not out, and had
   // the kind and mask its readiness was computed from.
-  localparam int CANDS = PV_RQ_DEPTH + PV_WQ_DEPTH;
   logic [CANDS-1:0] view_valid, view_out, view_write;
   logic [CANDS*PV_MASK_W-1:0] view_mask;
   logic [CANDS-1:0] view_valid_q, view_out_q, view_write_q, snap_write_q;
@@ -378,10 +392,10 @@ module pv_sch_chk (
   always_comb begin
     view_valid = {que_wq_valid, que_rq_valid};
     view_out = {que_wq_out, que_rq_out};
-    view_write = {~que_wq_rmw, {PV_RQ_DEPTH{1'b0}}};
-    view_mask[0+:PV_RQ_DEPTH*PV_MASK_W] = que_rq_mask;
-    for (int entry = 0; entry < PV_WQ_DEPTH; entry++) begin
-      view_mask[(PV_WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[entry] ?
+    view_write = {~que_wq_rmw, {RQ_DEPTH{1'b0}}};
+    view_mask[0+:RQ_DEPTH*PV_MASK_W] = que_rq_mask;
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      view_mask[(WQ_FIRST+entry)*PV_MASK_W+:PV_MASK_W] = que_wq_rmw[entry] ?
           que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] : que_wq_mask[entry*PV_MASK_W+:PV_MASK_W];
     end
   end
@@ -395,7 +409,7 @@ module pv_sch_chk (
     snap_mask_q  <= rdy_mask;
   end
 
-  function automatic logic picked_live(logic [PV_CAND_W-1:0] index);
+  function automatic logic picked_live(logic [CAND_W-1:0] index);
     return view_valid_q[index] && !view_out_q[index] && (view_write_q[index] == snap_write_q[index]) &&
         (view_mask_q[index*PV_MASK_W+:PV_MASK_W] == snap_mask_q[index*PV_MASK_W+:PV_MASK_W]);
   endfunction
@@ -448,7 +462,7 @@ module pv_sch_chk (
   // into its phase, as its ACT code. A request's readiness must agree with its bank's state.
   genvar gc;
   generate
-    for (gc = 0; gc < PV_RQ_DEPTH + PV_WQ_DEPTH; gc = gc + 1) begin : g_code_kind
+    for (gc = 0; gc < CANDS; gc = gc + 1) begin : g_code_kind
       a_col_open :
       assert property (rdy_col[gc] |-> rdy_bank_open[bank_q[gc*PV_BANK_W+:PV_BANK_W]]);
       a_act_closed :
@@ -496,7 +510,10 @@ module pv_sch_chk (
 
 endmodule
 
-bind pv_sch pv_sch_chk u_sch_chk (
+bind pv_sch pv_sch_chk #(
+    .RQ_DEPTH(RQ_DEPTH),
+    .WQ_DEPTH(WQ_DEPTH)
+) u_sch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .reg_cfg        (reg_cfg),
