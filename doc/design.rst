@@ -336,8 +336,9 @@ left (pv_sch_win). The tiers, highest first:
 - the rest.
 
 A request is of the high class when its QoS is at or above
-``QOS.CLASS_THR``. Class and age cap are taken from the queue view of the
-cycle before the pick, the one the readiness was computed from. A row hit
+``QOS.CLASS_THR``. Class and age cap are registered with the readiness, from
+the queue view of the cycle before the pick, or for a read entry written in
+that cycle from ``que_rq_new_qos``. A row hit
 goes ahead of a miss without a tier, because a hit is in the column pick and a
 miss in the ACT or PRE pick. No order between candidates is formed per cycle,
 and the age pick is the only logic repeated for each pair of candidates.
