@@ -275,9 +275,12 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` on the mapped pv_top (the ``1_2_yosys.v`` of ``make -C syn
-  synth-top``): the check from unknown values passes in Icarus, with 614
-  cycles after reset and no unknown control output. The smoke test on the same netlist has no result. Its Verilator
+- ``make gls`` has not run on the netlist of the current pv_top, mapped after
+  the queue view moved to the entry flops. Either check needs about half of
+  the machine's memory, and the layouts held the machine. On the previous
+  netlist of pv_top the check from unknown values passed in Icarus, with 614
+  cycles after reset and no unknown control output, and the smoke test has
+  no result. Its Verilator
   build was stopped after 52 minutes of processor time, still elaborating the
   netlist at 9.3 GB, so that the layout run could have the memory. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
@@ -311,7 +314,8 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make model`` passes both models on the merged tree: ``pv_order.m`` with
+- ``make model`` passed both models before the queue view moved to the entry
+  flops: ``pv_order.m`` with
   3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
   The models do not depend on the RTL, and ``pv_insert.m`` does not model a
   write that waits a cycle while its entry is in the pick register.
