@@ -368,9 +368,11 @@ Weaknesses
   ``?:`` takes the wider of its two arms. In every row of the table such an
   expression is a one-bit constant in both arms, so the widths match, but the
   runner does not check widths for new rows.
-- CI takes 65.7 minutes on two cores (README, CI time), against the
-  requirements' aim of half an hour. The mutant table takes 46.5 minutes of
-  it, and the equivalence proof of row 80 alone about half an hour of one core.
+- CI took 65.7 minutes on two cores (README, CI time) on an earlier tree,
+  against the requirements' aim of half an hour, and has not been measured
+  on two cores since three mutant rows and sixteen tests were added. On eight
+  cores beside a layout run the current tree takes 25.1 minutes, 18.6 of them
+  in the mutant table.
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.

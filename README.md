@@ -117,7 +117,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | clock at the slow ASAP7 corner | 400 MHz | 10 of 12 units meet their share of the interface split on their own. pv_sch has -1,060 ps and pv_que -857 ps under it, on interfaces that do not close yet. pv_top mapped whole (968,856 cells) has -311 ps, from pv_pwr's refresh rank through `pwr_block_next` into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 294,214 mapped alone, 294,496 inside pv_top, 248,228 generic cells | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
-| mutant table | every row killed or proved equivalent, at most two waived | 73 rows: 64 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
+| mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | no result. Its Verilator build of the netlist was stopped after 52 minutes of processor time, still elaborating (`doc/known_issues.rst`) | `make gls` (smoke test) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_reg and pv_bst routed: worst +69 ps setup (pv_bst) and +29 ps hold (pv_reg), no DRC violation. pv_msk and pv_wdp after global routing: +183 and +70 ps setup, +21 ps hold. pv_act -145 ps after global routing before its last change. The other units have no layout figure (`doc/design.rst`, Layout) | `make pnr` |
@@ -190,24 +190,28 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree before its last document commits, with the layout run and the
-gate-level build stopped, so that nothing else ran on the machine. It took
-65.7 minutes and ended with 408 passed and 0 failed: lint, elab, 77 unit
-tests, 255 top-level tests, the runner and the 73 rows of the mutant table.
-The figures come from `build/ci_times.txt`. Processor time is user plus
-system time. Lint, elab and the two bench builds run side by side, so their
-wall times overlap.
+an earlier tree, with 73 mutant rows, 77 unit tests and 255 top-level tests,
+with nothing else running on the machine. It took 65.7 minutes and ended with
+408 passed and 0 failed. It has not been measured again since the three
+mutant rows and the sixteen tests of the queue view from flops were added.
+The current tree ran `CI=true bash .ci/run` on a clean clone with all eight
+cores, beside a layout run: 25.1 minutes, 427 passed and 0 failed, with lint,
+elab, 82 unit tests, 266 top-level tests, the runner and the 76 rows of the
+mutant table (67 killed, 7 proved equivalent, 2 waived, none surviving). The
+figures come from `build/ci_times.txt`. Processor time is user plus system
+time. Lint, elab and the two bench builds run side by side, so their wall
+times overlap.
 
-| stage | wall time, two cores | processor time |
-|---|---|---|
-| lint | 3.2 min | 1.5 min |
-| elab | 1.6 min | 0.8 min |
-| unit benches, build | 9.7 min | 8.6 min |
-| top-level bench, build | 12.7 min | 9.6 min |
-| unit tests | 4.6 min | 7.0 min |
-| top-level tests | 6.4 min | 10.2 min |
-| mutants (73 rows, 8 bench builds, 7 proofs) | 46.5 min | 68.7 min |
-| whole run | 65.7 min | |
+| stage | wall time, two cores, earlier tree | processor time, earlier tree | wall time, eight cores, current tree | processor time, current tree |
+|---|---|---|---|---|
+| lint | 3.2 min | 1.5 min | 0.9 min | 0.7 min |
+| elab | 1.6 min | 0.8 min | 0.5 min | 0.4 min |
+| unit benches, build | 9.7 min | 8.6 min | 3.5 min | 4.9 min |
+| top-level bench, build | 12.7 min | 9.6 min | 3.4 min | 4.5 min |
+| unit tests | 4.6 min | 7.0 min | 1.8 min | 2.5 min |
+| top-level tests | 6.4 min | 10.2 min | 3.0 min | 6.8 min |
+| mutants | 46.5 min | 68.7 min | 18.6 min | 30.9 min |
+| whole run | 65.7 min | | 25.1 min | |
 
 The longest proof, `equiv-80`, runs for about half an hour. After this
 measurement the runner starts the proofs beside the top-level build rather
@@ -225,9 +229,11 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 73 rows in 46.5
-minutes, 64 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
-2 waived (rows 11 and 21) and none surviving. Before rows 79 to 86 were added,
+The whole table ran in the eight-core CI run above: 76 rows in 18.6
+minutes, 67 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
+2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
+of a write entry, the readiness compare of the pick and the rest rule of a
+read join, and each is killed by a unit test written for that rule. Before rows 79 to 86 were added,
 the 65 rows of the table ran in one `make mutants` on the schema copies and
 gave exactly the verdicts that their one-row copies had given before, and
 rows 36 and 78, which had not run since their last change, were killed.
