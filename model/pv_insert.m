@@ -15,7 +15,9 @@ const
   WEAK_COPY_NO_LOOKUP : false;   -- a waiting copy keeps its first CAM result
   WEAK_MERGE_PICKED : false;     -- merge into an entry whose WR is picked
   WEAK_JOIN_PICKED : false;      -- join an entry picked in the CAM or write cycle
-  WEAK_NO_HOLD : false;          -- a widened entry may be picked at once
+  WEAK_NO_HOLD : false;          -- the pick ignores the out bit
+  WEAK_NO_REST : false;          -- an entry just out of the pick takes a join or merge
+  WEAK_NO_COMPARE : false;       -- the pick ignores a mask that readiness did not see
   WEAK_FILL_EARLY : false;       -- fill byte enables taken before the merge
   WEAK_WAR_SAME_CYCLE : false;   -- write ignores a read written in its cycle
   WEAK_NO_CAM_BYPASS : false;    -- CAM stage does not see the entry-write stage
@@ -36,12 +38,16 @@ type
   bmask_t : array [word_t] of array [byte_t] of boolean;
   line_t : array [word_t] of array [byte_t] of ver_t;
 
+  run_t : 0..3;
+
   rq_entry_t : record
     busy : boolean;
     mask : wmask_t;                 -- demand words from DRAM
     pred : wmask_t;                 -- predicted words, moved only where open
     checked : wmask_t;              -- mask that readiness was computed from
-    hold : boolean;
+    rest : boolean;                 -- out of the last pick or written, takes no join
+    written : boolean;              -- joined in the last cycle
+    run : run_t;                    -- picks missed in a row to joins
     slot : slot_t;
   end;
 
@@ -51,6 +57,11 @@ type
     valid : bmask_t;
     war : array [rq_t] of boolean;
     inflight : boolean;
+    checked : wmask_t;              -- words that readiness was computed from
+    checked_rmw : boolean;          -- and its kind
+    rest : boolean;                 -- out of the last pick or written, takes no merge
+    written : boolean;              -- merged or allocated in the last cycle
+    run : run_t;                    -- picks missed in a row to merges
   end;
 
   slot_rec_t : record
@@ -180,6 +191,22 @@ end;
 function rmw_wanted(e : wq_t) : boolean;
 begin
   return exists w : word_t do word_any(e, w) & !word_full(e, w) end;
+end;
+
+function words_of(v : bmask_t) : wmask_t;
+var m : wmask_t;
+begin
+  for w : word_t do
+    m[w] := exists b : byte_t do v[w][b] end;
+  end;
+  return m;
+end;
+
+function partial_of(v : bmask_t) : boolean;
+begin
+  return exists w : word_t do
+    (exists b : byte_t do v[w][b] end) & !(forall b : byte_t do v[w][b] end)
+  end;
 end;
 
 function mask_empty(m : wmask_t) : boolean;
@@ -349,6 +376,13 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
     port_busy : boolean;
     stall : boolean;
     old_rq : array [rq_t] of rq_entry_t;
+    old_wq : array [wq_t] of wq_entry_t;
+    rd_out : array [rq_t] of boolean;
+    rd_stale : array [rq_t] of boolean;
+    wr_out : array [wq_t] of boolean;
+    wr_stale : array [wq_t] of boolean;
+    rd_joined : rq_ref_t;
+    wr_wait : boolean;
     new_copy : copy_t;
     copy_written : boolean;
     strb : bmask_t;
@@ -370,6 +404,7 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
       po := false;
     end;
     old_rq := rq;
+    old_wq := wq;
     fill_waited := fill_wait.valid;
     rd3_was_valid := rd3.valid;
     wr3_was_valid := wr3.valid;
@@ -379,30 +414,52 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
     cam_wq := open_entry();
     cam_no_write := forall i : wq_t do !wq[i].busy end;
 
+    -- PICK EXCLUSION
+    -- The entry that a request in an entry-write stage targets is out of this
+    -- pick unless it rests, and an entry whose mask or kind moved since its
+    -- readiness was registered is out until the readiness catches up.
+    for q : rq_t do
+      rd_out[q] := rd3.valid & rd3.hit_rq = q & rq[q].busy
+                   & (WEAK_NO_REST | !rq[q].rest)
+                   & !WEAK_NO_HOLD & !WEAK_JOIN_PICKED;
+      rd_stale[q] := rq[q].busy & rq[q].mask != rq[q].checked & !WEAK_NO_COMPARE;
+    end;
+    for i : wq_t do
+      wr_out[i] := wr3.valid & wr3.hit = i & wq[i].busy
+                   & (WEAK_NO_REST | !wq[i].rest)
+                   & !WEAK_NO_HOLD & !WEAK_MERGE_PICKED;
+      wr_stale[i] := wq[i].busy
+                     & (words_of(wq[i].valid) != wq[i].checked
+                        | rmw_wanted(i) != wq[i].checked_rmw)
+                     & !WEAK_NO_COMPARE;
+    end;
+
     -- SCHEDULER PICK
+    -- Write kind and words come from the readiness registers.
     pick_rd := -1;
     pick_wr := -1;
     pick_rmw := -1;
     if pick >= 1 & pick <= 2 then
       r := pick - 1;
-      if !rq[r].busy | rq[r].hold | copy_age = COPY_WAIT
+      if !rq[r].busy | rd_out[r] | rd_stale[r] | copy_age = COPY_WAIT
          | flight_count = NFLIGHT then
         return;
       end;
       pick_rd := r;
     elsif pick >= 3 & pick <= 4 then
       e := pick - 3;
-      if !wq[e].busy | wq[e].picked | wq[e].inflight | rmw_wanted(e)
+      if !wq[e].busy | wq[e].picked | wq[e].inflight | wr_out[e] | wr_stale[e]
+         | wq[e].checked_rmw
          | (exists q : rq_t do wq[e].war[q] end)
-         | !(exists w : word_t do word_any(e, w) end) then
+         | mask_empty(wq[e].checked) then
         return;
       end;
       pick_wr := e;
-      for w : word_t do pick_words[w] := word_any(e, w); end;
+      pick_words := wq[e].checked;
     elsif pick >= 5 then
       e := pick - 5;
-      if !wq[e].busy | wq[e].picked | wq[e].inflight | !rmw_wanted(e)
-         | rmw.valid | fill_wait.valid then
+      if !wq[e].busy | wq[e].picked | wq[e].inflight | wr_out[e] | wr_stale[e]
+         | !wq[e].checked_rmw | rmw.valid | fill_wait.valid then
         return;
       end;
       pick_rmw := e;
@@ -431,6 +488,7 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
     -- Decided from registered state, ahead of this cycle's writes.
     rd3_done := false;
     rd_alloc := -1;
+    rd_joined := -1;
     new_copy.valid := false;
     if rd3.valid then
       p := rd3.port;
@@ -493,8 +551,8 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
         end;
         rd3_done := true;
       elsif !stall & r != -1 & rd3.no_write & mask_empty(copy_mask)
-            & rq[r].busy
-            & (WEAK_JOIN_PICKED | (!rd3.join_picked & pick_rd != r)) then
+            & rq[r].busy & (WEAK_NO_REST | !rq[r].rest)
+            & (WEAK_JOIN_PICKED | !rd3.join_picked) then
         -- coalesce: demand words join the demand mask and predicted words the
         -- predicted mask, and a demand word that the entry only predicted
         -- becomes a demand word
@@ -512,11 +570,9 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
               rq[r].mask[w] := true;
               slot[s].mask[w] := true;
               slot[s].expect[w] := ref[w];
-              rq[r].hold := !WEAK_NO_HOLD;
             elsif rq[r].pred[w] & !WEAK_JOIN_ONE_MASK then
               rq[r].pred[w] := false;
               rq[r].mask[w] := true;
-              rq[r].hold := !WEAK_NO_HOLD;
             end;
           elsif rd3.pred[w] & !slot[s].mask[w] then
             if WEAK_JOIN_ONE_MASK then
@@ -526,9 +582,9 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
             end;
             slot[s].mask[w] := true;
             slot[s].expect[w] := ref[w];
-            rq[r].hold := !WEAK_NO_HOLD;
           end;
         end;
+        rd_joined := r;
         slot[s].reader[p] := true;
         slot[s].demand[p] := rd3.demand;
         insert_order(p, rd3.seq);
@@ -571,7 +627,6 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
             rq[rd_alloc].mask := dram_mask;
             rq[rd_alloc].pred := pred_dram;
             rq[rd_alloc].checked := dram_mask;
-            rq[rd_alloc].hold := false;
             rq[rd_alloc].slot := s;
           else
             rd_alloc := -1;
@@ -633,7 +688,6 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
             rq[rd_alloc].mask := dram_mask;
             rq[rd_alloc].pred := pred_dram;
             rq[rd_alloc].checked := dram_mask;
-            rq[rd_alloc].hold := false;
             rq[rd_alloc].slot := s;
           else
             rd_alloc := -1;
@@ -656,10 +710,13 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
     w3_alloc := -1;
     if wr3.valid & !fill_waited then
       e := wr3.hit;
+      wr_wait := false;
       if e != -1 then
-        if !wq[e].busy | (wq[e].picked & !WEAK_MERGE_PICKED)
-           | (pick_wr = e & !WEAK_MERGE_PICKED) then
+        if !wq[e].busy | (wq[e].picked & !WEAK_MERGE_PICKED) then
           e := -1;
+        elsif wq[e].rest & !WEAK_NO_REST then
+          -- waits rather than open a second entry of the line
+          wr_wait := true;
         end;
       end;
       if e = -1 then
@@ -681,7 +738,7 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
           e := w3_alloc;
         end;
       end;
-      if e != -1 then
+      if e != -1 & !wr_wait then
         merge_entry := e;
         writes := writes + 1;
         for w : word_t do
@@ -734,7 +791,7 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
     if pick_rd != -1 then
       r := pick_rd;
       if rq[r].mask != old_rq[r].checked then
-        error "column command with a mask that readiness did not check";
+        error "read burst mask differs from the entry mask";
       end;
       rec.slot := rq[r].slot;
       rec.mask := rq[r].mask;
@@ -766,6 +823,13 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
       clear_rq(r);
       for i : wq_t do
         if wq[i].busy then wq[i].war[r] := false; end;
+      end;
+    end;
+    for i : wq_t do
+      if (pick_wr = i | pick_rmw = i)
+         & (words_of(wq[i].valid) != old_wq[i].checked
+            | rmw_wanted(i) != old_wq[i].checked_rmw) then
+        error "write burst mask or kind differs from the entry";
       end;
     end;
     if pick_wr != -1 then
@@ -871,18 +935,48 @@ ruleset rd_sel : 0..9; wr_in : 0..4; pick_sel : 0..8; ret : boolean; fill_in : b
       end;
     end;
 
-    -- HOLD AND READINESS REGISTERS
+    -- READINESS AND REST REGISTERS
+    -- Readiness is registered from this cycle's mask, and a new read entry
+    -- has it from its lookup. A joined or merged entry rests for two cycles
+    -- whether or not its mask moved, and a new write entry too. Every compare
+    -- miss of a read follows a join, but a write can also miss after a fill,
+    -- which does not count towards the run.
     for q : rq_t do
       if rq[q].busy then
         if q = rd_alloc then
-          rq[q].hold := false;
-        elsif old_rq[q].busy & rq[q].mask != old_rq[q].mask then
-          -- widened this cycle, sits out the next pick
-          rq[q].checked := old_rq[q].mask;
+          rq[q].rest := true;
+          rq[q].written := false;
+          rq[q].run := 0;
         else
-          rq[q].hold := false;
-          rq[q].checked := rq[q].mask;
+          rq[q].checked := old_rq[q].mask;
+          rq[q].rest := rd_out[q] | rd_stale[q] | q = rd_joined | old_rq[q].written;
+          rq[q].written := q = rd_joined;
+          if !(rd_out[q] | rd_stale[q]) then
+            rq[q].run := 0;
+          else
+            rq[q].run := rq[q].run + 1;
+          end;
         end;
+      end;
+    end;
+    for i : wq_t do
+      if wq[i].busy then
+        if !old_wq[i].busy then
+          for w : word_t do wq[i].checked[w] := false; end;
+          wq[i].checked_rmw := false;
+          wq[i].rest := true;
+          wq[i].run := 0;
+        else
+          wq[i].checked := words_of(old_wq[i].valid);
+          wq[i].checked_rmw := partial_of(old_wq[i].valid);
+          wq[i].rest := wr_out[i] | wr_stale[i] | merge_entry = i | old_wq[i].written;
+          if !(wr_out[i] | wr_stale[i]) then
+            wq[i].run := 0;
+          elsif wr_out[i] | old_wq[i].written then
+            wq[i].run := wq[i].run + 1;
+          end;
+        end;
+        wq[i].written := merge_entry = i;
       end;
     end;
 
@@ -1043,3 +1137,7 @@ invariant "one open entry per line"
   forall i : wq_t do forall j : wq_t do
     (i < j & wq[i].busy & wq[j].busy) -> (wq[i].picked | wq[j].picked)
   end end;
+
+invariant "no entry out of three picks in a row"
+  (forall r : rq_t do rq[r].busy -> rq[r].run <= 2 end)
+  & (forall e : wq_t do wq[e].busy -> wq[e].run <= 2 end);
