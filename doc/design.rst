@@ -1221,29 +1221,54 @@ Both models run even when the first fails. Neither model is part of CI.
   cycle with all its tables, and only the stalls and bypasses stated here. A
   read keeps its demand and predicted words apart. A join adds the new read's
   demand words to the entry's demand mask, a word the entry only predicted
-  included, and its predicted words to the predicted mask. A read whose join
-  target is picked in the CAM or entry-write cycle is never joined and takes
-  its own entry. The column pick chooses freely whether the predicted words
-  are open, and those that are not leave the slot. The model checks that every
-  demand word is delivered and that every delivered word is correct. It leaves
-  out poison, scrubs, PHY errors, port arbitration, bank state (readiness is
-  modelled as the mask it was computed from) and the predictor's training. To
-  keep the run inside the limit, only a new read of word 0 at port 0 can carry
-  a predicted word (word 1), so a replayed read and a read of port 1 carry
-  none.
+  included, and its predicted words to the predicted mask. The column pick
+  chooses freely whether the predicted words are open, and those that are not
+  leave the slot.
+
+  The pick reads only registered state, as pv_sch does. The entry that a read
+  or write in the entry-write stage targets is out of that cycle's pick,
+  whether or not the join or merge then happens. An entry whose mask, or for a
+  write whose kind, differs from the one its readiness was registered with is
+  out until the readiness catches up. An entry that was out of the previous
+  pick takes no join or merge, and neither does one joined or merged in either
+  of the two cycles before. The read then takes an entry of its own and the
+  write waits in its stage. A new read entry takes no join in the cycle after
+  it is written, and a new write entry no merge in the two cycles after. A new
+  read entry has its readiness from the lookup and is in the pick from the
+  cycle after it is written. A read whose join target was picked in its CAM
+  cycle also takes its own entry.
+
+  The model checks that every demand word is delivered, that every delivered
+  word is correct, that no acknowledged write is lost and that every column
+  command carries the mask (and for a write, the kind) that its entry has in
+  the cycle of the pick. It also checks that joins and merges never keep an
+  entry out of more than two picks in a row. A compare miss after an RMW fill
+  is not counted, and the first compare miss of a new write entry is. With two
+  reads a run, no read meets a join target that rests, so for reads the model
+  exercises the rest rule only where it clears the out bit. A copy of the
+  model without the rest rule for reads fails the run check.
+
+  It leaves out poison, scrubs, PHY errors, port arbitration, bank state
+  (readiness is modelled as the mask and kind it was computed from), sectors
+  and the predictor's training. It also leaves out the pick register, because
+  a column command issues in the cycle of its pick. A write whose entry has
+  been picked therefore opens a new entry at once, where pv_que first waits a
+  cycle. To keep the run inside the limit, only a new read of word 0 at
+  port 0 can carry a predicted word (word 1), so a replayed read and a read of
+  port 1 carry none.
 
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    105 s       pass
-pv_insert         264,552      89 s        pass
+pv_order          3,091,672    83 s        pass
+pv_insert         482,906      116 s       pass
 ================  ===========  ==========  ======
 
 Times are wall-clock times for two threads, from one ``make model`` run on a
-machine that was also running simulation builds. Under a heavier load the same
-run has taken up to 273 s and 148 s. ``make model``
-limits each model to five minutes of processor time per thread, which both
-stayed within.
+machine that was also running other builds. The whole run took 207 s of wall
+time and 402 s of processor time. ``make model`` limits each model to five
+minutes of processor time per thread, which both stayed well within. On its
+own, ``pv_insert`` took 214 s of processor time over its two threads.
 
 ``pv_insert`` fits the limit for two reasons, and neither leaves out a
 behaviour. The predictor's choice is folded into the read offer and the
@@ -1259,11 +1284,24 @@ Every rule was also run in a weakened form (a copy without the repeated
 lookup, a merge into a picked entry, a fill over valid bytes, poison that
 follows the newest write, a scrub dropped on a PHY error, a join into a picked
 entry, and more), and each weakened form fails. The constants that select them
-are false in the committed models. On the current ``pv_insert``, a join that
-leaves a demanded word predicted (``WEAK_JOIN_ONE_MASK``) fails in 91 s, fill
-enables taken before the merge in 82 s and a join into a picked entry in 47 s.
-The other weakened forms of ``pv_insert`` were last run before the predicted
-words were added.
+are false in the committed models. We ran every weakened form of the current
+``pv_insert`` on one thread, three at a time on a loaded machine, with these
+results.
+
+=======================  ======================================  =========  ======  ====================================
+constant                 weakened rule                           states     time    first error
+=======================  ======================================  =========  ======  ====================================
+``WEAK_NO_HOLD``         pick ignores the out bit                61,924     10 s    read burst mask differs from entry
+``WEAK_JOIN_PICKED``     join into a picked entry                61,924     9 s     read burst mask differs from entry
+``WEAK_NO_COMPARE``      pick ignores the readiness compare      133,857    34 s    read burst mask differs from entry
+``WEAK_NO_REST``         join or merge into a resting entry      142,283    28 s    entry out of three picks in a row
+``WEAK_MERGE_PICKED``    merge into an entry whose WR is picked  107,231    24 s    write burst mask or kind differs
+``WEAK_COPY_NO_LOOKUP``  copy keeps its first lookup             210,593    76 s    stale or foreign read data
+``WEAK_FILL_EARLY``      fill enables taken before the merge     327,859    131 s   stale or foreign read data
+``WEAK_WAR_SAME_CYCLE``  WAR misses a read written in its cycle  237,124    82 s    stale or foreign read data
+``WEAK_NO_CAM_BYPASS``   CAM misses the entry-write stage        10,885     1 s     two open entries of one line
+``WEAK_JOIN_ONE_MASK``   join leaves a demanded word predicted   164,560    50 s    demand word dropped with prediction
+=======================  ======================================  =========  ======  ====================================
 
 The pipeline model found two rules that the plan lacked, and both are now part
 of the design:

@@ -157,7 +157,7 @@ Their last results, all from 2026-12-21:
 |---|---|
 | `make formal` | all 10 proofs pass on the current RTL, in 172 s with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (264,552 states), in 474 s on a loaded machine (105 s and 89 s on a quieter one). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
+| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (482,906 states, with the pick reading only flops), in 207 s on a loaded machine (83 s and 116 s). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own: all but pv_sch meet 2.5 ns at SS. pv_sch mapped on its own to 322,918 cells at its first attempt, against its budget of 200,000, and has not been mapped on its own since. pv_rdp is 88,500 cells against its 90,000, pv_act 41,796 against 32,541 and pv_bst 17,658 against 12,037. pv_top mapped whole (`make -C syn synth-top`) is 974,439 cells, 295,766 of them in pv_sch, with -716 ps at SS on the path from pv_que through the queue view into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
 | `make pnr` | pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative slack at SS or FF. pv_msk and pv_wdp reached global routing with positive slack, and their detailed routing did not finish. pv_act, pv_phy and pv_bnk stopped earlier, and pv_port, pv_que, pv_rdp and pv_sch were not started (`doc/design.rst`, Layout) |
 | `make gls` | on the mapped pv_top, the check from unknown values passes (614 cycles after reset, no unknown control output). The smoke test's Verilator build of that netlist was stopped after 52 minutes of processor time, still elaborating, and has no result. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
