@@ -1246,7 +1246,9 @@ Both models run even when the first fails. Neither model is part of CI.
   is not counted, and the first compare miss of a new write entry is. With two
   reads a run, no read meets a join target that rests, so for reads the model
   exercises the rest rule only where it clears the out bit. A copy of the
-  model without the rest rule for reads fails the run check.
+  model without the rest rule for reads fails the run check. At three reads a
+  run, a read does meet a resting target, and the run passed 2.8 million
+  states with no error before the limit cut it.
 
   It leaves out poison, scrubs, PHY errors, port arbitration, bank state
   (readiness is modelled as the mask and kind it was computed from), sectors
