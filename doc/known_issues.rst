@@ -314,11 +314,14 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make model`` passed both models before the queue view moved to the entry
-  flops: ``pv_order.m`` with
-  3,091,672 states in 105 s and ``pv_insert.m`` with 264,552 states in 89 s.
-  The models do not depend on the RTL, and ``pv_insert.m`` does not model a
-  write that waits a cycle while its entry is in the pick register.
+- ``make model`` passes both models on the current tree: ``pv_order.m``
+  with 3,091,672 states in 83 s and ``pv_insert.m`` with 482,906 states in
+  116 s. ``pv_insert.m`` models the out bits, the readiness compare and the
+  rest rule, but not sectors, nor a write that waits a cycle while its entry
+  is in the pick register. At two reads a run it never reaches a read that is
+  turned away from a resting join target. That case is reached at three
+  reads, which ran 2.8 million states with no error before the limit on
+  processor time stopped it.
 
 Coverage
 --------
