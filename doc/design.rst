@@ -1060,75 +1060,77 @@ cells already take 18 GB in routing), so ``make pnr`` lays out each unit on
 its own in the stock OpenROAD flow, from ``syn/config.mk`` and
 ``syn/unit.sdc``, one unit after another. ``syn/pnr_report.sh`` reads the
 flow's metrics and times the routed netlist with its extracted parasitics and
-propagated clocks at SS and FF. ``PNR_STAGE`` stops a large unit early.
+propagated clocks at SS and FF. It also gives the run time and the peak
+memory of the flow, which ``/usr/bin/time`` records. ``PNR_STAGE`` stops a
+large unit early.
+
+pv_que, pv_rdp and pv_sch are too large to route here at the product's
+depths. Their layout takes smaller queues and buffers as top-level parameters
+of the unit (``PNR_PARAMS_<unit>`` in ``syn/Makefile``, which the flow passes
+to slang), from the same config and SDC. Simulation, synthesis and pv_top
+keep the depths of ``rtl/include/pv_cfg.vh``.
+
+========  ============================  ================  ================
+unit      layout depths                 generic cells at  generic cells at
+                                        layout depths     product depths
+========  ============================  ================  ================
+pv_rdp    32 read-buffer lines          36,703            67,757
+pv_que    16 read and 12 write entries  18,821            71,349
+pv_sch    16 read and 12 write entries  78,050            248,228
+========  ============================  ================  ================
+
+At 32 lines each port may hold 8 lines, a quarter of the buffer as at 128,
+and the line RAMs map to ``fakeregfile_64x64`` with the top address bit tied
+low. The rdp unit bench passes all 12 of its tests at 32 lines, the que bench
+all 18 at 16 and 12 entries, and the sch bench 31 of 33 there. The two that
+fail at the small depths need more queued requests than the queue holds
+(``sector_act_rate`` fills the read queue to reach its ACT rate, and
+``guard_either_mode`` waits for 48 queued reads), so they are run only at the
+product's depths. At the default depths the generic netlist of pv_que and
+pv_rdp is the same as before the parameters, and that of pv_sch has the same
+cells, with its top level and ``pv_sch_out`` proved equal by Yosys. pv_sch at
+16 and 12 is still about 78,000 generic cells, which would map to roughly
+90,000, too large to route here. It was not mapped or laid out.
 
 The logic on the other side of a unit's ports sits on the same clock tree, so
 in layout the port delays of ``syn/unit.sdc`` are taken from a virtual clock
-with a source latency of ``PNR_IO_LATENCY`` (300 ps). Without it, every flop
-fed straight from an input fails hold once the tree is built. The first
-attempt at pv_phy stopped that way in its clock-tree stage, at -271 ps of
-hold on the flops that take ``dfi_rddata``, after 7,343 hold buffers. Its tree
-has 227 to 397 ps of insertion delay at SS. Synthesis runs keep a latency of
-zero, so their figures are unchanged. pv_bnk has 4,822 pins, which do not fit
-on the edge of a die at the common 40% utilization (its first attempt stopped
-in pin placement), so it is placed at 34%.
+with a source latency, ``PNR_IO_LATENCY``. It is 300 ps, the insertion delay
+of pv_phy's tree (227 to 397 ps at SS). The small units pv_pwr, pv_bst and
+pv_reg get the insertion delay of their own tree as their first layouts
+measured it (80, 90 and 130 ps), because at 300 ps every output that changes
+soon after the clock failed hold there by 12 to 22 ps. Timing repair in the
+flow aims 30 ps past zero for setup and hold (``PNR_SETUP_MARGIN`` and
+``PNR_HOLD_MARGIN``), because the parasitics extracted after routing are a
+little worse than the estimates that repair works from. pv_bnk has 4,822
+pins, which do not fit on the edge of a die at the common 40% utilization,
+so it is placed at 34%, and pv_phy at 30% for routing room between its nine
+macros.
 
-The second attempt at pv_phy, with the port clock latency, placed the unit
-and built its clock tree with no setup or hold violation left after the
-repair that follows. Global routing with its nine macros at 40% utilization
-then still had overflow after nine of its 30 extra iterations, and we
-stopped it there to run the synthesis of pv_top. The next attempt needs a
-lower utilization or a macro placement that leaves routing channels.
+The layouts below ran under the interface split, on the current RTL of each
+unit, one after another on a machine that also ran simulation and CI. Setup
+and hold are from ``syn/pnr_report.sh`` on the extracted parasitics.
 
-Every unit has a row below. Setup and hold of a routed unit come from
-``syn/pnr_report.sh`` on the extracted parasitics. For a unit that stopped
-after global routing they are the flow's own figures from the global-route
-parasitics, and the DRC column is empty because detailed routing did not
-finish.
+========  =====  ========  ========  =====  ======  ========  ======  =======  =====  =========  ======  ===================
+unit      try    die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time   peak    last stage
+                 (um2)     (um2)                    (ps)      (ps)    (ps)            (min)      (GB)
+========  =====  ========  ========  =====  ======  ========  ======  =======  =====  =========  ======  ===================
+pv_pwr    1      1,424     1,272     0.46   0       -1        -1      -12      0      6          2.9     routed
+pv_pwr    2      1,424     1,272     0.45   0       -20       -83     28       0      7          2.9     routed
+pv_bst    1      5,025     4,722     0.42   0       144       0       -22      0      13         6.2     routed
+pv_reg    1      3,105     2,870     0.50   0       -53       -9,595  14       0      16         4.6     routed
+pv_act    1      12,169    11,693    0.43   0       2         0       10       0      40         12.4    routed
+========  =====  ========  ========  =====  ======  ========  ======  =======  =====  =========  ======  ===================
 
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
-unit      die       core      util   macros  setup SS  TNS SS  hold FF  DRC    run time   last stage
-          (um2)     (um2)                    (ps)      (ps)    (ps)            (min)
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
-pv_pwr    1,088     952       0.45   0       1,037     0       30       0      24         routed
-pv_reg    3,105     2,870     0.45   0       1,224     0       29       0      93         routed
-pv_bst    3,344     3,103     0.42   0       69        0       40       0      56         routed
-pv_msk    14,447    13,941    0.43   0       183       0       21              53         global route, detailed route killed for memory
-pv_wdp    21,465    20,827    0.43   8       70        0       21              35         global route, detailed route held
-pv_act                                       -145                                         global route, timing repair
-pv_phy                        0.40   9                                                    global route, overflow
-pv_bnk                        0.40                                                        pin placement failed
-pv_port                                                                                   not started
-pv_que                                                                                    not started
-pv_rdp                                                                                    not started
-pv_sch                                                                                    not started
-========  ========  ========  =====  ======  ========  ======  =======  =====  =========  ===========================
-
-The run times are to the last stage, on a machine shared with simulation
-builds, other syntheses and gate-level builds. The pv_pwr layout predates the
-early PREA, the idle run, the credit of the refresh sequencer, the per-rank
-refresh accumulators and the next-cycle gates, which took the mapped unit from
-3,113 to 4,217 cells. The pv_bst layout predates its load tables, which took
-the mapped unit from 12,037 to 17,658 cells. The layouts of pv_pwr, pv_reg,
-pv_bst and pv_act ran before the port clock latency was added.
-
-pv_msk's detailed routing was killed by the kernel for memory at 40% done
-(10 GB at its peak with four threads), while the Verilator build of the
-gate-level pv_top held another 9 GB. pv_wdp's detailed routing was held at
-its start so that CI could be measured on an idle machine.
-
-pv_act's first attempt was stopped during the timing repair after global
-routing, at -145 ps of setup slack and -290 ns of TNS in the flow's own
-report, against +261 ps after synthesis, to free the machine for CI. The
-second ended that repair at -152 ps and -10.8 ns of TNS with +46 ps of hold,
-and was killed for memory in detailed routing with 60% done and 2,917
-violations left, while synthesis and CI ran on the same machine. The worst
-paths of both end in ``act_fit_now``, the window-fit codes that pv_act hands
-to the bundle stage in the same cycle. Both attempts predate the registered
-``act_fit_now``. pv_bnk's first attempt at 40% stopped in pin placement and
-has not been run again at 34%. pv_port, pv_que, pv_rdp and pv_sch waited
-behind the units above in the one layout run that the machine allows at a
-time.
+The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
+no repair margin, the second their own latency and the margin. pv_act meets
+its split at both corners with no DRC violation. pv_pwr's first try missed
+setup by 1 ps, from ``reg_upd_stop`` straight through to ``pwr_block_next``,
+and its second by 20 ps on ``pwr_rank_block``, which leaves a flop 80 ps later
+than the 300 ps latency assumed. pv_reg misses setup by 53 ps from
+``sch_quiet`` to the ``reg_cfg`` flops, an input that its share leaves
+160 ps. pv_msk, pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp had not been laid
+out under the split, and pv_que and pv_sch have no layout (see
+``known_issues.rst``, Layout).
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
