@@ -252,25 +252,21 @@ units into a sender and a receiver share of the period less 250 ps of wire
   first mapping with the flop view. The two before it had -1,448 ps and
   -716 ps, through the insertion stage of pv_que. The reset nets are
   unbuffered before placement, so the asynchronous group is not timed.
-- Layout: pv_pwr, pv_reg and pv_bst are laid out with no DRC violation and
-  no negative slack (``make pnr``), before the port clock latency of the
-  layout SDC and before their last RTL changes. pv_msk and pv_wdp, with the
-  port clock latency, reached global routing with no overflow and positive
-  slack in the flow's report (+183 ps and +70 ps of setup, +21 ps of hold).
-  pv_msk's detailed routing was killed for memory at 40% done, beside the
-  gate-level build of pv_top, and pv_wdp's was held at its start to keep the
-  machine for CI, so neither has a detailed-route figure. pv_act has had two attempts, both before
-  ``act_fit_now`` became a register output, and none since. The first was
-  stopped in its timing repair after global routing at -145 ps of setup
-  slack, its best figure. The second reached -152 ps there and was killed for
-  memory in detailed routing. pv_phy has had two attempts: the first failed
-  hold in its clock-tree stage before the port clock latency was added to the
-  layout SDC, and the second placed it and built its tree with no setup or
-  hold violation but was stopped in global routing, with overflow left after
-  nine of 30 extra iterations at 40% utilization with nine macros. pv_bnk's
-  first attempt stopped in pin placement (more pins than its die edge holds at
-  40%), and it is now set to 34%. pv_port, pv_que, pv_rdp and pv_sch have no
-  layout yet, see the layout table in ``design.rst``.
+- Layout under the interface split (``make pnr``, table in ``design.rst``):
+  pv_act is routed with no DRC violation, +2 ps of setup at SS and +10 ps of
+  hold at FF. pv_pwr misses after two tries, its best figure -1 ps of setup
+  with -12 ps of hold (first try) and -20 ps of setup with +28 ps of hold
+  (second), on outputs that its 100 ps margin over the synthesis figure does
+  not cover once the clock tree and wires are in. pv_reg misses setup by
+  53 ps on ``sch_quiet`` and pv_bst hold by 22 ps at their first tries. The
+  three were routed with no DRC violation. pv_msk, pv_wdp, pv_port, pv_phy,
+  pv_bnk and pv_rdp have not been laid out under the split. Their last
+  figures, from before it, are a global route with positive slack for pv_msk
+  and pv_wdp, overflow in global routing for pv_phy at 40% and a failed pin
+  placement for pv_bnk at 40%. pv_que and pv_rdp have not been placed at
+  full size. pv_sch has no layout. At 16 read and 12 write entries it is
+  still about 78,000 generic cells, too large to route here, so its reduced
+  build needs smaller depths or a split of the unit.
 
 Verification not closed
 -----------------------
