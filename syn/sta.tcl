@@ -1,17 +1,5 @@
 # Timing of one netlist at one corner (SS or FF), after synthesis or after routing
-set platform $::env(PLATFORM_DIR)
-set corner $::env(CORNER)
-
-foreach group {AO INVBUF OA SIMPLE SEQ} {
-  foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_${corner}_nldm_*.lib*] {
-    read_liberty $lib
-  }
-}
-read_liberty $platform/lib/NLDM/fakeregfile_128x64.lib
-read_liberty $platform/lib/NLDM/fakeregfile_64x64.lib
-read_verilog $::env(NETLIST)
-link_design $::env(DESIGN)
-read_sdc $::env(SDC_FILE)
+source [file join [file dirname [info script]] load.tcl]
 
 # Routed netlist: extracted parasitics and the built clock tree
 if {[info exists ::env(SPEF)]} {
