@@ -48,7 +48,7 @@ and its tests are in `doc/design_review.rst`.
 
 ## Release 1.0
 
-Release 1.0 is the tree of 2026-12-21. It contains:
+Release 1.0 is the tree of 2026-12-22. It contains:
 
 - the RTL of pv_top and its twelve units in `rtl/`, with the localparam
   include files and the C register header `sw/pv_regs.h`
