@@ -257,9 +257,16 @@ units into a sender and a receiver share of the period less 250 ps of wire
   hold at FF. pv_pwr misses after two tries, its best figure -1 ps of setup
   with -12 ps of hold (first try) and -20 ps of setup with +28 ps of hold
   (second), on outputs that its 100 ps margin over the synthesis figure does
-  not cover once the clock tree and wires are in. pv_reg misses setup by
-  53 ps on ``sch_quiet`` and pv_bst hold by 22 ps at their first tries. The
-  three were routed with no DRC violation. pv_msk, pv_wdp, pv_port, pv_phy,
+  not cover once the clock tree and wires are in. pv_bst misses after two
+  tries, its best figures +144 ps of setup with -22 ps of hold (first) and
+  -10 ps of setup with +45 ps of hold (second, on ``bst_rank_quiet``). The
+  first tries used a port latency of 300 ps, far above the 80 to 90 ps of
+  these units' own trees, and failed hold. The second used the units' own
+  tree delay, and then flop-driven outputs with shares of 190 to 500 ps
+  failed setup. The fix is a source latency on the unit's own clock that
+  brings its tree to the port latency, as a chip-wide tree would. pv_reg
+  misses setup by 53 ps on ``sch_quiet`` at its first try. The three were
+  routed with no DRC violation. pv_msk, pv_wdp, pv_port, pv_phy,
   pv_bnk and pv_rdp have not been laid out under the split. Their last
   figures, from before it, are a global route with positive slack for pv_msk
   and pv_wdp, overflow in global routing for pv_phy at 40% and a failed pin

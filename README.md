@@ -120,7 +120,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | no result. Its Verilator build of the netlist was stopped after 52 minutes of processor time, still elaborating (`doc/known_issues.rst`) | `make gls` (smoke test) |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act routed at +2 ps setup and +10 ps hold under the interface split. pv_pwr (-1 ps setup, -12 ps hold, best of two tries), pv_reg (-53 ps setup) and pv_bst (-22 ps hold) routed but miss. The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act routed at +2 ps setup and +10 ps hold under the interface split. pv_pwr (-1 ps setup and -12 ps hold, or -20 ps and +28 ps) and pv_bst (+144 ps and -22 ps, or -10 ps and +45 ps) miss after two tries each, and pv_reg (-53 ps setup) at its first. The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
 
 ## Continuous integration
 
