@@ -253,8 +253,9 @@ units into a sender and a receiver share of the period less 250 ps of wire
   -716 ps, through the insertion stage of pv_que. The reset nets are
   unbuffered before placement, so the asynchronous group is not timed.
 - Layout under the interface split (``make pnr``, table in ``design.rst``):
-  pv_act is routed with no DRC violation, +2 ps of setup at SS and +10 ps of
-  hold at FF. pv_pwr misses after two tries, its best figure -1 ps of setup
+  pv_act and pv_reg are routed with no DRC violation and no negative slack
+  (+2 and +54 ps of setup at SS, +10 and +29 ps of hold at FF, pv_reg at its
+  second try). pv_pwr misses after two tries, its best figure -1 ps of setup
   with -12 ps of hold (first try) and -20 ps of setup with +28 ps of hold
   (second), on outputs that its 100 ps margin over the synthesis figure does
   not cover once the clock tree and wires are in. pv_bst misses after two
@@ -264,8 +265,7 @@ units into a sender and a receiver share of the period less 250 ps of wire
   these units' own trees, and failed hold. The second used the units' own
   tree delay, and then flop-driven outputs with shares of 190 to 500 ps
   failed setup. The fix is a source latency on the unit's own clock that
-  brings its tree to the port latency, as a chip-wide tree would. pv_reg
-  misses setup by 53 ps on ``sch_quiet`` at its first try. The three were
+  brings its tree to the port latency, as a chip-wide tree would. Both were
   routed with no DRC violation. pv_msk, pv_wdp, pv_port, pv_phy,
   pv_bnk and pv_rdp have not been laid out under the split. Their last
   figures, from before it, are a global route with positive slack for pv_msk
@@ -374,11 +374,9 @@ Weaknesses
   ``?:`` takes the wider of its two arms. In every row of the table such an
   expression is a one-bit constant in both arms, so the widths match, but the
   runner does not check widths for new rows.
-- CI took 65.7 minutes on two cores (README, CI time) on an earlier tree,
-  against the requirements' aim of half an hour, and has not been measured
-  on two cores since three mutant rows and sixteen tests were added. On eight
-  cores beside a layout run the current tree takes 25.1 minutes, 18.6 of them
-  in the mutant table.
+- CI takes 30.5 minutes on two cores (README, CI time), just over the
+  requirements' aim of half an hour. An earlier tree took 65.7 minutes on
+  two cores, and the cause of the difference has not been found.
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.

@@ -120,7 +120,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | no result. Its Verilator build of the netlist was stopped after 52 minutes of processor time, still elaborating (`doc/known_issues.rst`) | `make gls` (smoke test) |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act routed at +2 ps setup and +10 ps hold under the interface split. pv_pwr (-1 ps setup and -12 ps hold, or -20 ps and +28 ps) and pv_bst (+144 ps and -22 ps, or -10 ps and +45 ps) miss after two tries each, and pv_reg (-53 ps setup) at its first. The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act (+2 ps setup, +10 ps hold) and pv_reg (+54 ps, +29 ps) routed with no DRC violation under the interface split. pv_pwr (-1 ps setup and -12 ps hold, or -20 ps and +28 ps) and pv_bst (+144 ps and -22 ps, or -10 ps and +45 ps) miss after two tries each. The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
 
 ## Continuous integration
 
@@ -159,7 +159,7 @@ Their last results, from 2026-12-21 and 2026-12-22:
 | `make coverage` | on the tree before the queue view moved to the entry flops, passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage). Not run since that change |
 | `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (482,906 states, with the pick reading only flops), in 207 s on a loaded machine (83 s and 116 s). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_que and pv_sch meet 2.5 ns at SS. pv_sch maps to 294,214 cells against its budget of 200,000, with -1,060 ps, and pv_que to 75,888 cells with -857 ps, on the interfaces that do not close yet (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 968,856 cells, 294,496 of them in pv_sch, with -311 ps at SS on the path from pv_pwr through `pwr_block_next` into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
-| `make pnr` | under the interface split: pv_act routed with no DRC violation and no negative slack (+2 ps setup at SS, +10 ps hold at FF). pv_pwr, pv_reg and pv_bst routed with no DRC violation but miss by 1 to 53 ps of setup or 12 to 22 ps of hold. pv_msk, pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
+| `make pnr` | under the interface split: pv_act and pv_reg routed with no DRC violation and no negative slack at SS and FF. pv_pwr and pv_bst routed with no DRC violation but miss by 1 to 20 ps of setup or 12 to 22 ps of hold after two tries each. pv_msk, pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
 | `make gls` | not run on the netlist of the current pv_top, whose build needs about half of the machine's memory and could not run beside the layouts. On the previous netlist of pv_top the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 52 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
@@ -190,32 +190,27 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-an earlier tree, with 73 mutant rows, 77 unit tests and 255 top-level tests,
-with nothing else running on the machine. It took 65.7 minutes and ended with
-408 passed and 0 failed. It has not been measured again since the three
-mutant rows and the sixteen tests of the queue view from flops were added.
-The current tree ran `CI=true bash .ci/run` on a clean clone with all eight
-cores, beside a layout run: 25.1 minutes, 427 passed and 0 failed, with lint,
+the tree before its last document commits, while a layout ran on the other
+six cores. It took 30.5 minutes and ended with 427 passed and 0 failed: lint,
 elab, 82 unit tests, 266 top-level tests, the runner and the 76 rows of the
-mutant table (67 killed, 7 proved equivalent, 2 waived, none surviving). The
-figures come from `build/ci_times.txt`. Processor time is user plus system
-time. Lint, elab and the two bench builds run side by side, so their wall
-times overlap.
+mutant table (67 killed, 7 proved equivalent, 2 waived, none surviving). An
+earlier tree with 73 rows took 65.7 minutes on two cores with nothing else
+running, and we have not found why the two differ by so much, so we keep the
+90-minute limit. On all eight cores, beside the same layout, the current tree
+took 25.1 minutes. The figures come from `build/ci_times.txt`. Processor
+time is user plus system time. Lint, elab and the two bench builds run side
+by side, so their wall times overlap.
 
-| stage | wall time, two cores, earlier tree | processor time, earlier tree | wall time, eight cores, current tree | processor time, current tree |
-|---|---|---|---|---|
-| lint | 3.2 min | 1.5 min | 0.9 min | 0.7 min |
-| elab | 1.6 min | 0.8 min | 0.5 min | 0.4 min |
-| unit benches, build | 9.7 min | 8.6 min | 3.5 min | 4.9 min |
-| top-level bench, build | 12.7 min | 9.6 min | 3.4 min | 4.5 min |
-| unit tests | 4.6 min | 7.0 min | 1.8 min | 2.5 min |
-| top-level tests | 6.4 min | 10.2 min | 3.0 min | 6.8 min |
-| mutants | 46.5 min | 68.7 min | 18.6 min | 30.9 min |
-| whole run | 65.7 min | | 25.1 min | |
-
-The longest proof, `equiv-80`, runs for about half an hour. After this
-measurement the runner starts the proofs beside the top-level build rather
-than after the unit benches, which changes only the order of its jobs.
+| stage | wall time, two cores | processor time |
+|---|---|---|
+| lint | 2.5 min | 1.1 min |
+| elab | 1.3 min | 0.6 min |
+| unit benches, build | 6.5 min | 5.9 min |
+| top-level bench, build | 7.5 min | 6.0 min |
+| unit tests | 1.8 min | 2.5 min |
+| top-level tests | 4.0 min | 6.9 min |
+| mutants (76 rows) | 18.9 min | 33.0 min |
+| whole run | 30.5 min | |
 
 ### Mutant table
 
@@ -229,7 +224,7 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the eight-core CI run above: 76 rows in 18.6
+The whole table ran in the two-core CI measurement above: 76 rows in 18.9
 minutes, 67 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
