@@ -95,7 +95,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
 | `make model` | Murphi models of the ordering rules, outside CI |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
-| `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. The layout table in `doc/design.rst` gives each unit's last stage and figures |
+| `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que and pv_sch with 16 read and 12 write queue entries (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
+| `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
 | `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
 
 ## Measured results
