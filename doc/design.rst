@@ -1121,25 +1121,34 @@ pv_bst    2      5,025     4,722     0.42   0       -10       -28     45       0
 pv_reg    1      3,105     2,870     0.50   0       -53       -9,595  14       0      16         4.6     routed
 pv_reg    2      3,105     2,870     0.45   0       54        0       29       0      11         4.4     routed
 pv_act    1      12,169    11,693    0.43   0       2         0       10       0      40         12.4    routed
+pv_msk    1      14,447    13,941    0.43   0       27        0       30              14         13.6    global route
 ========  =====  ========  ========  =====  ======  ========  ======  =======  =====  =========  ======  ===================
 
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
 no repair margin, the second their own latency and the margin. pv_act meets
 its split at both corners with no DRC violation, and so does pv_reg at its
-second try, with +54 ps of setup and +29 ps of hold. pv_pwr's first try missed
-setup by 1 ps, from ``reg_upd_stop`` straight through to ``pwr_block_next``,
-and its second by 20 ps on ``pwr_rank_block``, which leaves a flop 80 ps later
-than the 300 ps latency assumed. pv_bst's second try misses by 10 ps on
-``bst_rank_quiet`` the same way. Both shares were set from synthesis with an
-ideal clock, 100 ps above the flop's own delay, and the unit's tree takes
-80 to 90 ps of that. A small unit on a chip-wide tree would be clocked as
-late as its neighbours, so the next try gives the unit's own clock a source
-latency that brings its tree to the port latency, instead of lowering the
-port latency to its tree. pv_reg's first try missed setup by 53 ps from
-``sch_quiet`` to the ``reg_cfg`` flops, an input that its share leaves
-160 ps, less the 170 ps by which the 300 ps latency exceeded its tree. pv_msk, pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp had not been laid
-out under the split, and pv_que and pv_sch have no layout (see
-``known_issues.rst``, Layout).
+second try, with +54 ps of setup and +29 ps of hold.
+
+- pv_pwr's first try missed setup by 1 ps, from ``reg_upd_stop`` straight
+  through to ``pwr_block_next``. Its second missed by 20 ps on
+  ``pwr_rank_block``, and pv_bst's second by 10 ps on ``bst_rank_quiet``.
+  Both outputs leave a flop, and their shares were set from synthesis with an
+  ideal clock, 100 ps above the flop's own delay, of which the unit's tree
+  now takes 80 to 90 ps. A small unit on a chip-wide tree would be clocked
+  as late as its neighbours, so the next try gives the unit's own clock a
+  source latency that brings its tree to the port latency, instead of
+  lowering the port latency to its tree.
+- pv_reg's first try missed setup by 53 ps from ``sch_quiet`` to the
+  ``reg_cfg`` flops. Its share leaves that input 160 ps, and the 300 ps
+  latency took 170 ps more than its own tree.
+- pv_msk's figures are the flow's own after global routing, from the global
+  route parasitics, with the run time to that stage. Its peak memory is that
+  of detailed routing, which had 9,116 violations left a fifth of the way
+  through its first pass and had not finished when the table was written.
+
+pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp have not been laid out under the
+split, and pv_que and pv_sch have no layout (see ``known_issues.rst``,
+Layout).
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in

@@ -266,11 +266,12 @@ units into a sender and a receiver share of the period less 250 ps of wire
   tree delay, and then flop-driven outputs with shares of 190 to 500 ps
   failed setup. The fix is a source latency on the unit's own clock that
   brings its tree to the port latency, as a chip-wide tree would. Both were
-  routed with no DRC violation. pv_msk, pv_wdp, pv_port, pv_phy,
-  pv_bnk and pv_rdp have not been laid out under the split. Their last
-  figures, from before it, are a global route with positive slack for pv_msk
-  and pv_wdp, overflow in global routing for pv_phy at 40% and a failed pin
-  placement for pv_bnk at 40%. pv_que and pv_rdp have not been placed at
+  routed with no DRC violation. pv_msk reached global routing with +27 ps
+  of setup and +30 ps of hold in the flow's report, and its detailed routing
+  had not finished. pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp have not been
+  laid out under the split. Their last figures, from before it, are a
+  global route with positive slack for pv_wdp, overflow in global routing
+  for pv_phy at 40% and a failed pin placement for pv_bnk at 40%. pv_que and pv_rdp have not been placed at
   full size. pv_sch has no layout. At 16 read and 12 write entries it is
   still about 78,000 generic cells, too large to route here, so its reduced
   build needs smaller depths or a split of the unit.

@@ -160,7 +160,7 @@ Their last results, from 2026-12-21 and 2026-12-22:
 | `make coverage` | on the tree before the queue view moved to the entry flops, passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage). Not run since that change |
 | `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (482,906 states, with the pick reading only flops), in 207 s on a loaded machine (83 s and 116 s). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_que and pv_sch meet 2.5 ns at SS. pv_sch maps to 294,214 cells against its budget of 200,000, with -1,060 ps, and pv_que to 75,888 cells with -857 ps, on the interfaces that do not close yet (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 968,856 cells, 294,496 of them in pv_sch, with -311 ps at SS on the path from pv_pwr through `pwr_block_next` into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
-| `make pnr` | under the interface split: pv_act and pv_reg routed with no DRC violation and no negative slack at SS and FF. pv_pwr and pv_bst routed with no DRC violation but miss by 1 to 20 ps of setup or 12 to 22 ps of hold after two tries each. pv_msk, pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
+| `make pnr` | under the interface split: pv_act and pv_reg routed with no DRC violation and no negative slack at SS and FF. pv_pwr and pv_bst routed with no DRC violation but miss by 1 to 20 ps of setup or 12 to 22 ps of hold after two tries each. pv_msk reached global routing with +27 ps setup and +30 ps hold, and its detailed routing did not finish. pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
 | `make gls` | not run on the netlist of the current pv_top, whose build needs about half of the machine's memory and could not run beside the layouts. On the previous netlist of pv_top the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 52 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
