@@ -648,7 +648,7 @@ pv_bnk    38,828   4,958       101         0           41          ``bnk_rank_cl
 pv_act    41,796   4,693       100         0           28          ``sch_starve`` to ``act_hold``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
-pv_pwr    4,217    511         100         0           31          ``timer_q`` to ``pwr_rank_block``
+pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port
 pv_reg    8,396    1,154       103         0           31          ``sched_q`` to ``reg_cfg``
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
@@ -859,7 +859,7 @@ signals                                 from      to                        S (p
 ``que_wm_*``                            pv_que    pv_wdp                    960     1,290   99      447
 ``que_cpy_entry``                       pv_que    pv_wdp                    920     1,330   462     878
 ``que_cpy_*``                           pv_que    pv_wdp                    1,590   660     950     250
-``que_rank_pend``                       pv_que    pv_pwr                    190     2,060   89      540
+``que_rank_pend``                       pv_que    pv_pwr                    190     2,060   89      579
 ``que_scrub_drop``                      pv_que    pv_reg                    1,140   1,110   89      51
 ``port_lrd_valid``                      pv_port   pv_rdp                    380     1,870   222     1,206
 ``port_lrd_slot``, ``port_rel_*``       pv_port   pv_rdp                    700     1,550   101     1,009
@@ -894,21 +894,21 @@ signals                                 from      to                        S (p
 ``sch_pick_col_*``                      pv_sch    pv_que                    450     1,800   -       785
 ``bnk_*_ahead``                         pv_bnk    pv_sch                    440     1,810   332     -
 ``bnk_*_now``                           pv_bnk    pv_sch                    400     1,850   298     -
-``bnk_rank_*``                          pv_bnk    pv_pwr                    190     2,060   89      672
+``bnk_rank_*``                          pv_bnk    pv_pwr                    190     2,060   89      626
 ``bnk_*``                               pv_bnk    pv_sch                    220     2,030   115     -
 ``act_rrd_now``                         pv_act    pv_sch                    310     1,940   207     -
 ``act_*``                               pv_act    pv_sch                    190     2,060   89      -
 ``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
-``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      624
-``pwr_block_next``                      pv_pwr    pv_sch                    1,280   970     804     -
-``pwr_cmd_next``                        pv_pwr    pv_sch                    930     1,320   543     -
-``pwr_rank_block``                      pv_pwr    pv_sch                    500     1,750   400     -
+``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      565
+``pwr_block_next``                      pv_pwr    pv_sch                    1,280   970     94      -
+``pwr_cmd_next``                        pv_pwr    pv_sch                    930     1,320   146     -
+``pwr_rank_block``                      pv_pwr    pv_sch                    500     1,750   89      -
 ``pwr_cmd_*``                           pv_pwr    pv_sch                    320     1,930   218     -
-``pwr_init_done``                       pv_pwr    pv_reg, pv_sch            230     2,020   128     137
+``pwr_init_done``                       pv_pwr    pv_reg, pv_sch            230     2,020   149     137
 ``pwr_init_start``, ``pwr_cke``         pv_pwr    pv_phy                    1,160   1,090   139     30
 ``pwr_dram_rst_n``                      pv_pwr    pv_phy                    1,160   1,090   94      30
 ``pwr_quiet``, ``pwr_sr_active``        pv_pwr    pv_reg                    1,100   1,150   89      277
-``pwr_pd_rank``                         pv_pwr    pv_reg                    1,100   1,150   145     154
+``pwr_pd_rank``                         pv_pwr    pv_reg                    1,100   1,150   138     154
 ``phy_rd_pause``                        pv_phy    pv_sch                    230     2,020   126     -
 ``phy_rd_lanes``                        pv_phy    pv_rdp                    810     1,440   98      725
 ``phy_*``                               pv_phy    pv_pwr, pv_rdp, pv_reg    1,100   1,150   104     303
@@ -920,6 +920,10 @@ queue view moved to the entry flops. For the new-entry port, s counts the
 paths from ``wdp_word_*``, which arrive at 690 ps. The port feeds only the
 readiness registers, which take 931 ps from ``que_rq_new``, so that row
 misses by 13 ps and every other row of the port closes.
+
+The rows of pv_pwr's ports were measured again on the netlist of
+``make -C syn unit-pv_pwr`` after its gates to pv_sch became flops. No input
+of pv_pwr reaches an output any more.
 
 The queue view's own fields now leave pv_que 103 to 197 ps after the clock,
 inside their 300 ps share. The pick of pv_sch takes 1,914 to 2,067 ps from
@@ -934,8 +938,11 @@ interfaces do not close as they stand:
   ``que_wq_mask`` and ``que_wq_rmw_mask`` are formed in pv_que from the word
   state of pv_wdp (``wdp_word_full``, ``wdp_word_part``), and reach 1,157,
   957, 815 and 815 ps.
-- The gates of pv_pwr. ``pwr_block_next`` needs 804 ps in pv_pwr and
-  ``pwr_cmd_next`` 543 ps, and pv_sch then needs 2,030 and 1,953 ps.
+- The gates of pv_pwr. ``pwr_block_next`` and ``pwr_rank_block`` now leave
+  pv_pwr from flops at 94 and 89 ps, and ``pwr_cmd_next``, the OR of two
+  flops, at 146 ps. pv_sch needs 2,030 and 1,953 ps from ``pwr_block_next``
+  and ``pwr_cmd_next``, which leaves room for shares near 200 ps, but
+  ``syn/unit.sdc`` still gives them 1,280, 500 and 930 ps.
 - The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
   to its tRRD timers, so ``sch_cmd_*`` get 740 ps, and pv_sch forms the
   bundle in 1,609 ps.
@@ -1703,9 +1710,11 @@ is high, and no RD or RMW read while phy_rd_pause is high.
 
 The pick of cycle N chooses the bundle of cycle N+1, so pv_pwr and pv_rdp also
 give the value that pwr_cmd_valid, pwr_rank_block and rdp_skip_rd will have in
-the next cycle (pwr_cmd_next, pwr_block_next and rdp_skip_next). Each is the
-input of the flops behind the signal, and the bound checkers assert the
-equality in every cycle.
+the next cycle (pwr_cmd_next, pwr_block_next and rdp_skip_next). The bound
+checkers assert in every cycle that each equals its signal of the next cycle.
+rdp_skip_next is the input of the flop behind rdp_skip_rd. pwr_cmd_next and
+pwr_block_next are flops of their own, and pwr_cmd_valid and pwr_rank_block
+are their registers.
 
 Data beats
 ~~~~~~~~~~
@@ -1868,10 +1877,10 @@ pwr_rank_block             4         keep pv_sch off the rank, held until pv_pwr
                                      (tRFC, tXP, tXS, tMRD, tZQ) have run out, for a rank in
                                      power-down or self-refresh, and for every rank until init
                                      is done
-pwr_cmd_next               1         pwr_cmd_valid of the next cycle (combinational)
-pwr_block_next             4         pwr_rank_block of the next cycle (combinational)
+pwr_cmd_next               1         pwr_cmd_valid of the next cycle (flops)
+pwr_block_next             4         pwr_rank_block of the next cycle (a flop)
 pwr_init_done              1         the scheduler may issue
-pwr_quiet                  1         pv_pwr issues nothing while reg_upd_stop is high
+pwr_quiet                  1         pv_pwr has no command left while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
 _init_start                          
 bnk_rank_closed            4         every bank of the rank is closed and tRP has run out
@@ -1891,18 +1900,42 @@ the claim issues within that depth, so no rank command meets a command of
 pv_sch that was picked before it. Both halves of the rule are asserted.
 
 For a refresh, a power-down or a self-refresh entry, pv_pwr starts a
-sequence for the rank and waits three cycles. It then issues one PREA unless
+sequence for the rank and waits. It then issues one PREA unless
 bnk_rank_closed is already high, and issues the REF, PDE or SRE once the rank
-reads closed. The claim rises a cycle after the start, so that
-pwr_block_next is formed from flops and the issue logic and not from the
-sequencer's pick. The first command therefore follows the claim by four
-cycles, one more than ``PV_CLAIM_CYCLES``, except on the forced path below,
-where the rank is already claimed by its gap. Every rank is
-claimed from reset until init is done, which covers the MRW and ZQC of the
-init sequence. A rank in power-down or self-refresh stays claimed, so its PDX
-or SRX needs no wait. bnk_rank_closed also waits for tRC,
-so a rank whose banks were all closed by pv_sch a moment earlier still gets
-its PREA, which closes nothing and costs one command cycle.
+reads closed. The claim rises a cycle after the start, from a flop, and the
+first command follows the claim by four cycles, one more than
+``PV_CLAIM_CYCLES``, except on the forced path below, where the rank is
+already claimed by its gap. Every rank is claimed from reset until init is
+done, which covers the MRW and ZQC of the init sequence. A rank in power-down
+or self-refresh stays claimed, so its PDX or SRX needs no wait.
+bnk_rank_closed also waits for tRC, so a rank whose banks were all closed by
+pv_sch a moment earlier still gets its PREA, which closes nothing and costs
+one command cycle.
+
+Both sequencers of pv_pwr, init and refresh, decide a command in the cycle
+before pwr_cmd_next rises, so the command is on pwr_cmd_valid two cycles
+after its decision. pwr_cmd_next is then the OR of one flop of each
+sequencer. The sequencer state, the timers and the refresh credit all move at
+the decision, so pv_pwr's own commands keep their spacing. The init sequence
+decides in the cycle before its wait runs out, and its commands keep the
+cycles they had. The refresh sequencer reads bnk_rank_closed,
+bnk_rank_prea_ok and bst_rank_quiet at the decision. They still hold when the
+command issues, because the rank is claimed and pv_sch sends it nothing. The
+bank summary shows a PREA only from the cycle after its bundle, so a rank
+whose PREA is in either command register does not count as closed.
+
+Issue stops at the decision when reg_upd_stop is high. A command decided in
+the cycle before the stop rises still issues in the cycle after, and
+pwr_quiet rises only once no command is left.
+
+pwr_block_next is a register, loaded from the inputs of the flops behind the
+claim (the claim of the sequence, the gap claim, the timers, the command
+registers, power-down, self-refresh and init), and pwr_rank_block is the
+register of pwr_block_next. A sequence, a gap or a timer therefore claims its
+rank when it did before, and a timer holds the claim until it runs out. The
+claim falls a cycle later at the end of a sequence and after SRX and PDX, and
+the claims of power-down and self-refresh follow their flags a cycle later.
+Every rank stays claimed until two cycles after pwr_init_done rises.
 
 Each rank keeps a refresh credit and a gap timer. The credit rises at every
 tREFI tick and falls at every REF, from 8 refreshes pulled in to 8 postponed
@@ -1926,7 +1959,9 @@ owe several refreshes when init is done. The accumulator is held at zero while
 ``CTRL.REF_EN`` is clear and during self-refresh, so the count restarts at SRX.
 
 The gap timer restarts at every REF and SRX, and at 8 x tREFI it claims the
-rank for a forced refresh, which goes ahead of every other sequence but a PDX.
+rank for a forced refresh. Its 20-bit compare is registered before the claim,
+so the claim comes a cycle after the limit. The forced refresh goes ahead of
+every other sequence but a PDX.
 A ninth owed refresh is forced the same way, so a rank under continuous
 traffic postpones eight refreshes once and then takes one REF every tREFI.
 When several ranks are due at once, the forced refreshes rotate from

@@ -75,7 +75,6 @@ module pv_pwr (
   wire [PV_DFI_ADDR_W-1:0] init_cmd_addr;
   wire                     init_cmd_next;
   wire [     PV_RANKS-1:0] init_rank_last;
-  wire                     init_done_next;
   wire                     init_cke;
 
   pv_pwr_init u_init (
@@ -91,7 +90,6 @@ module pv_pwr (
       .pwr_init_cmd_next (init_cmd_next),
       .pwr_init_rank_last(init_rank_last),
       .pwr_init_done     (pwr_init_done),
-      .pwr_init_done_next(init_done_next),
       .pwr_init_start    (pwr_init_start),
       .pwr_dram_rst_n    (pwr_dram_rst_n),
       .pwr_init_cke      (init_cke)
@@ -110,7 +108,6 @@ module pv_pwr (
       .reg_cfg           (reg_cfg),
       .reg_upd_stop      (reg_upd_stop),
       .pwr_init_done     (pwr_init_done),
-      .pwr_init_done_next(init_done_next),
       .pwr_init_rank_last(init_rank_last),
       .pwr_sr_want       (sr_want),
       .bnk_rank_closed   (bnk_rank_closed),
@@ -139,11 +136,13 @@ module pv_pwr (
 
   assign pwr_cmd_next = init_cmd_next | ref_cmd_next;
 
+  // Both sequencers decide a cycle ahead of pwr_cmd_next, so a command decided just before the
+  // stop still issues in the cycle after the stop rises. Quiet waits for it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_quiet <= 1'b0;
     end else begin
-      pwr_quiet <= reg_upd_stop;
+      pwr_quiet <= reg_upd_stop && !pwr_cmd_next;
     end
   end
 

@@ -12,7 +12,6 @@ module pv_pwr_init (
     pwr_init_cmd_next,
     pwr_init_rank_last,
     pwr_init_done,
-    pwr_init_done_next,
     pwr_init_start,
     pwr_dram_rst_n,
     pwr_init_cke
@@ -34,10 +33,9 @@ module pv_pwr_init (
   output reg pwr_init_cmd_valid;
   output reg [PV_RANK_W-1:0] pwr_init_cmd_rank;
   output reg [PV_DFI_ADDR_W-1:0] pwr_init_cmd_addr;
-  output wire pwr_init_cmd_next;  // pwr_init_cmd_valid of the next cycle
+  output reg pwr_init_cmd_next;  // pwr_init_cmd_valid of the next cycle
   output reg [PV_RANKS-1:0] pwr_init_rank_last;  // the rank's ZQC is issued this cycle
   output reg pwr_init_done;
-  output wire pwr_init_done_next;
   output reg pwr_init_start;
   output reg pwr_dram_rst_n;
   output reg pwr_init_cke;
@@ -77,14 +75,14 @@ module pv_pwr_init (
   end
 
   // SEQUENCE
+  // A command is decided in the cycle before its wait runs out and issued from
+  // pwr_init_cmd_next, so pwr_init_cmd_valid keeps its cycle and pwr_init_cmd_next is a flop.
   wire wait_over = (wait_q == {WAIT_W{1'b0}});
-  wire issue_ok = wait_over && !reg_upd_stop;
+  wire wait_ending = (wait_q <= 14'd4);
+  wire issue_decide = wait_ending && !reg_upd_stop && !pwr_init_cmd_next &&
+      ((state_q == ST_MRW) || (state_q == ST_ZQC));
   wire last_rank = (rank_q == {PV_RANK_W{1'b1}});
   wire [PV_RANKS-1:0] rank_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << rank_q;
-
-  // NEXT-CYCLE VIEW
-  assign pwr_init_cmd_next  = issue_ok && ((state_q == ST_MRW) || (state_q == ST_ZQC));
-  assign pwr_init_done_next = pwr_init_done || ((state_q == ST_LAST) && wait_over);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,6 +90,7 @@ module pv_pwr_init (
       wait_q             <= {WAIT_W{1'b0}};
       rank_q             <= {PV_RANK_W{1'b0}};
       mr_q               <= 2'd0;
+      pwr_init_cmd_next  <= 1'b0;
       pwr_init_cmd_valid <= 1'b0;
       pwr_init_cmd_rank  <= {PV_RANK_W{1'b0}};
       pwr_init_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
@@ -101,6 +100,7 @@ module pv_pwr_init (
       pwr_dram_rst_n     <= 1'b0;
       pwr_init_cke       <= 1'b0;
     end else begin
+      pwr_init_cmd_next  <= issue_decide;
       pwr_init_cmd_valid <= 1'b0;
       pwr_init_rank_last <= {PV_RANKS{1'b0}};
       if (!wait_over) begin
@@ -141,7 +141,7 @@ module pv_pwr_init (
 
         // MR0 to MR3 of a rank, then the next rank
         ST_MRW: begin
-          if (issue_ok) begin
+          if (pwr_init_cmd_next) begin
             pwr_init_cmd_valid <= 1'b1;
             pwr_init_cmd_rank  <= rank_q;
             pwr_init_cmd_addr  <= {mr_value, {2'b00, mr_q}, PV_OP_MRW};
@@ -157,7 +157,7 @@ module pv_pwr_init (
         end
 
         ST_ZQC: begin
-          if (issue_ok) begin
+          if (pwr_init_cmd_next) begin
             pwr_init_cmd_valid <= 1'b1;
             pwr_init_cmd_rank  <= rank_q;
             pwr_init_cmd_addr  <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, PV_OP_ZQC};

@@ -5,7 +5,6 @@ module pv_pwr_ref (
     reg_cfg,
     reg_upd_stop,
     pwr_init_done,
-    pwr_init_done_next,
     pwr_init_rank_last,
     pwr_sr_want,
     bnk_rank_closed,
@@ -36,7 +35,6 @@ module pv_pwr_ref (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire reg_upd_stop;
   input wire pwr_init_done;
-  input wire pwr_init_done_next;
   input wire [PV_RANKS-1:0] pwr_init_rank_last;  // the rank's init ZQC is issued this cycle
   input wire pwr_sr_want;  // synchronized request of the SoC
   input wire [PV_RANKS-1:0] bnk_rank_closed;
@@ -46,9 +44,9 @@ module pv_pwr_ref (
   output reg pwr_ref_cmd_valid;
   output reg [PV_RANK_W-1:0] pwr_ref_cmd_rank;
   output reg [PV_DFI_ADDR_W-1:0] pwr_ref_cmd_addr;
-  output wire pwr_ref_cmd_next;  // pwr_ref_cmd_valid of the next cycle
-  output wire [PV_RANKS-1:0] pwr_rank_block;
-  output wire [PV_RANKS-1:0] pwr_block_next;  // pwr_rank_block of the next cycle
+  output reg pwr_ref_cmd_next;  // pwr_ref_cmd_valid of the next cycle
+  output reg [PV_RANKS-1:0] pwr_rank_block;
+  output reg [PV_RANKS-1:0] pwr_block_next;  // pwr_rank_block of the next cycle
   output reg [PV_RANKS-1:0] pwr_cke_off;  // rank is in self-refresh or power-down
   output wire [PV_RANKS-1:0] pwr_pd_rank;
   output reg pwr_sr_active;
@@ -62,6 +60,7 @@ module pv_pwr_ref (
   localparam signed [DEBT_W-1:0] DEBT_LIMIT = (1 << (DEBT_W - 1)) - 1;
   localparam [PV_T16_W-1:0] REF_IDLE_CYCLES = PV_REF_IDLE_CYCLES;
   localparam [1:0] SETTLE_CYCLES = PV_CLAIM_CYCLES;
+  localparam [1:0] CLAIM_WAIT = PV_CLAIM_CYCLES - 1;  // settle of a new sequence
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -110,7 +109,8 @@ module pv_pwr_ref (
   reg [SINCE_W-1:0] since_q[0:PV_RANKS-1];
   reg [TIMER_W-1:0] timer_q[0:PV_RANKS-1];
   reg [PV_RANKS-1:0] seq_block_q;
-  reg [PV_RANKS-1:0] rank_gap_due;  // 8 x tREFI since the last REF, SRX or ZQC, or a ninth REF owed
+  reg [PV_RANKS-1:0] gap_due;  // 8 x tREFI since the last REF, SRX or ZQC, or a ninth REF owed
+  reg [PV_RANKS-1:0] gap_due_q;
   reg [PV_RANKS-1:0] gap_block_q;
   reg [1:0] gap_age_q[0:PV_RANKS-1];
   reg [PV_RANKS-1:0] gap_ready;
@@ -172,10 +172,10 @@ module pv_pwr_ref (
     end
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       rank_timer_busy[rank] = (timer_q[rank] != {TIMER_W{1'b0}});
-      rank_gap_due[rank] = ref_on && ((since_q[rank] >= t_force) || (debt_q[rank] > DEBT_POSTPONE));
+      gap_due[rank] = ref_on && ((since_q[rank] >= t_force) || (debt_q[rank] > DEBT_POSTPONE));
       rank_idle[rank] = !que_rank_pend[rank] && (idle_q[rank] >= ref_idle_min);
       rank_forced[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
-          rank_gap_due[rank];
+          gap_due_q[rank];
       gap_ready[rank] = gap_block_q[rank] && (gap_age_q[rank] == SETTLE_CYCLES);
       rank_wanted[rank] = ref_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
           rank_idle[rank] && (debt_q[rank] > DEBT_PULLIN);
@@ -185,25 +185,25 @@ module pv_pwr_ref (
           !que_rank_pend[rank] && (idle_q[rank] >= pd_idle);
       // Power-down is left for traffic, for a refresh that falls due and for self-refresh.
       rank_wake[rank] = in_pd_q[rank] && !rank_timer_busy[rank] && (que_rank_pend[rank] ||
-          sr_entry_q || (ref_on && (debt_q[rank] > 0)) || rank_gap_due[rank]);
+          sr_entry_q || (ref_on && (debt_q[rank] > 0)) || gap_due_q[rank]);
     end
   end
 
-  // Every rank is claimed until init is done, which covers the MRW and ZQC of the init sequence.
-  assign pwr_rank_block = seq_block_q | gap_block_q | rank_timer_busy | in_sr_q | in_pd_q |
-      {PV_RANKS{sr_entry_q || !pwr_init_done}};
   assign pwr_pd_rank = in_pd_q;
 
   // A rank past the gap limit is kept free of new traffic until its REF, so its
   // PREA is not held back by rows opened while it waits for the sequencer.
+  // The 20-bit compare is registered first, which forces the REF a cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gap_due_q   <= {PV_RANKS{1'b0}};
       gap_block_q <= {PV_RANKS{1'b0}};
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
         gap_age_q[rank] <= 2'd0;
       end
     end else begin
-      gap_block_q <= rank_gap_due & ~in_sr_q;
+      gap_due_q   <= gap_due;
+      gap_block_q <= gap_due_q & ~in_sr_q;
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
         if (!gap_block_q[rank]) begin
           gap_age_q[rank] <= 2'd0;
@@ -277,15 +277,28 @@ module pv_pwr_ref (
   end
 
   // COMMAND ISSUE
-  wire                 issue_ok = !reg_upd_stop;
-  wire                 cur_closed = bnk_rank_closed[rank_q];
-  wire                 cur_prea_ok = bnk_rank_prea_ok[rank_q];
-  wire                 cur_quiet = bst_rank_quiet[rank_q];
-  wire                 last_rank = (rank_q == {PV_RANK_W{1'b1}});
-  reg                  issue;
-  reg  [  PV_OP_W-1:0] issue_op;
-  reg  [  STATE_W-1:0] state_next;
-  reg  [PV_RANK_W-1:0] rank_next;
+  // A command is decided a cycle before pwr_ref_cmd_next and reaches the bundle two cycles after
+  // its decision. Sequencer state, timers and credit all move at the decision, so the spacing of
+  // pv_pwr's own commands is kept.
+  reg [PV_RANK_W-1:0] next_rank_q;  // command of pwr_ref_cmd_next
+  reg [PV_OP_W-1:0] next_op_q;
+  reg [PV_RANKS-1:0] next_claim_q;  // its rank, one-hot
+  reg [PV_RANKS-1:0] bus_prea_q;  // rank of a PREA on the bundle this cycle
+
+  // pv_bnk shows a PREA from the cycle after its bundle, so a rank reads closed only once its
+  // PREAs of the last two decisions have reached the bank summary.
+  wire [ PV_RANKS-1:0] prea_pend = bus_prea_q |
+      (next_claim_q & {PV_RANKS{pwr_ref_cmd_next && (next_op_q == PV_OP_PREA)}});
+
+  wire issue_ok = !reg_upd_stop;
+  wire cur_closed = bnk_rank_closed[rank_q] && !prea_pend[rank_q];
+  wire cur_prea_ok = bnk_rank_prea_ok[rank_q];
+  wire cur_quiet = bst_rank_quiet[rank_q];
+  wire last_rank = (rank_q == {PV_RANK_W{1'b1}});
+  reg issue;
+  reg [PV_OP_W-1:0] issue_op;
+  reg [STATE_W-1:0] state_next;
+  reg [PV_RANK_W-1:0] rank_next;
 
   always @(*) begin
     issue      = 1'b0;
@@ -298,7 +311,7 @@ module pv_pwr_ref (
         if (sr_entry_q && !pwr_sr_want) begin
           state_next = ST_SRX;
           rank_next  = {PV_RANK_W{1'b0}};
-        end else if (sr_entry_q && (in_sr_q == {PV_RANKS{1'b1}})) begin
+        end else if (sr_entry_q && (in_sr_q == {PV_RANKS{1'b1}}) && !pwr_ref_cmd_next) begin
           state_next = ST_SR_HOLD;
         end else if (pick_valid) begin
           state_next = (pick_kind == SEQ_PDX) ? ST_PDX : pick_ready ? ST_CLOSE : ST_SETTLE;
@@ -307,7 +320,7 @@ module pv_pwr_ref (
       end
 
       // Commands that pv_sch picked before the claim still issue. The claim rises in the second
-      // cycle here and is held for the rest of the wait, one cycle in ST_CLOSE and one in the
+      // cycle here and is held for the rest of the wait, one cycle in ST_CLOSE and one in each
       // command register, which is PV_CLAIM_CYCLES plus one.
       ST_SETTLE: begin
         if (settle_q == 2'd0) begin
@@ -418,8 +431,6 @@ module pv_pwr_ref (
 
   wire early_issue = early_valid && !issue && issue_ok && !sr_entry_q;
 
-  assign pwr_ref_cmd_next = issue || early_issue;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_prea_q <= {PV_RANKS{1'b0}};
@@ -442,15 +453,19 @@ module pv_pwr_ref (
                            (issue_op == PV_OP_PDE));
   wire [PV_RANKS-1:0] rank_q_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << rank_q;
   wire [PV_RANKS-1:0] pick_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << pick_rank;
+  wire [PV_RANKS-1:0] early_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << early_rank;
+  wire [PV_RANKS-1:0] claim_start = seq_start ? pick_onehot : {PV_RANKS{1'b0}};
+  wire [PV_RANKS-1:0] claim_next = issue ? rank_q_onehot :
+      early_issue ? early_onehot : {PV_RANKS{1'b0}};
   reg [PV_RANKS-1:0] seq_claim_q;  // rank whose sequence started in the cycle before
   reg [PV_RANKS-1:0] seq_block_next;
   reg [PV_RANKS-1:0] in_sr_next;
   reg [PV_RANKS-1:0] in_pd_next;
   reg sr_entry_next;
 
-  // The claim of a sequence rises a cycle after its start, so that pwr_block_next does not wait
-  // on the pick. A sequence that ends in its first cycle, a forced REF to a closed rank, is
-  // already claimed by its gap. A refreshed rank stays blocked by its own tRFC timer after the REF.
+  // A sequence claims its rank from the cycle after its start. A sequence that ends in its first
+  // cycle, a forced REF to a closed rank, is already claimed by its gap. A refreshed rank stays
+  // blocked by its own tRFC timer after the REF.
   always @(*) begin
     seq_block_next = seq_block_q | seq_claim_q;
     if (seq_end) begin
@@ -492,6 +507,11 @@ module pv_pwr_ref (
       seq_block_q       <= {PV_RANKS{1'b0}};
       ref_next_q        <= {PV_RANK_W{1'b0}};
       seq_claim_q       <= {PV_RANKS{1'b0}};
+      pwr_ref_cmd_next  <= 1'b0;
+      next_rank_q       <= {PV_RANK_W{1'b0}};
+      next_op_q         <= PV_OP_NOP;
+      next_claim_q      <= {PV_RANKS{1'b0}};
+      bus_prea_q        <= {PV_RANKS{1'b0}};
       pwr_ref_cmd_valid <= 1'b0;
       pwr_ref_cmd_rank  <= {PV_RANK_W{1'b0}};
       pwr_ref_cmd_addr  <= {PV_DFI_ADDR_W{1'b0}};
@@ -499,22 +519,33 @@ module pv_pwr_ref (
       pwr_sr_active     <= 1'b0;
       pwr_sr_ack        <= 1'b0;
     end else begin
-      state_q           <= state_next;
-      rank_q            <= rank_next;
-      seq_claim_q       <= seq_start ? pick_onehot : {PV_RANKS{1'b0}};
-      pwr_ref_cmd_valid <= pwr_ref_cmd_next;
+      state_q          <= state_next;
+      rank_q           <= rank_next;
+      seq_claim_q      <= claim_start;
+
+      // Command registers
+      pwr_ref_cmd_next <= issue || early_issue;
+      next_claim_q     <= claim_next;
       if (issue) begin
-        pwr_ref_cmd_rank <= rank_q;
-        pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, issue_op};
+        next_rank_q <= rank_q;
+        next_op_q   <= issue_op;
       end else if (early_issue) begin
-        pwr_ref_cmd_rank <= early_rank;
-        pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, PV_OP_PREA};
+        next_rank_q <= early_rank;
+        next_op_q   <= PV_OP_PREA;
+      end
+      bus_prea_q        <= next_claim_q & {PV_RANKS{pwr_ref_cmd_next && (next_op_q == PV_OP_PREA)}};
+      pwr_ref_cmd_valid <= pwr_ref_cmd_next;
+      if (pwr_ref_cmd_next) begin
+        pwr_ref_cmd_rank <= next_rank_q;
+        pwr_ref_cmd_addr <= {{(PV_DFI_ADDR_W - PV_OP_W) {1'b0}}, next_op_q};
       end
       if (issue && (issue_op == PV_OP_REF)) begin
         ref_next_q <= rank_q + 1'b1;
       end
 
-      if (entering_settle && (state_q != ST_PRE_WAIT)) begin
+      if (entering_settle && (state_q == ST_IDLE)) begin
+        settle_q <= CLAIM_WAIT;
+      end else if (entering_settle && (state_q != ST_PRE_WAIT)) begin
         settle_q <= SETTLE_CYCLES;
       end else if (settle_q != 2'd0) begin
         settle_q <= settle_q - 2'd1;
@@ -533,8 +564,8 @@ module pv_pwr_ref (
                                 (pwr_ref_cmd_addr[PV_OP_W-1:0] == PV_OP_PDE))) begin
         pwr_cke_off[pwr_ref_cmd_rank] <= 1'b1;
       end
-      if (issue && ((issue_op == PV_OP_SRX) || (issue_op == PV_OP_PDX))) begin
-        pwr_cke_off[rank_q] <= 1'b0;
+      if (pwr_ref_cmd_next && ((next_op_q == PV_OP_SRX) || (next_op_q == PV_OP_PDX))) begin
+        pwr_cke_off[next_rank_q] <= 1'b0;
       end
 
       pwr_sr_active <= (state_next == ST_SR_HOLD);
@@ -643,7 +674,30 @@ module pv_pwr_ref (
   end
 
   // NEXT-CYCLE VIEW OF THE CLAIM
-  assign pwr_block_next = seq_block_next | (rank_gap_due & ~in_sr_q) | timer_busy_next | in_sr_next |
-      in_pd_next | {PV_RANKS{sr_entry_next || !pwr_init_done_next}};
+  // The claim gates the pick of pv_sch, so its next-cycle view is a register of its own, loaded
+  // from the inputs of the flops behind the claim. A sequence, a gap or a timer claims its rank
+  // when it did before. The claim falls a cycle later after a sequence, SRX or PDX, and the
+  // claims of power-down and self-refresh follow their flags a cycle later. Every rank is claimed
+  // until two cycles after init is done, which covers the MRW and ZQC of the init sequence.
+  reg [PV_RANKS-1:0] timer_long;  // timer still running in the cycle after next
+  reg [PV_RANKS-1:0] block_after_next;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      timer_long[rank] = (timer_next[rank] > 13'd4);
+    end
+    block_after_next = seq_block_next | claim_start | (gap_due & ~in_sr_next) | timer_long |
+        claim_next | in_sr_next | in_pd_next | {PV_RANKS{sr_entry_next || !pwr_init_done}};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_block_next <= {PV_RANKS{1'b1}};
+      pwr_rank_block <= {PV_RANKS{1'b1}};
+    end else begin
+      pwr_block_next <= block_after_next;
+      pwr_rank_block <= pwr_block_next;
+    end
+  end
 
 endmodule

@@ -73,12 +73,37 @@ module pv_pwr_chk (
   a_sr_ack :
   assert property (pwr_sr_active |-> pwr_sr_ack && pwr_cke == '0);
 
+  // A rank with CKE low stays claimed
+  a_cke_low_claimed :
+  assert property ((~pwr_cke & ~pwr_rank_block) == '0);
+
   // NEXT-CYCLE VIEW
   a_cmd_next :
-  assert property (1'b1 |=> pwr_cmd_valid == $past(pwr_cmd_next));
+  assert property (pwr_cmd_valid |-> $past(pwr_cmd_next));
 
+  a_cmd_next_kept :
+  assert property (pwr_cmd_next |=> pwr_cmd_valid);
+
+  logic [PV_RANKS-1:0] block_next_q;
+
+  always @(posedge clk) block_next_q <= pwr_block_next;
+
+  a_cmd_rank_next :
+  assert property (pwr_cmd_valid |-> block_next_q[pwr_cmd_rank]);
+
+  a_block_next_cover :
+  assert property (1'b1 |=> (pwr_rank_block & ~$past(pwr_block_next)) == '0);
+
+  // pwr_rank_block is the register of pwr_block_next
   a_block_next :
   assert property (1'b1 |=> pwr_rank_block == $past(pwr_block_next));
+
+  // No command is decided while the stop is up, and quiet waits for the last one decided before
+  a_stop_next :
+  assert property (reg_upd_stop |=> !pwr_cmd_next);
+
+  a_quiet_next :
+  assert property (pwr_quiet |-> !pwr_cmd_next);
 
   c_sre : cover property (pwr_cmd_valid && op == PV_OP_SRE);
   c_pde : cover property (pwr_cmd_valid && op == PV_OP_PDE);

@@ -31,7 +31,6 @@ module tb_pwr;
   // DUT
   logic                     sr_want = 1'b0;
   logic                     init_done = 1'b1;
-  logic                     init_done_next = 1'b1;
   logic [     PV_RANKS-1:0] rank_zqc = '0;
   logic [     PV_RANKS-1:0] rank_closed;
   logic [     PV_RANKS-1:0] rank_quiet;
@@ -53,7 +52,6 @@ module tb_pwr;
       .reg_cfg          (reg_cfg),
       .reg_upd_stop     (1'b0),
       .pwr_init_done     (init_done),
-      .pwr_init_done_next(init_done_next),
       .pwr_init_rank_last(rank_zqc),
       .pwr_sr_want      (sr_want),
       .bnk_rank_closed  (rank_closed),
@@ -427,7 +425,6 @@ module tb_pwr;
   task automatic start_init(longint done_at);
     pack_cfg();
     init_done = 1'b0;
-    init_done_next = 1'b0;
     rst_n = 1'b0;
     run(4);
     @(negedge clk);
@@ -435,12 +432,10 @@ module tb_pwr;
     while (cycle <= done_at) begin
       for (int rank = 0; rank < PV_RANKS; rank++) rank_zqc[rank] = (cycle == zqc_at[rank]);
       init_done = (cycle >= done_at);
-      init_done_next = (cycle + 1 >= done_at);
       @(negedge clk);
     end
     rank_zqc = '0;
     init_done = 1'b1;
-    init_done_next = 1'b1;
   endtask
 
   string test_name;
