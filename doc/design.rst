@@ -676,8 +676,10 @@ slack  from                             to
 
 The first four run through ``pwr_block_next`` into the candidate sets of the
 pick, and the fifth through the command bundle into pv_act's tRRD timers.
-Both are interfaces that do not close under the split. Before the queue view
-came from the entry flops, pv_top had 974,439 cells and -716 ps, and all five
+Both are interfaces that do not close under the split. These figures are
+from before pv_pwr drove ``pwr_block_next`` and ``pwr_cmd_next`` from flops,
+and pv_top has not been mapped since. Before the queue view came from the
+entry flops, pv_top had 974,439 cells and -716 ps, and all five
 worst paths ran from stage 3 of pv_que's read insertion through the entry
 logic of the read queue (1.35 ns) and the view into the pick. The first
 mapping with pv_sch inside had -1,448 ps on the same start point through the
@@ -938,11 +940,11 @@ interfaces do not close as they stand:
   ``que_wq_mask`` and ``que_wq_rmw_mask`` are formed in pv_que from the word
   state of pv_wdp (``wdp_word_full``, ``wdp_word_part``), and reach 1,157,
   957, 815 and 815 ps.
-- The gates of pv_pwr. ``pwr_block_next`` and ``pwr_rank_block`` now leave
-  pv_pwr from flops at 94 and 89 ps, and ``pwr_cmd_next``, the OR of two
-  flops, at 146 ps. pv_sch needs 2,030 and 1,953 ps from ``pwr_block_next``
-  and ``pwr_cmd_next``, which leaves room for shares near 200 ps, but
-  ``syn/unit.sdc`` still gives them 1,280, 500 and 930 ps.
+- The shares of pv_pwr's gates. ``pwr_block_next`` and ``pwr_rank_block``
+  leave pv_pwr from flops at 94 and 89 ps, and ``pwr_cmd_next``, the OR of
+  two flops, at 146 ps. pv_sch needs 2,030 and 1,953 ps from
+  ``pwr_block_next`` and ``pwr_cmd_next``, which leaves room for shares near
+  200 ps, but ``syn/unit.sdc`` still gives them 1,280, 500 and 930 ps.
 - The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
   to its tRRD timers, so ``sch_cmd_*`` get 740 ps, and pv_sch forms the
   bundle in 1,609 ps.
@@ -1917,8 +1919,8 @@ before pwr_cmd_next rises, so the command is on pwr_cmd_valid two cycles
 after its decision. pwr_cmd_next is then the OR of one flop of each
 sequencer. The sequencer state, the timers and the refresh credit all move at
 the decision, so pv_pwr's own commands keep their spacing. The init sequence
-decides in the cycle before its wait runs out, and its commands keep the
-cycles they had. The refresh sequencer reads bnk_rank_closed,
+decides in the cycle before its wait runs out, so its commands issue in the
+cycle after. The refresh sequencer reads bnk_rank_closed,
 bnk_rank_prea_ok and bst_rank_quiet at the decision. They still hold when the
 command issues, because the rank is claimed and pv_sch sends it nothing. The
 bank summary shows a PREA only from the cycle after its bundle, so a rank
@@ -1931,11 +1933,12 @@ pwr_quiet rises only once no command is left.
 pwr_block_next is a register, loaded from the inputs of the flops behind the
 claim (the claim of the sequence, the gap claim, the timers, the command
 registers, power-down, self-refresh and init), and pwr_rank_block is the
-register of pwr_block_next. A sequence, a gap or a timer therefore claims its
-rank when it did before, and a timer holds the claim until it runs out. The
-claim falls a cycle later at the end of a sequence and after SRX and PDX, and
-the claims of power-down and self-refresh follow their flags a cycle later.
-Every rank stays claimed until two cycles after pwr_init_done rises.
+register of pwr_block_next. A sequence claims its rank from the second cycle
+after its start until its last command is on the bundle, where the rank's
+timer, power-down or self-refresh takes the claim over. A timer holds the
+claim until it runs out. The claims of power-down, self-refresh and init
+follow their flags a cycle late, so every rank stays claimed until two cycles
+after pwr_init_done rises.
 
 Each rank keeps a refresh credit and a gap timer. The credit rises at every
 tREFI tick and falls at every REF, from 8 refreshes pulled in to 8 postponed
