@@ -269,6 +269,13 @@ package pv_tb_pkg;
   pv_timing timing_next;
   longint   timing_switch_cycle = -1;
 
+  // Update stop as pv_reg drives it, recorded by pv_top_checker while upd_stop_watch is set
+  bit     upd_stop_watch;
+  int     upd_stop_leaks;
+  longint upd_stop_cycles;
+  longint upd_stop_rise_at[$];
+  longint upd_stop_fall_at[$];
+
 `include "pv_axi_txn.svh"
 `include "pv_phy_model.svh"
 `include "pv_dev_model.svh"

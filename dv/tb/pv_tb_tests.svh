@@ -2378,6 +2378,7 @@ class pv_tests;
 `include "pv_tb_tests_phase.svh"
 `include "pv_tb_tests_ret.svh"
 `include "pv_tb_tests_hold.svh"
+`include "pv_tb_tests_pwrgate.svh"
 
   task run_test(input string name);
     case (name)
@@ -2495,6 +2496,10 @@ class pv_tests;
       "latency_same_line":     test_latency_same_line();
       "hold_write_stream":     test_hold_write_stream();
       "hold_poll_read":        test_hold_poll_read();
+      "pwrgate_ref_dense":     test_pwrgate_ref_dense();
+      "pwrgate_pd_bursts":     test_pwrgate_pd_bursts();
+      "pwrgate_sr_traffic":    test_pwrgate_sr_traffic();
+      "pwrgate_upd_stop":      test_pwrgate_upd_stop();
       default: run_cov_test(name);
     endcase
   endtask

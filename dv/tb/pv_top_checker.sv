@@ -62,7 +62,8 @@ module pv_top_checker
     input logic [PV_WQ_DEPTH*PV_COL_W-1:0]   que_wq_col,
     input logic                              sch_col_valid,
     input logic [PV_KIND_W-1:0]              sch_col_kind,
-    input logic [PV_RQ_W-1:0]                sch_col_entry
+    input logic [PV_RQ_W-1:0]                sch_col_entry,
+    input logic                              reg_upd_stop
 );
 
   localparam int RING = 1024;
@@ -315,6 +316,26 @@ module pv_top_checker
       if (que_rins_valid) read_inserts[que_rins_port].push_back(now_cycle);
       for (int q = 0; q < PV_PORTS; q++)
         if (que_aw_done[q]) write_inserts[q].push_back(now_cycle - 1);
+    end
+
+  // UPDATE STOP
+  // A bundle picked before the stop rose may still reach the DFI from the stop's first cycle, so
+  // the DFI must be empty from the bundle of its second cycle on.
+  logic [1:0] upd_stop_q;
+
+  always @(posedge clk)
+    if (!rst_n) upd_stop_q <= 0;
+    else begin
+      upd_stop_q <= {upd_stop_q[0], reg_upd_stop};
+      if (upd_stop_watch) begin
+        if (reg_upd_stop && !upd_stop_q[0]) upd_stop_rise_at.push_back(now_cycle);
+        if (!reg_upd_stop && upd_stop_q[0]) upd_stop_fall_at.push_back(now_cycle);
+        if (reg_upd_stop) upd_stop_cycles++;
+        if (upd_stop_q == 2'b11 && dfi_cs_n != 16'hFFFF) begin
+          upd_stop_leaks++;
+          tb_fail("checker", $sformatf("command on the DFI in the update stop, chip selects %04x", dfi_cs_n));
+        end
+      end
     end
 
 endmodule
