@@ -225,7 +225,7 @@
     wait fork;
     stop_cycle = now_cycle;
     wait_idle(400000);
-
+    settle();
     gate_check_log(start_cycle, stop_cycle);
     foreach (gate_ref_gap[i]) begin
       gaps_all.push_back(gate_ref_gap[i]);
@@ -245,8 +245,6 @@
              gaps_sched.size(), real'(low) / 4.0, mean / 4.0, real'(high) / 4.0);
     if (gate_ref_total() - refs_at_start < 40) tb_fail("test", "fewer than 40 REFs under traffic");
     if (gaps_sched.size() < 20) tb_fail("test", $sformatf("only %0d REFs were followed by traffic", gaps_sched.size()));
-    settle();
-    gate_check_log();
   endtask
 
   // POWER-DOWN IN BURSTS
@@ -365,6 +363,7 @@
     end
     wait fork;
     wait_idle(100000);
+    settle();
     gate_check_log();
 
     foreach (gate_probes[i]) begin
@@ -401,7 +400,6 @@
       tb_fail("test", "fewer than 200 power-down entries");
     if (near_serve[4].size() == 0) tb_fail("test", "no read arrived in the cycle of a PDE");
     if (down_first.size() < 50) tb_fail("test", $sformatf("only %0d reads met a powered-down rank", down_first.size()));
-    settle();
   endtask
 
   // SELF-REFRESH UNDER TRAFFIC
@@ -465,6 +463,7 @@
     gate_on = 0;
     wait fork;
     wait_idle(400000);
+    settle();
     gate_check_log();
 
     // Nothing on the DFI while every rank is in self-refresh
@@ -508,7 +507,6 @@
     if (through_sr < rounds) tb_fail("test", $sformatf("only %0d requests waited through self-refresh", through_sr));
     if (gap > 16 && probe_wait.size() < rounds)
       tb_fail("test", $sformatf("only %0d probe reads were accepted in self-refresh", probe_wait.size()));
-    settle();
   endtask
 
   // TIMING UPDATE STOP
@@ -577,6 +575,7 @@
     gate_on = 0;
     wait fork;
     wait_idle(400000);
+    settle();
     upd_stop_watch = 0;
     gate_check_log();
 
@@ -612,9 +611,8 @@
     gate_stats(stop_length, low, mean, high);
     $display("MEASURE pwrgate_upd_stop %0d updates under traffic, %0d stops: %0d between a PREA and its REF (%0d with the REF after the stop), %0d inside tRFC, %0d REFs in all",
              copies, upd_stop_rise_at.size(), in_prea, held_ref, in_trfc, gate_refs);
-    $display("MEASURE pwrgate_upd_stop stop length min %0d mean %0.1f max %0d cycles, %0d stop cycles, %0d DFI commands inside a stop",
-             low, mean, high, upd_stop_cycles, upd_stop_leaks);
+    $display("MEASURE pwrgate_upd_stop stop length min %0d mean %0.1f max %0d cycles, %0d stop cycles, %0d pv_pwr commands in a stop's first cycle, %0d commands issued later in a stop",
+             low, mean, high, upd_stop_cycles, upd_stop_pwr_first, upd_stop_leaks);
     if (in_prea == 0) tb_fail("test", "no stop met a refresh between its PREA and its REF");
     if (in_trfc == 0) tb_fail("test", "no stop landed inside tRFC");
-    settle();
   endtask

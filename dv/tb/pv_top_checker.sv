@@ -319,8 +319,8 @@ module pv_top_checker
     end
 
   // UPDATE STOP
-  // A bundle picked before the stop rose may still reach the DFI from the stop's first cycle, so
-  // the DFI must be empty from the bundle of its second cycle on.
+  // pv_sch drops its bundle in every cycle of the stop. A pv_pwr command decided in the cycle before
+  // the stop rose still issues in its first cycle, so pv_pwr is held only from the second.
   logic [1:0] upd_stop_q;
 
   always @(posedge clk)
@@ -331,10 +331,16 @@ module pv_top_checker
         if (reg_upd_stop && !upd_stop_q[0]) upd_stop_rise_at.push_back(now_cycle);
         if (!reg_upd_stop && upd_stop_q[0]) upd_stop_fall_at.push_back(now_cycle);
         if (reg_upd_stop) upd_stop_cycles++;
-        if (upd_stop_q == 2'b11 && dfi_cs_n != 16'hFFFF) begin
-          upd_stop_leaks++;
-          tb_fail("checker", $sformatf("command on the DFI in the update stop, chip selects %04x", dfi_cs_n));
-        end
+        if (upd_stop_q[0])
+          for (int ph = 0; ph < 4; ph++)
+            if (dfi_cs_n[4*ph+:4] != 4'hF) begin
+              logic [3:0] op;
+              op = dfi_address[24*ph+:4];
+              if (upd_stop_q[1] || op == PV_OP_ACT || op == PV_OP_PRE || op == PV_OP_RD || op == PV_OP_WR) begin
+                upd_stop_leaks++;
+                tb_fail("checker", $sformatf("opcode %0d on phase %0d issued in the update stop", op, ph));
+              end else upd_stop_pwr_first++;
+            end
       end
     end
 
