@@ -197,6 +197,7 @@
     longint high;
     real mean;
     int commands;
+    int rank_refs[4] = '{0, 0, 0, 0};
     case (seed % 3)
       2: begin
         tm.trefi = 400;
@@ -232,9 +233,11 @@
       if (gate_ref_gap_sched[i]) gaps_sched.push_back(gate_ref_gap[i]);
     end
     commands = gate_count_between(start_cycle, stop_cycle);
-    $display("MEASURE pwrgate_ref_dense tREFI %0d tRFC %0d nCK: %0d REFs (%0d %0d %0d %0d by rank) in %0d cycles, %0.1f commands per 1,000 cycles, %0d bursts",
-             tm.trefi, tm.trfc, gate_ref_total() - refs_at_start, dev.ref_count[0], dev.ref_count[1], dev.ref_count[2],
-             dev.ref_count[3], stop_cycle - start_cycle, 1000.0 * real'(commands) / real'(stop_cycle - start_cycle),
+    for (int i = gate_index_at(4 * start_cycle); i < gate_index_at(4 * (stop_cycle + 1)); i++)
+      if (cmd_log[i].op == PV_OP_REF) rank_refs[cmd_log[i].rank]++;
+    $display("MEASURE pwrgate_ref_dense tREFI %0d tRFC %0d nCK: %0d REFs (%0d %0d %0d %0d by rank) in %0d cycles of traffic, %0.1f commands per 1,000 cycles, %0d bursts",
+             tm.trefi, tm.trfc, rank_refs[0] + rank_refs[1] + rank_refs[2] + rank_refs[3], rank_refs[0], rank_refs[1],
+             rank_refs[2], rank_refs[3], stop_cycle - start_cycle, 1000.0 * real'(commands) / real'(stop_cycle - start_cycle),
              gate_sent.size());
     gate_stats(gaps_all, low, mean, high);
     $display("MEASURE pwrgate_ref_dense %0d of %0d REFs in the log came after a PREA of their rank", gate_prea_refs, gate_refs);
@@ -243,7 +246,7 @@
     gate_stats(gaps_sched, low, mean, high);
     $display("MEASURE pwrgate_ref_dense same, next command from the scheduler, %0d REFs: min %0.2f mean %0.2f max %0.2f cycles",
              gaps_sched.size(), real'(low) / 4.0, mean / 4.0, real'(high) / 4.0);
-    if (gate_ref_total() - refs_at_start < 40) tb_fail("test", "fewer than 40 REFs under traffic");
+    if (rank_refs[0] + rank_refs[1] + rank_refs[2] + rank_refs[3] < 40) tb_fail("test", "fewer than 40 REFs under traffic");
     if (gaps_sched.size() < 20) tb_fail("test", $sformatf("only %0d REFs were followed by traffic", gaps_sched.size()));
   endtask
 
