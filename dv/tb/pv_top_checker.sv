@@ -62,7 +62,8 @@ module pv_top_checker
     input logic [PV_WQ_DEPTH*PV_COL_W-1:0]   que_wq_col,
     input logic                              sch_col_valid,
     input logic [PV_KIND_W-1:0]              sch_col_kind,
-    input logic [PV_RQ_W-1:0]                sch_col_entry
+    input logic [PV_RQ_W-1:0]                sch_col_entry,
+    input logic                              reg_upd_stop
 );
 
   localparam int RING = 1024;
@@ -315,6 +316,32 @@ module pv_top_checker
       if (que_rins_valid) read_inserts[que_rins_port].push_back(now_cycle);
       for (int q = 0; q < PV_PORTS; q++)
         if (que_aw_done[q]) write_inserts[q].push_back(now_cycle - 1);
+    end
+
+  // UPDATE STOP
+  // pv_sch drops its bundle in every cycle of the stop. A pv_pwr command decided in the cycle before
+  // the stop rose still issues in its first cycle, so pv_pwr is held only from the second.
+  logic [1:0] upd_stop_q;
+
+  always @(posedge clk)
+    if (!rst_n) upd_stop_q <= 0;
+    else begin
+      upd_stop_q <= {upd_stop_q[0], reg_upd_stop};
+      if (upd_stop_watch) begin
+        if (reg_upd_stop && !upd_stop_q[0]) upd_stop_rise_at.push_back(now_cycle);
+        if (!reg_upd_stop && upd_stop_q[0]) upd_stop_fall_at.push_back(now_cycle);
+        if (reg_upd_stop) upd_stop_cycles++;
+        if (upd_stop_q[0])
+          for (int ph = 0; ph < 4; ph++)
+            if (dfi_cs_n[4*ph+:4] != 4'hF) begin
+              logic [3:0] op;
+              op = dfi_address[24*ph+:4];
+              if (upd_stop_q[1] || op == PV_OP_ACT || op == PV_OP_PRE || op == PV_OP_RD || op == PV_OP_WR) begin
+                upd_stop_leaks++;
+                tb_fail("checker", $sformatf("opcode %0d on phase %0d issued in the update stop", op, ph));
+              end else upd_stop_pwr_first++;
+            end
+      end
     end
 
 endmodule
