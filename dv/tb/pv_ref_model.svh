@@ -147,12 +147,23 @@ class pv_ref_model;
         if (i < j && !ordered(seen[i], seen[j]) && !ordered(seen[j], seen[i])) settled = 0;
     if (!settled) return 2;
     seen.sort() with (item.t_aw);
+    // Clean partial writes that cover the word between them after its poison may have merged into
+    // one entry, which then writes the word clean with no byte from the fill.
     begin
       int state = 0;
+      bit [7:0] covered = 0;
       foreach (seen[i]) begin
         if (seen[i].maybe) state = state == 1 ? 1 : 2;
-        else if (seen[i].poison) state = 1;
-        else if (seen[i].enables[key] == 8'hFF) state = 0;
+        else if (seen[i].poison) begin
+          state = 1;
+          covered = 0;
+        end else if (seen[i].enables[key] == 8'hFF) begin
+          state = 0;
+          covered = 0;
+        end else begin
+          covered |= seen[i].enables[key];
+          if (state == 1 && covered == 8'hFF) state = 2;
+        end
       end
       return state;
     end
