@@ -24,6 +24,7 @@ class pv_axi_master;
   bit        w_valid;
   pv_axi_txn w_txn;
   int        w_beat;
+  int        w_idle;      // cycles waited for the current W beat
   bit        r_ready;
   bit        b_ready;
 
@@ -73,6 +74,7 @@ class pv_axi_master;
     end
     if (w_valid && w_ready) begin
       w_valid = 0;
+      w_idle = 0;
       if (w_beat == int'(w_txn.len)) w_txn = null;
       else w_beat++;
     end
@@ -104,8 +106,14 @@ class pv_axi_master;
     if (w_txn == null && w_queue.size() > 0) begin
       w_txn = w_queue.pop_front();
       w_beat = 0;
+      w_idle = 0;
     end
-    if (w_txn != null && !w_valid) w_valid = !chance(w_gap_pct);
+    if (w_txn != null && !w_valid) begin
+      if (w_beat < w_txn.w_gaps.size()) begin
+        if (w_idle >= w_txn.w_gaps[w_beat]) w_valid = 1;
+        else w_idle++;
+      end else w_valid = !chance(w_gap_pct);
+    end
 
     // Ready policy
     if (stall_left > 0) begin

@@ -11,6 +11,7 @@ class pv_axi_txn;
   bit [23:0]  user;
   bit [255:0] wdata[$];
   bit [31:0]  wstrb[$];
+  int         w_gaps[$];       // idle cycles before each W beat, when given
 
   // Bookkeeping
   longint     t_addr = -1;

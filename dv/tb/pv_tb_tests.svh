@@ -2378,6 +2378,7 @@ class pv_tests;
 `include "pv_tb_tests_phase.svh"
 `include "pv_tb_tests_ret.svh"
 `include "pv_tb_tests_hold.svh"
+`include "pv_tb_tests_wkind.svh"
 
   task run_test(input string name);
     case (name)
@@ -2495,6 +2496,7 @@ class pv_tests;
       "latency_same_line":     test_latency_same_line();
       "hold_write_stream":     test_hold_write_stream();
       "hold_poll_read":        test_hold_poll_read();
+      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase
   endtask

@@ -1,0 +1,502 @@
+  // WRITE ENTRIES CHANGING KIND
+
+  // Byte strobes of one line, each word full, empty or partial with the given odds
+  function bit [63:0] kind_strobes(int full_pct, int empty_pct);
+    bit [63:0] strobes = 0;
+    for (int word = 0; word < 8; word++) begin
+      int pick = rand_range(0, 99);
+      if (pick < full_pct) strobes[8*word+:8] = 8'hFF;
+      else if (pick >= full_pct + empty_pct) strobes[8*word+:8] = partial_byte_mask();
+    end
+    return strobes;
+  endfunction
+
+  // Strobes of the words in a word mask, each word full or given its own partial bytes
+  function bit [63:0] word_strobes(bit [7:0] words, bit [63:0] bytes);
+    bit [63:0] strobes = 0;
+    for (int word = 0; word < 8; word++)
+      if (words[word]) strobes[8*word+:8] = bytes[8*word+:8];
+    return strobes;
+  endfunction
+
+  // A write burst of one of four shapes with random data, its strobes cut to one map per line it touches:
+  // two beats of a whole line, eight one-word beats, a 16-byte WRAP from the upper half, or two lines
+  function pv_axi_txn shaped_write(int port, bit [34:0] line, int shape, bit [63:0] strobes[$],
+                                   bit [8:0] user = 0, bit [7:0] id = 0);
+    pv_axi_txn txn;
+    if (shape == 3 && line[11:6] == 6'h3F) shape = 0;
+    case (shape)
+      1: txn = make_write(port, line, 7, 3, PV_BURST_INCR, user, id);
+      2: txn = make_write(port, line + 32, 3, 4, PV_BURST_WRAP, user, id);
+      3: txn = make_write(port, line, 3, 5, PV_BURST_INCR, user, id);
+      default: txn = make_write(port, line, 1, 5, PV_BURST_INCR, user, id);
+    endcase
+    foreach (txn.wstrb[i])
+      for (int lane = 0; lane < 32; lane++) begin
+        bit [34:0] addr = (txn.beat_addr[i] & ~35'd31) + 35'(lane);
+        bit [63:0] map = strobes[txn.beat_group[i] % strobes.size()];
+        if (!map[addr[5:0]]) txn.wstrb[i][lane] = 1'b0;
+      end
+    return txn;
+  endfunction
+
+  function pv_axi_txn masked_write(int port, bit [34:0] line, bit [63:0] strobes, bit [8:0] user = 0, bit [7:0] id = 0);
+    bit [63:0] maps[$] = '{strobes};
+    return shaped_write(port, line, 0, maps, user, id);
+  endfunction
+
+  // Random full-line data in every line, drained to DRAM, so that a byte that misses its
+  // RMW fill shows as a wrong value rather than as the zero background
+  task wkind_preload(input bit [34:0] lines[$]);
+    foreach (lines[i]) send(make_write(i % 4, lines[i], 1, 5));
+    wait_idle();
+    settle(1500);
+  endtask
+
+  // Read commands of a line from burst_log index first on, and the union of their masks
+  function int line_reads(bit [34:0] line, int first, output bit [7:0] words);
+    int count = 0;
+    words = 0;
+    for (int i = first; i < burst_log.size(); i++)
+      if (burst_log[i].is_read && burst_log[i].line == line[34:6]) begin
+        count++;
+        words |= burst_log[i].mask;
+      end
+    return count;
+  endfunction
+
+  // Every word of the lines as DRAM holds it after the write queue has drained. The data must be one
+  // the model allows and the check bits must be clean, or the poison code where the model says the
+  // word is poisoned. A word in may_correct may still hold its injected single-bit error.
+  function int check_dram(bit [34:0] lines[$], bit may_correct[bit [31:0]], string what);
+    int corrected = 0;
+    foreach (lines[i])
+      for (int word = 0; word < 8; word++) begin
+        bit [31:0] key = {lines[i][34:6], 3'(word)};
+        bit [71:0] beat = dev.load(key);
+        bit [63:0] data;
+        int status = ecc_decode(beat, data);
+        int bad = sb.model.word_bad(key, now_cycle, now_cycle + 1);
+        bit poisoned = beat[71:64] == (ecc_check(beat[63:0]) ^ PV_ECC_POISON);
+        if (bad == 1 && !poisoned)
+          tb_fail("test", $sformatf("%s: line %07x word %0d not stored poisoned, check bits %02x", what, lines[i][34:6], word, beat[71:64]));
+        if (bad == 0 && status == 2)
+          tb_fail("test", $sformatf("%s: line %07x word %0d stored bad, check bits %02x", what, lines[i][34:6], word, beat[71:64]));
+        if (status == 1) begin
+          corrected++;
+          if (!may_correct.exists(key))
+            tb_fail("test", $sformatf("%s: line %07x word %0d stored with a correctable error", what, lines[i][34:6], word));
+        end
+        if (poisoned) data = beat[63:0];
+        for (int b = 0; b < 8; b++) begin
+          bit [7:0] values[$];
+          pv_wrec sources[$];
+          bit match = 0;
+          sb.model.byte_candidates(key, b, now_cycle, now_cycle + 1, values, sources);
+          foreach (values[v]) if (values[v] == data[8*b+:8]) match = 1;
+          if (!match && !sb.model.any_value) begin
+            tb_fail("test", $sformatf("%s: line %07x byte %0d in DRAM is %02x, expected %s", what, lines[i][34:6],
+                                      8 * word + b, data[8*b+:8], sb.show(values)));
+            break;
+          end
+        end
+      end
+    return corrected;
+  endfunction
+
+  function void wkind_read(int port, bit [34:0] line, bit [7:0] id);
+    int kind = rand_range(0, 3);
+    if (kind == 0) send(make_read(port, line, 1, 5, PV_BURST_INCR, 0, id));
+    else if (kind == 1) send(word_read(port, line, 8'(rand_range(1, 255)), id));
+    else if (kind == 2) send(make_read(port, line + 8 * rand_range(0, 7), rand_range(0, 3), 3, PV_BURST_INCR, 0, id));
+    else send(make_read(port, line + 16 * rand_range(0, 3), 3, 4, PV_BURST_WRAP, 0, id));
+  endfunction
+
+  // SLOW WRITE DATA
+
+  bit        wkind_on;
+  bit [34:0] wkind_lines[$];
+  bit        wkind_touched[bit [28:0]];
+  int        wkind_writes;
+
+  // Writes whose W beats come 0 to 8 cycles apart, and 0 to 8 cycles after their AW
+  task slow_writer(input int port, input int count);
+    for (int n = 0; n < count; n++) begin
+      bit [34:0] line = wkind_lines[rand_range(0, wkind_lines.size() - 1)];
+      bit [63:0] maps[$];
+      bit [8:0] user = chance(5) ? 9'h100 : 9'h000;
+      pv_axi_txn txn;
+      maps = '{kind_strobes(35, 20), kind_strobes(35, 20)};
+      txn = shaped_write(port, line, rand_range(0, 3), maps, user, 8'(n % 4));
+      foreach (txn.wstrb[i]) txn.w_gaps.push_back(rand_range(0, 8));
+      foreach (txn.group_line[g]) wkind_touched[txn.group_line[g]] = 1'b1;
+      send(txn);
+      wkind_writes++;
+      while (mst[port].aw_queue.size() > 1) @(posedge vif.clk);
+      repeat (rand_range(0, 10)) @(posedge vif.clk);
+    end
+  endtask
+
+  // The model's candidate search grows with the records of a word, so records that every open
+  // and later read must see overwritten are dropped as the test runs
+  task wkind_prune();
+    while (wkind_on) begin
+      repeat (32) @(posedge vif.clk);
+      foreach (wkind_touched[line]) prune_history(line);
+    end
+  endtask
+
+  task line_reader(input int port);
+    int n = 0;
+    while (wkind_on) begin
+      if (mst[port].ar_queue.size() < 2 && sb.open_reads_of(port) < 6) begin
+        wkind_read(port, wkind_lines[rand_range(0, wkind_lines.size() - 1)], 8'(n % 8));
+        n++;
+      end
+      repeat (rand_range(1, 6)) @(posedge vif.clk);
+    end
+  endtask
+
+  // Ports 0 and 1 write eight lines with slow W data and strobes that leave words full, partial or
+  // empty. Ports 2 and 3 read the same lines meanwhile. Seed 2 drains every write at once and
+  // seed 3 adds a PHY delay of one cycle each way.
+  task test_wkind_slow_data();
+    bit no_errors[bit [31:0]];
+    bit [34:0] checked[$];
+    int corrected;
+    tm.pred_en = 0;
+    tm.age_cap = 96;
+    if (seed % 3 == 2) begin
+      tm.wm_high = 1;
+      tm.wm_low = 0;
+    end
+    if (seed % 3 == 0) tm.set_latency(1, 1);
+    tb_start();
+    set_ports(100, 100, 0);
+    wkind_lines.delete();
+    for (int k = 0; k < 8; k++) wkind_lines.push_back(addr_of(1, k % 4, 2, 40 + k / 4, 12 + k % 2));
+    wkind_preload(wkind_lines);
+
+    wkind_writes = 0;
+    wkind_touched.delete();
+    wkind_on = 1;
+    fork
+      line_reader(2);
+      line_reader(3);
+      wkind_prune();
+    join_none
+    fork
+      slow_writer(0, 600);
+      slow_writer(1, 600);
+    join
+    wkind_on = 0;
+    wait_idle();
+    settle(2000);
+
+    foreach (wkind_touched[line]) checked.push_back({line, 6'd0});
+    foreach (checked[i]) send(make_read(i % 4, checked[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
+    wait_idle();
+    corrected = check_dram(checked, no_errors, "slow data");
+    $display("MEASURE wkind_slow_data %0d write bursts, %0d read bursts, %0d bytes checked, %0d RD and %0d WR commands",
+             wkind_writes, sb.read_bursts, sb.checked_bytes, dev.rd_count, dev.wr_count);
+    settle(500);
+  endtask
+
+  // MERGE RACE
+
+  // Each round gives every word of one line to one of two or three writing ports, which write their
+  // own words one cycle apart, each one to three times, full or in part. Port 3 reads the line
+  // between the writes and once after every B, when each byte has one value left. In one round of
+  // four the ports also write words they do not own. Odd seeds drain every write at once, so merges
+  // meet the pick; even seeds use a short age cap, so the pick comes in the middle of the rounds.
+  task test_wkind_merge_race();
+    int rounds = 700;
+    bit [34:0] lines[$];
+    bit no_errors[bit [31:0]];
+    int corrected;
+    int merges_late = 0;
+    tm.pred_en = 0;
+    if (seed % 2 == 1) begin
+      tm.wm_high = 1;
+      tm.wm_low = 0;
+    end else tm.age_cap = 12 + 4 * (seed % 5);
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int k = 0; k < 4; k++) lines.push_back(addr_of(2, k, k % 2, 80, 20 + k));
+    wkind_preload(lines);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [34:0] line = lines[round % lines.size()];
+      int writers = rand_range(2, 3);
+      int first = rand_range(0, 2);
+      int owner[8];
+      bit overlap = round % 4 == 3;
+      pv_axi_txn plan[$];
+      int at[$];
+      pv_axi_txn last;
+      int span = 0;
+      prune_history(line[34:6]);
+      for (int word = 0; word < 8; word++) owner[word] = rand_range(0, writers);
+      for (int w = 0; w < writers; w++) begin
+        int port = (first + w) % 3;
+        int when = w;
+        int reps = rand_range(1, 3);
+        for (int r = 0; r < reps; r++) begin
+          bit [63:0] strobes = kind_strobes(40, 0);
+          bit [7:0] words = 0;
+          for (int word = 0; word < 8; word++)
+            if (owner[word] == w || (overlap && chance(20))) words[word] = 1'b1;
+          if (words == 0) words[rand_range(0, 7)] = 1'b1;
+          plan.push_back(masked_write(port, line, word_strobes(words, strobes), chance(4) ? 9'h100 : 9'h000, 8'(r)));
+          at.push_back(when);
+          if (when > span) span = when;
+          when += rand_range(1, 12);
+        end
+      end
+      for (int c = 0; c <= span; c++) begin
+        foreach (plan[i]) if (at[i] == c) send(plan[i]);
+        if (chance(8)) wkind_read(3, line, 8'(c % 4));
+        @(posedge vif.clk);
+      end
+      foreach (plan[i]) wait_done(plan[i]);
+      last = make_read(3, line, 1, 5, PV_BURST_INCR, 0, 8'(round % 8));
+      send(last);
+      repeat (rand_range(0, 16)) @(posedge vif.clk);
+    end
+    wait_idle();
+    settle(2000);
+
+    foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 8'(i)));
+    wait_idle();
+    corrected = check_dram(lines, no_errors, "merge race");
+    $display("MEASURE wkind_merge_race %0d rounds, %0d write bursts, %0d read bursts, %0d bytes checked, %0d RD and %0d WR commands",
+             rounds, sb.write_bursts, sb.read_bursts, sb.checked_bytes, dev.rd_count, dev.wr_count);
+    settle(500);
+  endtask
+
+  // PARTIAL WRITE TURNING FULL
+
+  // Each pair writes one to three words of a fresh line twice. The second write follows 0 to 6 cycles
+  // after the first one's AW handshake or after its B, from the same port or another:
+  //   0  part of each word, then the other bytes of it (RMW turns into a full write)
+  //   1  the same two writes in the reverse order
+  //   2  the whole words, then part of them (a full write that stays full)
+  //   3  part of each word, then the whole words
+  // In the even passes no read touches the lines, so every RD of a line is an RMW read, and their
+  // number is measured per pair. The odd passes read each line 0 to 8 cycles after its second
+  // write. Seed 2 drains every write at once and seed 3 adds a PHY read delay of one cycle.
+  localparam int WKIND_VARIANTS = 4;
+  localparam int WKIND_OFFSETS = 7;
+
+  task test_wkind_partial_to_full();
+    int pairs = 2 * WKIND_VARIANTS * WKIND_OFFSETS;
+    int passes = 6;
+    int measured = 0;
+    int rmw_count[WKIND_VARIANTS][2][WKIND_OFFSETS];
+    int rmw_total = 0;
+    int spurious = 0;
+    bit no_errors[bit [31:0]];
+    int corrected;
+    foreach (rmw_count[variant, anchor, offset]) rmw_count[variant][anchor][offset] = 0;
+    tm.pred_en = 0;
+    if (seed % 3 == 2) begin
+      tm.wm_high = 1;
+      tm.wm_low = 0;
+    end
+    if (seed % 3 == 0) tm.set_latency(1, 0);
+    tb_start();
+    set_ports(100, 100, 0);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      bit [34:0] lines[$];
+      int order[$];
+      int first_log;
+      bit [7:0] pair_words[$];
+      for (int j = 0; j < pairs; j++) begin
+        lines.push_back(addr_of(j % 4, (j / 4) % 4, (j / 16) % 4, 200 + 2 * pass + j / 64, 40 + j % 64));
+        order.push_back(j);
+      end
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int k = rand_range(0, i);
+        int swap = order[i];
+        order[i] = order[k];
+        order[k] = swap;
+      end
+      wkind_preload(lines);
+      first_log = burst_log.size();
+
+      foreach (order[n]) begin
+        int j = order[n];
+        int variant = j % WKIND_VARIANTS;
+        int anchor = (j / WKIND_VARIANTS) % 2;
+        int offset = (j / (2 * WKIND_VARIANTS)) % WKIND_OFFSETS;
+        int port_a = rand_range(0, 2);
+        int port_b = chance(50) ? port_a : (port_a + 1) % 3;
+        bit [7:0] words = 0;
+        bit [63:0] bytes = 0;
+        bit [63:0] part, rest, whole;
+        pv_axi_txn write_a, write_b;
+        for (int k = rand_range(1, 3); k > 0; k--) words[rand_range(0, 7)] = 1'b1;
+        for (int word = 0; word < 8; word++) bytes[8*word+:8] = partial_byte_mask();
+        part = word_strobes(words, bytes);
+        whole = word_strobes(words, ~64'd0);
+        rest = whole & ~part;
+        case (variant)
+          0: begin write_a = masked_write(port_a, lines[j], part);  write_b = masked_write(port_b, lines[j], rest);  end
+          1: begin write_a = masked_write(port_a, lines[j], rest);  write_b = masked_write(port_b, lines[j], part);  end
+          2: begin write_a = masked_write(port_a, lines[j], whole); write_b = masked_write(port_b, lines[j], part);  end
+          default: begin write_a = masked_write(port_a, lines[j], part); write_b = masked_write(port_b, lines[j], whole); end
+        endcase
+        pair_words.push_back(words);
+        send(write_a);
+        if (anchor == 0) wait_accepted(write_a);
+        else wait_done(write_a);
+        repeat (offset) @(posedge vif.clk);
+        send(write_b);
+        if (pass % 2 == 1) begin
+          repeat (rand_range(0, 8)) @(posedge vif.clk);
+          send(word_read(3, lines[j], chance(50) ? 8'hFF : words, 8'(n % 8)));
+        end
+        wait_done(write_b);
+      end
+      wait_idle();
+      settle(1500);
+      if (pass % 2 == 0) measured += pairs;
+
+      // RMW reads of the first pass, and no read of a word that no write left partial
+      foreach (order[n]) begin
+        int j = order[n];
+        bit [7:0] read_words;
+        int reads = line_reads(lines[j], first_log, read_words);
+        if (pass % 2 == 0) begin
+          rmw_count[j % WKIND_VARIANTS][(j / WKIND_VARIANTS) % 2][(j / (2 * WKIND_VARIANTS)) % WKIND_OFFSETS] += reads;
+          rmw_total += reads;
+          if ((read_words & ~pair_words[n]) != 0) begin
+            spurious++;
+            tb_fail("test", $sformatf("pair %0d line %07x: RMW read of words %02x, written words %02x", j, lines[j][34:6],
+                                      read_words, pair_words[n]));
+          end
+        end
+      end
+
+      foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
+      wait_idle();
+      corrected = check_dram(lines, no_errors, $sformatf("pass %0d", pass));
+    end
+
+    for (int variant = 0; variant < WKIND_VARIANTS; variant++)
+      for (int anchor = 0; anchor < 2; anchor++) begin
+        string row = "";
+        for (int offset = 0; offset < WKIND_OFFSETS; offset++) row = {row, $sformatf(" %0d", rmw_count[variant][anchor][offset])};
+        $display("MEASURE wkind_partial_to_full order %0d, second write at the first one's %s + 0..6 cycles, RMW reads in %0d pairs each:%s",
+                 variant, anchor ? "B" : "AW", passes / 2, row);
+      end
+    $display("MEASURE wkind_partial_to_full %0d RMW reads per 1,000 writes (%0d RMW reads, %0d write lines in %0d pairs), %0d pairs with a read of an unwritten word",
+             (1000 * rmw_total) / (measured * 2), rmw_total, measured * 2, measured, spurious);
+    settle(500);
+  endtask
+
+  // PARTIAL WRITES TO LINES UNDER SCRUB
+
+  // Each round injects a single-bit error into one or two words of a preloaded line, reads the line
+  // from port 0 and, 0 to 40 cycles later, writes it from port 1 in part, over a word with an error
+  // or another one, sometimes poisoned. Half the rounds complete the partial words from port 2
+  // one to four cycles after that. Port 3 reads the line back once every B is in. After the drain
+  // every word with an injected error must be stored clean, or poisoned where a poisoned write
+  // reached it, unless scrubs were dropped.
+  task test_wkind_scrub_partial();
+    int rounds = 192;
+    bit [34:0] lines[$];
+    bit may_correct[bit [31:0]];
+    bit [31:0] ce_count, drop_count;
+    int corrected;
+    int completed = 0;
+    int poisoned = 0;
+    tm.pred_en = 0;
+    tm.scrub_en = 1;
+    if (seed % 2 == 0) begin
+      tm.wm_high = 1;
+      tm.wm_low = 0;
+    end
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int k = 0; k < rounds; k++) lines.push_back(addr_of(k % 4, (k / 4) % 4, 3, 300 + k / 16, 60 + k % 16));
+    wkind_preload(lines);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [34:0] line = lines[round];
+      bit [7:0] errors = 0;
+      bit [7:0] words = 0;
+      bit [7:0] demand;
+      bit [63:0] bytes = 0;
+      bit [63:0] part;
+      bit [8:0] user = 0;
+      int offset = (round * 7 + seed) % 41;
+      pv_axi_txn read, write, back;
+      pv_axi_txn fill = null;
+      for (int k = rand_range(1, 2); k > 0; k--) errors[rand_range(0, 7)] = 1'b1;
+      for (int word = 0; word < 8; word++)
+        if (errors[word]) begin
+          int flip = rand_range(0, 71);
+          dev.inject(line[34:6], word, 72'd1 << flip);
+          may_correct[{line[34:6], 3'(word)}] = 1'b1;
+        end
+
+      // Partial words on an erroneous word, on another one, or both, and now and then a full word
+      case (round % 3)
+        0: words = errors;
+        1: words = ~errors & (8'd1 << rand_range(0, 7));
+        default: words = errors | (8'd1 << rand_range(0, 7));
+      endcase
+      if (words == 0) words = 8'd1 << rand_range(0, 7);
+      for (int word = 0; word < 8; word++) bytes[8*word+:8] = partial_byte_mask();
+      part = word_strobes(words, bytes);
+      if (chance(25)) part |= word_strobes(8'd1 << rand_range(0, 7), ~64'd0);
+      if (chance(20)) begin
+        user = 9'h100;
+        poisoned++;
+      end
+      demand = chance(50) ? 8'hFF : errors | 8'(rand32());
+      read = word_read(0, line, demand, 8'(round % 8));
+      write = masked_write(1, line, part, user, 8'(round % 8));
+      send(read);
+      repeat (offset) @(posedge vif.clk);
+      send(write);
+      if (round % 2 == 1) begin
+        fill = masked_write(2, line, word_strobes(words, ~64'd0) & ~part, 0, 8'(round % 8));
+        repeat (rand_range(1, 4)) @(posedge vif.clk);
+        send(fill);
+        completed++;
+      end
+      wait_done(write);
+      if (fill != null) wait_done(fill);
+      back = make_read(3, line, 1, 5, PV_BURST_INCR, 0, 8'(round % 8));
+      send(back);
+      wait_idle();
+      repeat (rand_range(0, 20)) @(posedge vif.clk);
+    end
+    settle(3000);
+
+    reg_read(PV_REG_CE_CNT, ce_count);
+    reg_read(PV_REG_DROP_CNT, drop_count);
+    if (drop_count != 0) corrected = check_dram(lines, may_correct, "after the scrubs");
+    else begin
+      bit none[bit [31:0]];
+      corrected = check_dram(lines, none, "after the scrubs");
+    end
+    foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
+    wait_idle();
+    $display("MEASURE wkind_scrub_partial %0d rounds, %0d words with an injected error, %0d left corrected in DRAM, CE_CNT %0d, DROP_CNT %0d, %0d rounds completed the partial words, %0d poisoned writes, %0d RD and %0d WR commands",
+             rounds, may_correct.size(), corrected, ce_count, drop_count, completed, poisoned, dev.rd_count, dev.wr_count);
+    settle(500);
+  endtask
+
+  task run_wkind_test(input string name);
+    case (name)
+      "wkind_slow_data":       test_wkind_slow_data();
+      "wkind_merge_race":      test_wkind_merge_race();
+      "wkind_partial_to_full": test_wkind_partial_to_full();
+      "wkind_scrub_partial":   test_wkind_scrub_partial();
+      default: tb_fail("test", $sformatf("no test named %s", name));
+    endcase
+  endtask
