@@ -158,12 +158,11 @@
   endtask
 
   // Ports 0 and 1 write eight lines with slow W data and strobes that leave words full, partial or
-  // empty. Ports 2 and 3 read the same lines meanwhile. Seed 2 drains every write at once and
-  // seed 3 adds a PHY delay of one cycle each way.
+  // empty. Ports 2 and 3 read the same lines meanwhile. Seeds of 2 mod 3 drain every write at once,
+  // and seeds of 0 mod 3 add a PHY delay of one cycle each way.
   task test_wkind_slow_data();
     bit no_errors[bit [31:0]];
     bit [34:0] checked[$];
-    int corrected;
     tm.pred_en = 0;
     tm.age_cap = 96;
     if (seed % 3 == 2) begin
@@ -175,7 +174,10 @@
     set_ports(100, 100, 0);
     wkind_lines.delete();
     for (int k = 0; k < 8; k++) wkind_lines.push_back(addr_of(1, k % 4, 2, 40 + k / 4, 12 + k % 2));
-    wkind_preload(wkind_lines);
+    foreach (wkind_lines[i]) checked.push_back(wkind_lines[i] + 64);
+    foreach (wkind_lines[i]) checked.push_back(wkind_lines[i]);
+    wkind_preload(checked);
+    checked.delete();
 
     wkind_writes = 0;
     wkind_touched.delete();
@@ -196,7 +198,7 @@
     foreach (wkind_touched[line]) checked.push_back({line, 6'd0});
     foreach (checked[i]) send(make_read(i % 4, checked[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
     wait_idle();
-    corrected = check_dram(checked, no_errors, "slow data");
+    void'(check_dram(checked, no_errors, "slow data"));
     $display("MEASURE wkind_slow_data %0d write bursts, %0d read bursts, %0d bytes checked, %0d RD and %0d WR commands",
              wkind_writes, sb.read_bursts, sb.checked_bytes, dev.rd_count, dev.wr_count);
     settle(500);
@@ -213,8 +215,6 @@
     int rounds = 700;
     bit [34:0] lines[$];
     bit no_errors[bit [31:0]];
-    int corrected;
-    int merges_late = 0;
     tm.pred_en = 0;
     if (seed % 2 == 1) begin
       tm.wm_high = 1;
@@ -268,7 +268,7 @@
 
     foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 8'(i)));
     wait_idle();
-    corrected = check_dram(lines, no_errors, "merge race");
+    void'(check_dram(lines, no_errors, "merge race"));
     $display("MEASURE wkind_merge_race %0d rounds, %0d write bursts, %0d read bursts, %0d bytes checked, %0d RD and %0d WR commands",
              rounds, sb.write_bursts, sb.read_bursts, sb.checked_bytes, dev.rd_count, dev.wr_count);
     settle(500);
@@ -284,7 +284,8 @@
   //   3  part of each word, then the whole words
   // In the even passes no read touches the lines, so every RD of a line is an RMW read, and their
   // number is measured per pair. The odd passes read each line 0 to 8 cycles after its second
-  // write. Seed 2 drains every write at once and seed 3 adds a PHY read delay of one cycle.
+  // write. Seeds of 2 mod 3 drain every write at once, and seeds of 0 mod 3 add a PHY read delay of
+  // one cycle.
   localparam int WKIND_VARIANTS = 4;
   localparam int WKIND_OFFSETS = 7;
 
@@ -296,7 +297,6 @@
     int rmw_total = 0;
     int spurious = 0;
     bit no_errors[bit [31:0]];
-    int corrected;
     foreach (rmw_count[variant, anchor, offset]) rmw_count[variant][anchor][offset] = 0;
     tm.pred_en = 0;
     if (seed % 3 == 2) begin
@@ -381,7 +381,7 @@
 
       foreach (lines[i]) send(make_read(i % 4, lines[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
       wait_idle();
-      corrected = check_dram(lines, no_errors, $sformatf("pass %0d", pass));
+      void'(check_dram(lines, no_errors, $sformatf("pass %0d", pass)));
     end
 
     for (int variant = 0; variant < WKIND_VARIANTS; variant++)
@@ -401,9 +401,10 @@
   // Each round injects a single-bit error into one or two words of a preloaded line, reads the line
   // from port 0 and, 0 to 40 cycles later, writes it from port 1 in part, over a word with an error
   // or another one, sometimes poisoned. Half the rounds complete the partial words from port 2
-  // one to four cycles after that. Port 3 reads the line back once every B is in. After the drain
+  // one to four cycles after that. Port 3 reads the line while the writes are in flight in half the
+  // rounds, and once every B is in. Every fourth round overlaps the next one. After the drain
   // every word with an injected error must be stored clean, or poisoned where a poisoned write
-  // reached it, unless scrubs were dropped.
+  // reached it, unless scrubs were dropped. Even seeds drain every write at once.
   task test_wkind_scrub_partial();
     int rounds = 192;
     bit [34:0] lines[$];
@@ -468,11 +469,15 @@
         send(fill);
         completed++;
       end
+      if (chance(50)) begin
+        repeat (rand_range(0, 12)) @(posedge vif.clk);
+        wkind_read(3, line, 8'(round % 8));
+      end
       wait_done(write);
       if (fill != null) wait_done(fill);
       back = make_read(3, line, 1, 5, PV_BURST_INCR, 0, 8'(round % 8));
       send(back);
-      wait_idle();
+      if (round % 4 != 3) wait_idle();
       repeat (rand_range(0, 20)) @(posedge vif.clk);
     end
     settle(3000);
