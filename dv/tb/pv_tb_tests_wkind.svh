@@ -387,9 +387,11 @@
     for (int variant = 0; variant < WKIND_VARIANTS; variant++)
       for (int anchor = 0; anchor < 2; anchor++) begin
         string row = "";
+        string handshake = "AW";
+        if (anchor == 1) handshake = "B";
         for (int offset = 0; offset < WKIND_OFFSETS; offset++) row = {row, $sformatf(" %0d", rmw_count[variant][anchor][offset])};
         $display("MEASURE wkind_partial_to_full order %0d, second write at the first one's %s + 0..6 cycles, RMW reads in %0d pairs each:%s",
-                 variant, anchor ? "B" : "AW", passes / 2, row);
+                 variant, handshake, passes / 2, row);
       end
     $display("MEASURE wkind_partial_to_full %0d RMW reads per 1,000 writes (%0d RMW reads, %0d write lines in %0d pairs), %0d pairs with a read of an unwritten word",
              (1000 * rmw_total) / (measured * 2), rmw_total, measured * 2, measured, spurious);
