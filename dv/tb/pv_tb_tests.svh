@@ -2379,6 +2379,7 @@ class pv_tests;
 `include "pv_tb_tests_ret.svh"
 `include "pv_tb_tests_hold.svh"
 `include "pv_tb_tests_pwrgate.svh"
+`include "pv_tb_tests_wkind.svh"
 
   task run_test(input string name);
     case (name)
@@ -2500,6 +2501,7 @@ class pv_tests;
       "pwrgate_pd_bursts":     test_pwrgate_pd_bursts();
       "pwrgate_sr_traffic":    test_pwrgate_sr_traffic();
       "pwrgate_upd_stop":      test_pwrgate_upd_stop();
+      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase
   endtask
