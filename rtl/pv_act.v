@@ -33,6 +33,7 @@ module pv_act (
   localparam HEADS = 4;  // releases that can fall before the end of the cycle after next
   localparam READS = HEADS + 2;  // the heads of the next cycle after two pops
   localparam ROOM_W = 2 * PV_MASK_W;  // room for a cost plus the ACT of this cycle
+  localparam AHEAD_ROOM_W = AHEAD_COSTS + PV_MASK_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,28 +80,42 @@ module pv_act (
   endfunction
 
   // ACT OF THE BUNDLE
-  reg act_valid;
-  reg [PV_RANK_W-1:0] act_rank;
-  reg [PV_BG_W-1:0] act_bg;
-  reg [PV_TIMER_W-1:0] act_phase;
-  reg [PV_OP_W-1:0] op;
+  // The issued ACT arrives late, so it is kept as one-hot selects that pick precomputed values
+  // in the last gates. A later phase wins as in a priority loop, although a bundle holds one ACT.
+  reg [PV_PHASES-1:0] act_at;
+  reg [PV_PHASES-1:0] act_hit;
+  reg [PV_RANKS-1:0] act_rank_hot;
+  reg [PV_RANKS*PV_PHASES-1:0] act_rank_phase;  // bit r*PHASES+p: ACT of rank r at phase p
+  reg [PV_RRD_GROUPS*PV_PHASES-1:0] act_group_phase;  // bit g*PHASES+p: ACT of group g at p
   reg [COST_W-1:0] act_cost;
   reg [COST_W-1:0] mask_pairs[PV_MASK_W/2];
+  reg [PV_MASK_W:0] cost_hot;  // bit c: the ACT opens c sectors
   integer ph;
   integer pair;
+  integer rank;
+  integer group;
 
   always @(*) begin
-    act_valid = 1'b0;
-    act_rank  = {PV_RANK_W{1'b0}};
-    act_bg    = {PV_BG_W{1'b0}};
-    act_phase = {PV_TIMER_W{1'b0}};
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-      op = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W];
-      if (sch_cmd_valid[ph] && sch_act_valid && (op == PV_OP_ACT)) begin
-        act_valid = 1'b1;
-        act_rank  = sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W];
-        act_bg    = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W];
-        act_phase = ph[PV_TIMER_W-1:0];
+      act_at[ph] = sch_cmd_valid[ph] && sch_act_valid &&
+          (sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_OP_LSB+:PV_OP_W] == PV_OP_ACT);
+    end
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      act_hit[ph] = act_at[ph] && ((act_at >> (ph + 1)) == {PV_PHASES{1'b0}});
+    end
+
+    // Per rank and per group, straight from the phase fields
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        act_rank_phase[rank*PV_PHASES+ph] = act_hit[ph] &&
+            (sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W] == rank[PV_RANK_W-1:0]);
+      end
+      act_rank_hot[rank] = |act_rank_phase[rank*PV_PHASES+:PV_PHASES];
+    end
+    for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        act_group_phase[group*PV_PHASES+ph] = act_rank_phase[(group/PV_BGS)*PV_PHASES+ph] &&
+            (sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W] == group[PV_BG_W-1:0]);
       end
     end
 
@@ -110,24 +125,62 @@ module pv_act (
           {{(COST_W - 1) {1'b0}}, sch_act_mask[2*pair+1]};
     end
     act_cost = (mask_pairs[0] + mask_pairs[1]) + (mask_pairs[2] + mask_pairs[3]);
+    for (pair = 0; pair <= PV_MASK_W; pair = pair + 1) begin
+      cost_hot[pair] = (act_cost == pair[COST_W-1:0]);
+    end
   end
 
   // ACT TO ACT SPACING
+  // Each timer has its next value ready for no ACT and for an ACT at every phase with either
+  // spacing, and the issued ACT selects one. A step of the larger value equals the larger step.
   reg [PV_TIMER_W-1:0] rrd_t_q[PV_RRD_GROUPS];
-  reg [PV_TIMER_W-1:0] rrd_t_d[PV_RRD_GROUPS];
   reg [PV_TIMER_W-1:0] rrd_t_n[PV_RRD_GROUPS];
   reg [PV_RRD_GROUPS*PV_CODE_W-1:0] rrd_ahead_d;
-  integer group;
+  reg [PV_TIMER_W-1:0] load_long[PV_PHASES];  // phase plus tRRD_L
+  reg [PV_TIMER_W-1:0] load_short[PV_PHASES];
+  reg [PV_TIMER_W-1:0] step_long[PV_PHASES];
+  reg [PV_TIMER_W-1:0] step_short[PV_PHASES];
+  reg [PV_CODE_W-1:0] ahead_long[PV_PHASES];
+  reg [PV_CODE_W-1:0] ahead_short[PV_PHASES];
+  reg [PV_TIMER_W-1:0] rrd_step[PV_RRD_GROUPS];
+  reg [PV_CODE_W-1:0] rrd_ahead_idle[PV_RRD_GROUPS];
+  reg [PV_TIMER_W-1:0] rrd_next_long;
+  reg [PV_TIMER_W-1:0] rrd_next_short;
+  reg [PV_CODE_W-1:0] rrd_code_long;
+  reg [PV_CODE_W-1:0] rrd_code_short;
+  reg same_rank_other_bg;
 
   always @(*) begin
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      load_long[ph]   = ph[PV_TIMER_W-1:0] + cfg_trrd_l;
+      load_short[ph]  = ph[PV_TIMER_W-1:0] + cfg_trrd_s;
+      step_long[ph]   = timer_step(load_long[ph]);
+      step_short[ph]  = timer_step(load_short[ph]);
+      ahead_long[ph]  = code_ahead(load_long[ph]);
+      ahead_short[ph] = code_ahead(load_short[ph]);
+    end
+
     for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
-      rrd_t_d[group] = rrd_t_q[group];
-      if (act_valid && (group[PV_BG_W+:PV_RANK_W] == act_rank)) begin
-        rrd_t_d[group] = timer_max(
-            rrd_t_d[group], act_phase + ((group[PV_BG_W-1:0] == act_bg) ? cfg_trrd_l : cfg_trrd_s));
+      rrd_step[group] = timer_step(rrd_t_q[group]);
+      rrd_ahead_idle[group] = code_ahead(rrd_t_q[group]);
+      rrd_t_n[group] = (act_rank_hot[group/PV_BGS]) ? {PV_TIMER_W{1'b0}} : rrd_step[group];
+      rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = (act_rank_hot[group/PV_BGS]) ?
+          {PV_CODE_W{1'b0}} : rrd_ahead_idle[group];
+      for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+        rrd_next_long = (rrd_t_q[group] > load_long[ph]) ? rrd_step[group] : step_long[ph];
+        rrd_next_short = (rrd_t_q[group] > load_short[ph]) ? rrd_step[group] : step_short[ph];
+        rrd_code_long = (rrd_t_q[group] > load_long[ph]) ? rrd_ahead_idle[group] : ahead_long[ph];
+        rrd_code_short = (rrd_t_q[group] > load_short[ph]) ? rrd_ahead_idle[group] :
+            ahead_short[ph];
+        same_rank_other_bg = act_rank_phase[(group/PV_BGS)*PV_PHASES+ph] &&
+            !act_group_phase[group*PV_PHASES+ph];
+        rrd_t_n[group] = rrd_t_n[group] |
+            ({PV_TIMER_W{act_group_phase[group*PV_PHASES+ph]}} & rrd_next_long) |
+            ({PV_TIMER_W{same_rank_other_bg}} & rrd_next_short);
+        rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] |
+            ({PV_CODE_W{act_group_phase[group*PV_PHASES+ph]}} & rrd_code_long) |
+            ({PV_CODE_W{same_rank_other_bg}} & rrd_code_short);
       end
-      rrd_t_n[group] = timer_step(rrd_t_d[group]);
-      rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = code_ahead(rrd_t_d[group]);
     end
   end
 
@@ -155,12 +208,19 @@ module pv_act (
   // ACTIVATION WINDOW
   // Each rank keeps its activations in issue order with the time they leave the window.
   reg [TIME_W-1:0] now_q;  // device time of phase 0 of this cycle
+  reg [TIME_W-1:0] release_at[PV_PHASES];  // release of an ACT at each phase
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= {TIME_W{1'b0}};
     end else begin
       now_q <= now_q + PV_PHASES;
+    end
+  end
+
+  always @(*) begin
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      release_at[ph] = now_q + ph[TIME_W-1:0] + cfg_tfaw;
     end
   end
 
@@ -180,8 +240,13 @@ module pv_act (
       reg [TIME_W-1:0] next_left[READS];  // from phase 0 of the next cycle
       reg [1:0] pops;
       reg [USED_W-1:0] pop_cost;
+      reg [USED_W-1:0] used_kept;  // used_q less the pops
+      reg [USED_W-1:0] used_d;
+      reg [TIME_W-1:0] release_d;
       reg [COST_W-1:0] ahead_cost[HEADS];
-      reg [USED_W-1:0] used_ahead[PV_PHASES];
+      reg [USED_W-1:0] base_ahead[PV_PHASES];  // without the ACT of this cycle
+      reg [AHEAD_ROOM_W-1:0] room_ahead[PV_PHASES];  // bit s - 1: room for s sectors
+      reg [PV_MASK_W:0] wrap_ahead[PV_PHASES];  // bit c: the count wraps with c sectors added
       reg [PV_PHASES-1:0] fits_ahead[AHEAD_COSTS];
       reg [PV_CODE_W-1:0] fit_ahead[AHEAD_COSTS];
       reg [COST_W-1:0] leave_cost[READS];
@@ -192,7 +257,8 @@ module pv_act (
       reg [PV_PHASES-1:0] push_charged;
       reg [PV_PHASES-1:0] fits_next[PV_MASK_W];
       reg [PV_CODE_W-1:0] fit_next[PV_MASK_W];
-      wire push = act_valid && (act_rank == gr);
+      reg [PV_MASK_W:0] push_cost_hot;  // cost_hot, or no sectors without an ACT
+      wire push = act_rank_hot[gr];
       wire [WIN_PTR_W:0] push_slot = count_q - {{(WIN_PTR_W - 1) {1'b0}}, pops};
       integer head;
       integer phase;
@@ -220,7 +286,19 @@ module pv_act (
             pop_cost = pop_cost + {2'b00, head_cost[1]};
           end
         end
+        used_kept = used_q - pop_cost;
 
+        // New count and release for every cost and phase of the ACT
+        push_cost_hot = push ? cost_hot : {{PV_MASK_W{1'b0}}, 1'b1};
+        used_d = {USED_W{1'b0}};
+        for (cost = 0; cost <= PV_MASK_W; cost = cost + 1) begin
+          used_d = used_d | ({USED_W{push_cost_hot[cost]}} & (used_kept + cost[USED_W-1:0]));
+        end
+        release_d = {TIME_W{1'b0}};
+        for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+          release_d = release_d |
+              ({TIME_W{act_rank_phase[gr*PV_PHASES+phase]}} & release_at[phase]);
+        end
       end
 
       // Sectors in the window at each phase of the next cycle, before this cycle's ACT. The
@@ -247,7 +325,8 @@ module pv_act (
       end
 
       // This cycle's ACT is applied last, because the issued command arrives late. It takes its
-      // cost from the room at every phase of the next cycle before its own release.
+      // cost from the room at every phase of the next cycle before its own release, as a shift
+      // of the room by the one-hot cost.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           for (slot = 0; slot < PV_PHASES; slot = slot + 1) begin
@@ -256,8 +335,16 @@ module pv_act (
           end
         end
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-          room_after[phase]   = room_next[phase] >> act_cost;
-          push_charged[phase] = push && push_kept[act_phase[PV_PHASE_W-1:0]][phase];
+          room_after[phase] = {ROOM_W{1'b0}};
+          for (cost = 0; cost <= PV_MASK_W; cost = cost + 1) begin
+            room_after[phase] = room_after[phase] |
+                ({ROOM_W{cost_hot[cost]}} & (room_next[phase] >> cost));
+          end
+          push_charged[phase] = 1'b0;
+          for (slot = 0; slot < PV_PHASES; slot = slot + 1) begin
+            push_charged[phase] = push_charged[phase] ||
+                (act_rank_phase[gr*PV_PHASES+slot] && push_kept[slot][phase]);
+          end
         end
         for (cost = 1; cost <= PV_MASK_W; cost = cost + 1) begin
           for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
@@ -269,7 +356,8 @@ module pv_act (
       end
 
       // Sectors in the window at each phase of the cycle after next. This cycle's ACT is added
-      // last, because it arrives late.
+      // last, because it arrives late, again as a shift of the room by the one-hot cost. The
+      // count is six bits wide, and a sum that wraps is taken to fit, as the adder did.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           for (head = 0; head < HEADS; head = head + 1) begin
@@ -279,14 +367,24 @@ module pv_act (
               ahead_cost[head] = head_cost[head];
             end
           end
-          used_ahead[phase] = used_q -
+          base_ahead[phase] = used_q -
               (({2'b00, ahead_cost[0]} + {2'b00, ahead_cost[1]}) +
-               ({2'b00, ahead_cost[2]} + {2'b00, ahead_cost[3]})) +
-              (push ? {2'b00, act_cost} : {USED_W{1'b0}});
+               ({2'b00, ahead_cost[2]} + {2'b00, ahead_cost[3]}));
+          for (size = 1; size <= AHEAD_ROOM_W; size = size + 1) begin
+            room_ahead[phase][size-1] = (base_ahead[phase] + size[USED_W-1:0] <= PV_ACT_BUDGET);
+          end
+          for (size = 0; size <= PV_MASK_W; size = size + 1) begin
+            wrap_ahead[phase][size] = ({1'b0, base_ahead[phase]} + size[USED_W:0] > (1 << USED_W) - 1);
+          end
         end
         for (cost = 1; cost <= AHEAD_COSTS; cost = cost + 1) begin
           for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-            fits_ahead[cost-1][phase] = (used_ahead[phase] + cost[USED_W-1:0] <= PV_ACT_BUDGET);
+            fits_ahead[cost-1][phase] = 1'b0;
+            for (size = 0; size <= PV_MASK_W; size = size + 1) begin
+              fits_ahead[cost-1][phase] = fits_ahead[cost-1][phase] ||
+                  (push_cost_hot[size] &&
+                   (room_ahead[phase][cost-1+size] || wrap_ahead[phase][size]));
+            end
           end
           fit_ahead[cost-1] = first_fit(fits_ahead[cost-1]);
         end
@@ -312,9 +410,9 @@ module pv_act (
         end else begin
           head_q  <= head_q + {{(WIN_PTR_W - 2) {1'b0}}, pops};
           count_q <= count_q - {{(WIN_PTR_W - 1) {1'b0}}, pops} + {{WIN_PTR_W{1'b0}}, push};
-          used_q  <= used_q - pop_cost + (push ? {2'b00, act_cost} : {USED_W{1'b0}});
+          used_q  <= used_d;
           if (push) begin
-            release_q[tail_q] <= now_q + {{(TIME_W - PV_TIMER_W) {1'b0}}, act_phase} + cfg_tfaw;
+            release_q[tail_q] <= release_d;
             cost_q[tail_q]    <= act_cost;
             tail_q            <= tail_q + 1'b1;
           end
