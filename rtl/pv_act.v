@@ -60,7 +60,7 @@ module pv_act (
   // EARLIEST ACT PHASE
   // Ahead codes are for two cycles on and leave out the bundle of the next cycle.
   output reg [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_ahead;  // per {rank, bg}
-  output wire [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
+  output reg [PV_RRD_GROUPS*PV_CODE_W-1:0] act_rrd_now;
   output reg [PV_RANKS*AHEAD_COSTS*PV_CODE_W-1:0] act_fit_ahead;  // per {rank, cost - 1}
   output reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] act_fit_now;  // per {rank, cost - 1}
   output reg [PV_RANKS-1:0] act_hold;
@@ -85,11 +85,11 @@ module pv_act (
   reg [PV_PHASES-1:0] act_at;
   reg [PV_PHASES-1:0] act_hit;
   reg [PV_RANKS-1:0] act_rank_hot;
+  reg [PV_RRD_GROUPS-1:0] act_group_hot;
   reg [PV_RANKS*PV_PHASES-1:0] act_rank_phase;  // bit r*PHASES+p: ACT of rank r at phase p
   reg [PV_RRD_GROUPS*PV_PHASES-1:0] act_group_phase;  // bit g*PHASES+p: ACT of group g at p
   reg [COST_W-1:0] act_cost;
   reg [COST_W-1:0] mask_pairs[PV_MASK_W/2];
-  reg [PV_MASK_W:0] cost_hot;  // bit c: the ACT opens c sectors
   integer ph;
   integer pair;
   integer rank;
@@ -117,6 +117,7 @@ module pv_act (
         act_group_phase[group*PV_PHASES+ph] = act_rank_phase[(group/PV_BGS)*PV_PHASES+ph] &&
             (sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_BG_LSB+:PV_BG_W] == group[PV_BG_W-1:0]);
       end
+      act_group_hot[group] = |act_group_phase[group*PV_PHASES+:PV_PHASES];
     end
 
     // Sector count as an adder tree
@@ -125,85 +126,91 @@ module pv_act (
           {{(COST_W - 1) {1'b0}}, sch_act_mask[2*pair+1]};
     end
     act_cost = (mask_pairs[0] + mask_pairs[1]) + (mask_pairs[2] + mask_pairs[3]);
-    for (pair = 0; pair <= PV_MASK_W; pair = pair + 1) begin
-      cost_hot[pair] = (act_cost == pair[COST_W-1:0]);
-    end
   end
 
   // ACT TO ACT SPACING
-  // Each timer has its next value ready for no ACT and for an ACT at every phase with either
-  // spacing, and the issued ACT selects one. A step of the larger value equals the larger step.
+  // The issued ACT loads its phase plus tRRD into the timers of its rank where that is later
+  // than the timer. The load values and their codes depend only on the ACT's phase, so they are
+  // formed once and selected by it, and each timer compares against every phase ahead. A step
+  // of the larger value equals the larger step.
   reg [PV_TIMER_W-1:0] rrd_t_q[PV_RRD_GROUPS];
   reg [PV_TIMER_W-1:0] rrd_t_n[PV_RRD_GROUPS];
   reg [PV_RRD_GROUPS*PV_CODE_W-1:0] rrd_ahead_d;
+  reg [PV_RRD_GROUPS*PV_CODE_W-1:0] rrd_now_d;
   reg [PV_TIMER_W-1:0] load_long[PV_PHASES];  // phase plus tRRD_L
   reg [PV_TIMER_W-1:0] load_short[PV_PHASES];
-  reg [PV_TIMER_W-1:0] step_long[PV_PHASES];
-  reg [PV_TIMER_W-1:0] step_short[PV_PHASES];
-  reg [PV_CODE_W-1:0] ahead_long[PV_PHASES];
-  reg [PV_CODE_W-1:0] ahead_short[PV_PHASES];
-  reg [PV_TIMER_W-1:0] rrd_step[PV_RRD_GROUPS];
-  reg [PV_CODE_W-1:0] rrd_ahead_idle[PV_RRD_GROUPS];
-  reg [PV_TIMER_W-1:0] rrd_next_long;
-  reg [PV_TIMER_W-1:0] rrd_next_short;
-  reg [PV_CODE_W-1:0] rrd_code_long;
-  reg [PV_CODE_W-1:0] rrd_code_short;
-  reg same_rank_other_bg;
+  reg [PV_TIMER_W-1:0] act_step_long;  // stepped load of the issued ACT
+  reg [PV_TIMER_W-1:0] act_step_short;
+  reg [PV_CODE_W-1:0] act_ahead_long;
+  reg [PV_CODE_W-1:0] act_ahead_short;
+  reg [PV_CODE_W-1:0] act_now_long;
+  reg [PV_CODE_W-1:0] act_now_short;
+  reg [PV_TIMER_W:0] over_long;  // timer less tRRD_L, negative below zero
+  reg [PV_TIMER_W:0] over_short;
+  reg [PV_TIMER_W-1:0] rrd_step;
+  reg keep_long;  // the timer is later than the ACT's load
+  reg keep_short;
+  reg load_same;
+  reg load_other;
 
   always @(*) begin
+    act_step_long   = {PV_TIMER_W{1'b0}};
+    act_step_short  = {PV_TIMER_W{1'b0}};
+    act_ahead_long  = {PV_CODE_W{1'b0}};
+    act_ahead_short = {PV_CODE_W{1'b0}};
+    act_now_long    = {PV_CODE_W{1'b0}};
+    act_now_short   = {PV_CODE_W{1'b0}};
     for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-      load_long[ph]   = ph[PV_TIMER_W-1:0] + cfg_trrd_l;
-      load_short[ph]  = ph[PV_TIMER_W-1:0] + cfg_trrd_s;
-      step_long[ph]   = timer_step(load_long[ph]);
-      step_short[ph]  = timer_step(load_short[ph]);
-      ahead_long[ph]  = code_ahead(load_long[ph]);
-      ahead_short[ph] = code_ahead(load_short[ph]);
+      load_long[ph] = ph[PV_TIMER_W-1:0] + cfg_trrd_l;
+      load_short[ph] = ph[PV_TIMER_W-1:0] + cfg_trrd_s;
+      act_step_long = act_step_long | ({PV_TIMER_W{act_hit[ph]}} & timer_step(load_long[ph]));
+      act_step_short = act_step_short | ({PV_TIMER_W{act_hit[ph]}} & timer_step(load_short[ph]));
+      act_ahead_long = act_ahead_long | ({PV_CODE_W{act_hit[ph]}} & code_ahead(load_long[ph]));
+      act_ahead_short = act_ahead_short | ({PV_CODE_W{act_hit[ph]}} & code_ahead(load_short[ph]));
+      act_now_long = act_now_long |
+          ({PV_CODE_W{act_hit[ph]}} & code_now(timer_step(load_long[ph])));
+      act_now_short = act_now_short |
+          ({PV_CODE_W{act_hit[ph]}} & code_now(timer_step(load_short[ph])));
     end
 
     for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
-      rrd_step[group] = timer_step(rrd_t_q[group]);
-      rrd_ahead_idle[group] = code_ahead(rrd_t_q[group]);
-      rrd_t_n[group] = (act_rank_hot[group/PV_BGS]) ? {PV_TIMER_W{1'b0}} : rrd_step[group];
-      rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = (act_rank_hot[group/PV_BGS]) ?
-          {PV_CODE_W{1'b0}} : rrd_ahead_idle[group];
+      rrd_step   = timer_step(rrd_t_q[group]);
+      over_long  = {1'b0, rrd_t_q[group]} - {1'b0, cfg_trrd_l};
+      over_short = {1'b0, rrd_t_q[group]} - {1'b0, cfg_trrd_s};
+      keep_long  = 1'b0;
+      keep_short = 1'b0;
       for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
-        rrd_next_long = (rrd_t_q[group] > load_long[ph]) ? rrd_step[group] : step_long[ph];
-        rrd_next_short = (rrd_t_q[group] > load_short[ph]) ? rrd_step[group] : step_short[ph];
-        rrd_code_long = (rrd_t_q[group] > load_long[ph]) ? rrd_ahead_idle[group] : ahead_long[ph];
-        rrd_code_short = (rrd_t_q[group] > load_short[ph]) ? rrd_ahead_idle[group] :
-            ahead_short[ph];
-        same_rank_other_bg = act_rank_phase[(group/PV_BGS)*PV_PHASES+ph] &&
-            !act_group_phase[group*PV_PHASES+ph];
-        rrd_t_n[group] = rrd_t_n[group] |
-            ({PV_TIMER_W{act_group_phase[group*PV_PHASES+ph]}} & rrd_next_long) |
-            ({PV_TIMER_W{same_rank_other_bg}} & rrd_next_short);
-        rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] |
-            ({PV_CODE_W{act_group_phase[group*PV_PHASES+ph]}} & rrd_code_long) |
-            ({PV_CODE_W{same_rank_other_bg}} & rrd_code_short);
+        keep_long = keep_long || (act_hit[ph] && !over_long[PV_TIMER_W] &&
+            (over_long[PV_TIMER_W-1:0] > ph[PV_TIMER_W-1:0]));
+        keep_short = keep_short || (act_hit[ph] && !over_short[PV_TIMER_W] &&
+            (over_short[PV_TIMER_W-1:0] > ph[PV_TIMER_W-1:0]));
       end
+      load_same = act_group_hot[group] && !keep_long;
+      load_other = act_rank_hot[group/PV_BGS] && !act_group_hot[group] && !keep_short;
+      rrd_t_n[group] = load_same ? act_step_long : (load_other ? act_step_short : rrd_step);
+      rrd_ahead_d[group*PV_CODE_W+:PV_CODE_W] = load_same ? act_ahead_long :
+          (load_other ? act_ahead_short : code_ahead(rrd_t_q[group]));
+      rrd_now_d[group*PV_CODE_W+:PV_CODE_W] = load_same ? act_now_long :
+          (load_other ? act_now_short : code_now(rrd_step));
     end
   end
 
+  // The now codes have their own flops, so that the timers drive only their update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_rrd_ahead <= {(PV_RRD_GROUPS * PV_CODE_W) {1'b0}};
       for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
         rrd_t_q[group] <= {PV_TIMER_W{1'b0}};
+        act_rrd_now[group*PV_CODE_W+:PV_CODE_W] <= {1'b1, {PV_PHASE_W{1'b0}}};
       end
     end else begin
       act_rrd_ahead <= rrd_ahead_d;
+      act_rrd_now   <= rrd_now_d;
       for (group = 0; group < PV_RRD_GROUPS; group = group + 1) begin
         rrd_t_q[group] <= rrd_t_n[group];
       end
     end
   end
-
-  genvar gg;
-  generate
-    for (gg = 0; gg < PV_RRD_GROUPS; gg = gg + 1) begin : g_rrd
-      assign act_rrd_now[gg*PV_CODE_W+:PV_CODE_W] = code_now(rrd_t_q[gg]);
-    end
-  endgenerate
 
   // ACTIVATION WINDOW
   // Each rank keeps its activations in issue order with the time they leave the window.
@@ -241,12 +248,12 @@ module pv_act (
       reg [1:0] pops;
       reg [USED_W-1:0] pop_cost;
       reg [USED_W-1:0] used_kept;  // used_q less the pops
-      reg [USED_W-1:0] used_d;
       reg [TIME_W-1:0] release_d;
       reg [COST_W-1:0] ahead_cost[HEADS];
       reg [USED_W-1:0] base_ahead[PV_PHASES];  // without the ACT of this cycle
       reg [AHEAD_ROOM_W-1:0] room_ahead[PV_PHASES];  // bit s - 1: room for s sectors
-      reg [PV_MASK_W:0] wrap_ahead[PV_PHASES];  // bit c: the count wraps with c sectors added
+      reg [AHEAD_ROOM_W-1:0] room_pushed[PV_PHASES];  // room_ahead less this cycle's ACT
+      reg [PV_PHASES-1:0] wrap_pushed;  // the six-bit count wraps with this cycle's ACT
       reg [PV_PHASES-1:0] fits_ahead[AHEAD_COSTS];
       reg [PV_CODE_W-1:0] fit_ahead[AHEAD_COSTS];
       reg [COST_W-1:0] leave_cost[READS];
@@ -257,8 +264,9 @@ module pv_act (
       reg [PV_PHASES-1:0] push_charged;
       reg [PV_PHASES-1:0] fits_next[PV_MASK_W];
       reg [PV_CODE_W-1:0] fit_next[PV_MASK_W];
-      reg [PV_MASK_W:0] push_cost_hot;  // cost_hot, or no sectors without an ACT
+      reg [USED_W-1:0] used_d;
       wire push = act_rank_hot[gr];
+      wire [COST_W-1:0] push_cost = push ? act_cost : {COST_W{1'b0}};
       wire [WIN_PTR_W:0] push_slot = count_q - {{(WIN_PTR_W - 1) {1'b0}}, pops};
       integer head;
       integer phase;
@@ -288,12 +296,7 @@ module pv_act (
         end
         used_kept = used_q - pop_cost;
 
-        // New count and release for every cost and phase of the ACT
-        push_cost_hot = push ? cost_hot : {{PV_MASK_W{1'b0}}, 1'b1};
-        used_d = {USED_W{1'b0}};
-        for (cost = 0; cost <= PV_MASK_W; cost = cost + 1) begin
-          used_d = used_d | ({USED_W{push_cost_hot[cost]}} & (used_kept + cost[USED_W-1:0]));
-        end
+        used_d = used_kept + {2'b00, push_cost};
         release_d = {TIME_W{1'b0}};
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           release_d = release_d |
@@ -325,8 +328,7 @@ module pv_act (
       end
 
       // This cycle's ACT is applied last, because the issued command arrives late. It takes its
-      // cost from the room at every phase of the next cycle before its own release, as a shift
-      // of the room by the one-hot cost.
+      // cost from the room at every phase of the next cycle before its own release.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           for (slot = 0; slot < PV_PHASES; slot = slot + 1) begin
@@ -335,11 +337,7 @@ module pv_act (
           end
         end
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-          room_after[phase] = {ROOM_W{1'b0}};
-          for (cost = 0; cost <= PV_MASK_W; cost = cost + 1) begin
-            room_after[phase] = room_after[phase] |
-                ({ROOM_W{cost_hot[cost]}} & (room_next[phase] >> cost));
-          end
+          room_after[phase]   = room_next[phase] >> act_cost;
           push_charged[phase] = 1'b0;
           for (slot = 0; slot < PV_PHASES; slot = slot + 1) begin
             push_charged[phase] = push_charged[phase] ||
@@ -356,8 +354,8 @@ module pv_act (
       end
 
       // Sectors in the window at each phase of the cycle after next. This cycle's ACT is added
-      // last, because it arrives late, again as a shift of the room by the one-hot cost. The
-      // count is six bits wide, and a sum that wraps is taken to fit, as the adder did.
+      // last, because it arrives late, as a shift of the room by its cost. The count is six bits
+      // wide, and a sum that wraps fits every cost, as the adder before the compare did.
       always @(*) begin
         for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
           for (head = 0; head < HEADS; head = head + 1) begin
@@ -373,18 +371,13 @@ module pv_act (
           for (size = 1; size <= AHEAD_ROOM_W; size = size + 1) begin
             room_ahead[phase][size-1] = (base_ahead[phase] + size[USED_W-1:0] <= PV_ACT_BUDGET);
           end
-          for (size = 0; size <= PV_MASK_W; size = size + 1) begin
-            wrap_ahead[phase][size] = ({1'b0, base_ahead[phase]} + size[USED_W:0] > (1 << USED_W) - 1);
-          end
+          room_pushed[phase] = room_ahead[phase] >> act_cost;
+          wrap_pushed[phase] = ({1'b0, base_ahead[phase]} + {3'b000, act_cost} > (1 << USED_W) - 1);
         end
         for (cost = 1; cost <= AHEAD_COSTS; cost = cost + 1) begin
           for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-            fits_ahead[cost-1][phase] = 1'b0;
-            for (size = 0; size <= PV_MASK_W; size = size + 1) begin
-              fits_ahead[cost-1][phase] = fits_ahead[cost-1][phase] ||
-                  (push_cost_hot[size] &&
-                   (room_ahead[phase][cost-1+size] || wrap_ahead[phase][size]));
-            end
+            fits_ahead[cost-1][phase] = push ? (room_pushed[phase][cost-1] || wrap_pushed[phase]) :
+                room_ahead[phase][cost-1];
           end
           fit_ahead[cost-1] = first_fit(fits_ahead[cost-1]);
         end

@@ -230,21 +230,29 @@ module pv_sch_out (
       (col_pred & bnk_open_mask[pick_col_bank*PV_MASK_W+:PV_MASK_W]);
 
   // ACT SECTORS
+  // Every latched mask is counted in parallel, modulo eight, and the picked bank selects its
+  // count. No latched mask means all eight sectors.
   wire [PV_MASK_W-1:0] act_mask = bnk_lat_valid[pick_act_bank] ?
       bnk_lat_mask[pick_act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
   wire [PV_ROW_W-1:0] act_row = cand_row_q[pick_act_index*PV_ROW_W+:PV_ROW_W];
   wire [PV_RANK_W-1:0] act_rank = pick_act_bank[PV_BANK_W-1-:PV_RANK_W];
   reg [PV_COST_W-1:0] mask_pairs[PV_MASK_W/2];
-  reg [PV_COST_W-1:0] act_count;  // sectors, eight as zero
+  reg [PV_BANKS*PV_COST_W-1:0] bank_count;  // sectors of each bank, eight as zero
+  integer bank;
   integer pair;
 
   always @(*) begin
-    for (pair = 0; pair < PV_MASK_W / 2; pair = pair + 1) begin
-      mask_pairs[pair] = {{(PV_COST_W - 1) {1'b0}}, act_mask[2*pair]} +
-          {{(PV_COST_W - 1) {1'b0}}, act_mask[2*pair+1]};
+    for (bank = 0; bank < PV_BANKS; bank = bank + 1) begin
+      for (pair = 0; pair < PV_MASK_W / 2; pair = pair + 1) begin
+        mask_pairs[pair] = {{(PV_COST_W - 1) {1'b0}}, bnk_lat_mask[bank*PV_MASK_W+2*pair]} +
+            {{(PV_COST_W - 1) {1'b0}}, bnk_lat_mask[bank*PV_MASK_W+2*pair+1]};
+      end
+      bank_count[bank*PV_COST_W+:PV_COST_W] = bnk_lat_valid[bank] ?
+          (mask_pairs[0] + mask_pairs[1]) + (mask_pairs[2] + mask_pairs[3]) : {PV_COST_W{1'b0}};
     end
-    act_count = (mask_pairs[0] + mask_pairs[1]) + (mask_pairs[2] + mask_pairs[3]);
   end
+
+  wire [PV_COST_W-1:0] act_count = bank_count[pick_act_bank*PV_COST_W+:PV_COST_W];
 
   // ACT CODE
   // The code of every cost is joined first and the sector count selects it last. The table
@@ -281,7 +289,28 @@ module pv_sch_out (
   // for a sector-miss PRE after tRAS. The widened cost is not known early enough, so the pair
   // needs room for eight sectors in the window. A capped request of another row gains nothing
   // from the pair, and its PRE is dropped as before.
-  wire [PV_ROW_W-1:0] pre_row = cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W];
+
+  // The row of the PRE feeds a compare in every candidate, so it is selected by a decoded
+  // index with one AND-OR per bit rather than by a tree on the index bits.
+  reg [CANDS-1:0] pre_index_hot;
+  reg [PV_ROW_W*CANDS-1:0] pre_row_bits;  // bit r*CANDS+c: row bit r of candidate c
+  reg [PV_ROW_W-1:0] pre_row;
+  integer index;
+  integer row_bit;
+
+  always @(*) begin
+    for (index = 0; index < CANDS; index = index + 1) begin
+      pre_index_hot[index] = (pick_pre_index == index[CAND_W-1:0]);
+      for (row_bit = 0; row_bit < PV_ROW_W; row_bit = row_bit + 1) begin
+        pre_row_bits[row_bit*CANDS+index] = pre_index_hot[index] &&
+            cand_row_q[index*PV_ROW_W+row_bit];
+      end
+    end
+    for (row_bit = 0; row_bit < PV_ROW_W; row_bit = row_bit + 1) begin
+      pre_row[row_bit] = |pre_row_bits[row_bit*CANDS+:CANDS];
+    end
+  end
+
   wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed &&
       !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank) && (pre_row == act_row);
   wire [PV_CODE_W-1:0] pair_act_code = code_join(
