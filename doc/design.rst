@@ -449,6 +449,19 @@ column winner takes the last phase, because the bundle stage would drop it.
 The check is made on the winners ahead of the pick register, so the next pick
 is not fed a command that never issues.
 
+The bundle stage places each command as a one-hot vector of phases. A
+placement that depends on a later decision is formed for every outcome and
+selected by that decision in the last gates. The PRE is placed both alone and
+beside the single ACT, and the ACT both on its own and behind the PRE of a
+pair. The window code of the ACT is joined with its bank and tRRD codes for
+each of the eight costs, and the sector count of the picked bank selects the
+result. The counts of all 64 latched masks are formed in parallel, modulo
+eight, which is enough because the window codes are indexed by the cost less
+one in three bits. The valid, rank and address bits of each phase are then
+one AND-OR over the column command, the ACT, the PRE and the pv_pwr command.
+The row of the PRE is selected by a decoded index, because it feeds a row
+compare in each of the 112 candidates.
+
 Gates of the next cycle
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -701,6 +714,18 @@ output is now 89 ps from the clock at SS. The issued ACT reaches the new
 flops 0.97 ns after its input delay, with +742 ps of slack, and the worst path
 into them from flops has +581 ps.
 
+pv_act then took 1,408 ps from ``sch_cmd_addr`` to its tRRD timers. With the
+issued ACT selecting precomputed loads and window shifts in the last gates,
+it maps to 49,873 cells and takes 986 ps from
+``sch_cmd_addr`` (to ``act_fit_now``) and 972 ps from ``sch_act_mask`` (to
+``act_fit_ahead``, 1,175 ps before). ``act_rrd_now`` leaves at 185 ps. Yosys
+equivalence checking (``equiv_make``, ``equiv_simple -seq``,
+``equiv_induct``) proved every register and output equal to the previous
+pv_act, and pv_sch_out equal to its previous version with ``issue_open`` low
+in a pv_pwr cycle, as pv_sch connects it.
+The one-hot placement of the bundle stage takes pv_sch_out from 24,462 to
+29,997 cells and pv_sch from 295,636 to 301,221 (``make -C syn unit-pv_sch``).
+
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
 bundle one after another, and at 41,603 cells and 757 ps with the parallel
 update before the ACT mask lookup and the column compare were shared across
@@ -880,11 +905,11 @@ signals                                 from      to                        S (p
 ``wdp_fill_done*``, ``wdp_wb_valid``    pv_wdp    pv_msk, pv_phy, pv_que    780     1,470   103     793
 ``wdp_cpy_*``                           pv_wdp    pv_rdp                    1,130   1,120   218     307
 ``wdp_wb_beats``                        pv_wdp    pv_phy                    1,430   820     797     179
-``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,150   1,100   -       993
+``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,150   1,100   -       894
                                                   pv_phy
-``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   740     1,510   -       1,408
+``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   740     1,510   -       999
                                                   pv_phy, pv_reg
-``sch_act_mask``                        pv_sch    pv_act, pv_reg            970     1,280   -       1,175
+``sch_act_mask``                        pv_sch    pv_act, pv_reg            970     1,280   -       972
 ``sch_pre_row``                         pv_sch    pv_bnk                    1,960   290     -       184
 ``sch_starve``                          pv_sch    pv_act                    2,120   130     -       30
 ``sch_quiet``                           pv_sch    pv_reg                    1,840   410     -       302
@@ -936,9 +961,16 @@ interfaces do not close as they stand:
   957, 815 and 815 ps.
 - The gates of pv_pwr. ``pwr_block_next`` needs 804 ps in pv_pwr and
   ``pwr_cmd_next`` 543 ps, and pv_sch then needs 2,030 and 1,953 ps.
-- The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
-  to its tRRD timers, so ``sch_cmd_*`` get 740 ps, and pv_sch forms the
-  bundle in 1,609 ps.
+- The command bundle of pv_sch. pv_act took 1,408 ps from ``sch_cmd_addr``
+  to its tRRD timers, so ``sch_cmd_*`` got 740 ps, and pv_sch formed the
+  bundle in 1,609 ps. With the one-hot placement of the bundle stage and the
+  late select in pv_act, the largest receiver figure of ``sch_cmd_*`` is
+  999 ps (pv_bnk) and pv_sch forms ``sch_cmd_addr`` 1,144 ps after the clock
+  of its pick register (1,375 ps before). The two add up to 2,143 ps, within
+  the 2,250 ps of the split, but the sender share of 740 ps in
+  ``syn/unit.sdc`` still follows the old pv_act figure. The worst sender path
+  runs from ``pick_col_bank`` through the ``bnk_col_now`` select, the column
+  gates and the placement of the ACT and PRE.
 
 Under this split pv_sch on its own has -1,060 ps of setup slack at SS, on the
 path from ``pwr_block_next`` into the pick (TNS -149,159 ps), and pv_que
@@ -1835,9 +1867,17 @@ thermometer of room for 1 to 16 sectors. Up to two entries pop in a cycle, so
 these heads are taken from the six oldest entries. The issued ACT arrives
 late from the bundle stage, so it is applied last. At each phase of the next
 cycle before its own release it shifts its rank's room by its cost, and each
-code takes the first phase with room. ``act_fit_ahead`` adds the issued cost
-after the heads are taken off. ``act_rrd_now`` is decoded from the tRRD timer
-flops and is two gates deep.
+code takes the first phase with room. ``act_fit_ahead`` shifts the room left
+after the heads are taken off by the issued cost in the same way.
+
+The issued ACT is decoded into one-hot selects by phase, rank and bank group.
+Its tRRD loads (the phase plus tRRD_L or tRRD_S) depend only on its phase and
+the configuration, so they are formed once with their stepped values and
+codes and selected by the phase. Each timer compares itself against the load
+of every phase ahead of the ACT, and the ACT picks the timer's next value and
+codes from these in the last gates. ``act_rrd_now`` has its own flops,
+loaded with the code of the next timer value, so that the timers drive only
+their own update.
 
 pv_bst keeps one timer per column class and one burst end per rank, and works
 like pv_bnk. Its loads, less the step of the cycle and saturated at zero,
