@@ -658,7 +658,7 @@ pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd
 pv_sch    294,214  31,996      -1,060      -149,159    35          ``pwr_block_next`` through the pick to
                                                                    ``pick_col_effect``
 pv_bnk    38,828   4,958       101         0           41          ``bnk_rank_closed`` flop to its port
-pv_act    41,796   4,693       100         0           28          ``sch_starve`` to ``act_hold``
+pv_act    49,873   5,484       100         0           28          ``sch_starve`` to ``act_hold``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
 pv_pwr    4,217    511         100         0           31          ``timer_q`` to ``pwr_rank_block``
