@@ -93,7 +93,7 @@ lappend shares {wdp_word_* 440} {wdp_wr_stall 440} {wdp_fill_done* 780} {wdp_wb_
 lappend shares {wdp_cpy_* 1130} {wdp_wb_beats 1430}
 
 # pv_sch to pv_bnk, pv_act, pv_bst, pv_phy and pv_reg
-lappend shares {sch_cmd_rank 1150} {sch_cmd_* 740} {sch_act_valid 740} {sch_act_mask 970}
+lappend shares {sch_cmd_rank 1150} {sch_cmd_* 1200} {sch_act_valid 1200} {sch_act_mask 1130}
 lappend shares {sch_pre_row 1960} {sch_starve 2120} {sch_quiet 1840}
 
 # pv_sch to pv_que, pv_wdp and pv_phy
@@ -111,7 +111,7 @@ lappend shares {act_rrd_now 310} {act_* 190}
 lappend shares {bst_col_* 410} {bst_rank_quiet 190}
 
 # pv_pwr to pv_sch, pv_phy and pv_reg
-lappend shares {pwr_block_next 1280} {pwr_cmd_next 930} {pwr_rank_block 500} {pwr_cmd_* 320}
+lappend shares {pwr_block_next 200} {pwr_cmd_next 250} {pwr_rank_block 190} {pwr_cmd_* 320}
 lappend shares {pwr_init_done 230} {pwr_init_start 1160} {pwr_cke 1160} {pwr_dram_rst_n 1160}
 lappend shares {pwr_quiet 1100} {pwr_sr_active 1100} {pwr_pd_rank 1100}
 
