@@ -45,6 +45,7 @@ module pv_que (
     que_cpy_mask,
     wdp_word_full,
     wdp_word_part,
+    wdp_word_any,
     wdp_fill_done,
     wdp_fill_done_entry,
     wdp_wr_stall,
@@ -155,6 +156,7 @@ module pv_que (
   output wire [PV_MASK_W-1:0] que_cpy_mask;
   input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
   input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  input wire [WQ_DEPTH*PV_WORDS-1:0] wdp_word_any;
   input wire wdp_fill_done;
   input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire wdp_wr_stall;
@@ -211,6 +213,7 @@ module pv_que (
   wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   wire que_wq_wr_look_hit;
   wire [WQ_W-1:0] que_wq_wr_look_entry;
+  wire [WQ_DEPTH-1:0] que_wq_wr_look_match;
   wire que_wq_free_any;
   wire [WQ_W-1:0] que_wq_free_entry;
   wire que_rq_free_any;
@@ -233,7 +236,7 @@ module pv_que (
   wire que_ri_resv;
   wire [PV_MASK_W-1:0] que_ri_dlv;
   wire [RQ_W-1:0] que_ri_join_entry;
-  wire que_ri_join_cand;
+  wire [RQ_DEPTH-1:0] que_ri_join_cand_oh;
   wire que_rq_join_rest;
   wire que_ri_join_valid;
   wire [PV_MASK_W-1:0] que_ri_join_demand;
@@ -253,8 +256,7 @@ module pv_que (
   wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
   wire que_wi_go_scrub;
   wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
-  wire que_wi_busy;
-  wire [WQ_W-1:0] que_wi_busy_entry;
+  wire [WQ_DEPTH-1:0] que_wi_busy;
   wire [WQ_DEPTH-1:0] que_wq_rest;
   wire [RQ_DEPTH-1:0] que_wi_war_set;
   wire que_wi_last_valid;
@@ -300,7 +302,7 @@ module pv_que (
       .que_rq_join_dlv     (que_rq_join_dlv),
       .que_rq_join_dram    (que_rq_join_dram),
       .que_ri_join_entry   (que_ri_join_entry),
-      .que_ri_join_cand    (que_ri_join_cand),
+      .que_ri_join_cand_oh (que_ri_join_cand_oh),
       .que_rq_join_rest    (que_rq_join_rest),
       .que_ri_join_valid   (que_ri_join_valid),
       .que_ri_join_demand  (que_ri_join_demand),
@@ -378,6 +380,7 @@ module pv_que (
       .que_wq_wr_look_line (que_wq_wr_look_line),
       .que_wq_wr_look_hit  (que_wq_wr_look_hit),
       .que_wq_wr_look_entry(que_wq_wr_look_entry),
+      .que_wq_wr_look_match(que_wq_wr_look_match),
       .que_wq_valid        (que_wq_valid),
       .que_wq_rest         (que_wq_rest),
       .que_wq_free_any     (que_wq_free_any),
@@ -395,7 +398,6 @@ module pv_que (
       .que_wi_go_scrub     (que_wi_go_scrub),
       .que_wi_go_scrub_mask(que_wi_go_scrub_mask),
       .que_wi_busy         (que_wi_busy),
-      .que_wi_busy_entry   (que_wi_busy_entry),
       .que_wi_war_set      (que_wi_war_set),
       .que_wi_last_valid   (que_wi_last_valid),
       .que_wi_last_entry   (que_wi_last_entry),
@@ -432,7 +434,7 @@ module pv_que (
       .que_rq_join_slot    (que_rq_join_slot),
       .que_rq_join_dlv     (que_rq_join_dlv),
       .que_rq_join_dram    (que_rq_join_dram),
-      .que_rq_join_cand    (que_ri_join_cand),
+      .que_rq_join_cand_oh (que_ri_join_cand_oh),
       .que_rq_join_rest    (que_rq_join_rest),
       .que_rq_join_valid   (que_ri_join_valid),
       .que_rq_join_mask    (que_ri_join_demand),
@@ -479,7 +481,6 @@ module pv_que (
       .que_wq_go_scrub     (que_wi_go_scrub),
       .que_wq_go_scrub_mask(que_wi_go_scrub_mask),
       .que_wq_busy         (que_wi_busy),
-      .que_wq_busy_entry   (que_wi_busy_entry),
       .que_wq_rest         (que_wq_rest),
       .que_wq_war_hold     (que_rq_war_hold),
       .que_wq_rd_look_line (msk_ins_line),
@@ -488,14 +489,16 @@ module pv_que (
       .que_wq_wr_look_line (que_wq_wr_look_line),
       .que_wq_wr_look_hit  (que_wq_wr_look_hit),
       .que_wq_wr_look_entry(que_wq_wr_look_entry),
+      .que_wq_wr_look_match(que_wq_wr_look_match),
       .que_wq_free_any     (que_wq_free_any),
       .que_wq_free_entry   (que_wq_free_entry),
       .que_wq_rank_busy    (que_wq_rank_busy),
       .sch_col_valid       (sch_col_valid),
       .sch_col_kind        (sch_col_kind),
       .sch_col_entry       (sch_col_entry),
-      .wdp_word_full       (que_word_full),
-      .wdp_word_part       (que_word_part),
+      .wdp_word_full       (wdp_word_full),
+      .wdp_word_part       (wdp_word_part),
+      .wdp_word_any        (wdp_word_any),
       .wdp_fill_done       (wdp_fill_done),
       .wdp_fill_done_entry (wdp_fill_done_entry),
       .rdp_fill_valid      (rdp_fill_valid),

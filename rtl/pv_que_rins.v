@@ -18,7 +18,7 @@ module pv_que_rins (
     que_rq_join_dlv,
     que_rq_join_dram,
     que_ri_join_entry,
-    que_ri_join_cand,
+    que_ri_join_cand_oh,
     que_rq_join_rest,
     que_ri_join_valid,
     que_ri_join_demand,
@@ -96,7 +96,7 @@ module pv_que_rins (
   input wire [PV_MASK_W-1:0] que_rq_join_dlv;
   input wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
   output wire [RQ_W-1:0] que_ri_join_entry;
-  output wire que_ri_join_cand;  // from flops, the pick leaves the join entry out
+  output wire [RQ_DEPTH-1:0] que_ri_join_cand_oh;  // from flops, the pick leaves it out
   input wire que_rq_join_rest;  // the join entry was out of the previous pick
   output wire que_ri_join_valid;
   output wire [PV_MASK_W-1:0] que_ri_join_demand;
@@ -163,6 +163,7 @@ module pv_que_rins (
   reg que_ri_last_match_s3;  // same line as the write in the insertion stage
   reg [RQ_W-1:0] que_ri_coal_entry_s3;
   reg que_ri_join_cand_s3;
+  reg [RQ_DEPTH-1:0] que_ri_join_oh_s3;
 
   // A read of the line of the entry written in this cycle must not join it in the next
   wire que_ri_join_cand_s2 = msk_ins_valid && que_ri_coal_en && que_rq_rd_look_hit &&
@@ -204,6 +205,15 @@ module pv_que_rins (
     end
   end
 
+  // One-hot join entry for the pick exclusion
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_ri_join_oh_s3 <= {RQ_DEPTH{1'b0}};
+    end else begin
+      que_ri_join_oh_s3 <= {{(RQ_DEPTH - 1) {1'b0}}, que_ri_join_cand_s2} << que_rq_rd_look_entry;
+    end
+  end
+
   // WRITE ENTRY OF THE LINE
   // The lookup missed a write inserted while it ran, and an entry whose
   // write was issued since then no longer counts.
@@ -236,8 +246,8 @@ module pv_que_rins (
   // A read joins an unissued read of its line when no write entry holds the line. A read of
   // the line of the entry written in the previous cycle takes an entry of its own, because
   // that entry is new to the pick and a join would keep it out of its first one.
-  assign que_ri_join_entry = que_ri_coal_entry_s3;
-  assign que_ri_join_cand  = que_ri_join_cand_s3;
+  assign que_ri_join_entry   = que_ri_coal_entry_s3;
+  assign que_ri_join_cand_oh = que_ri_join_oh_s3;
   wire que_ri_join_pick = sch_pick_col_valid && !sch_pick_col_wq &&
       (sch_pick_col_entry == que_ri_join_entry);
   wire que_ri_join_try = que_ri_join_cand_s3 && que_rq_join_live && !que_ri_wq_hit;

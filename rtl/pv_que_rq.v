@@ -21,7 +21,7 @@ module pv_que_rq (
     que_rq_join_slot,
     que_rq_join_dlv,
     que_rq_join_dram,
-    que_rq_join_cand,
+    que_rq_join_cand_oh,
     que_rq_join_rest,
     que_rq_join_valid,
     que_rq_join_mask,
@@ -84,7 +84,7 @@ module pv_que_rq (
   output wire [PV_SLOT_W-1:0] que_rq_join_slot;
   output wire [PV_MASK_W-1:0] que_rq_join_dlv;
   output wire [PV_MASK_W-1:0] que_rq_join_dram;  // DRAM words of the entry after the join
-  input wire que_rq_join_cand;  // a read may join the entry in this cycle
+  input wire [N-1:0] que_rq_join_cand_oh;  // a read may join the entry in this cycle
   output wire que_rq_join_rest;
   input wire que_rq_join_valid;  // the read joins and widens the entry
   input wire [PV_MASK_W-1:0] que_rq_join_mask;  // demand words of the joining read
@@ -97,7 +97,7 @@ module pv_que_rq (
   output reg [N-1:0] que_rq_look_match;
   input wire [N-1:0] que_rq_war_set;  // these reads now hold a younger write
   input wire [WQ_W-1:0] que_rq_war_set_entry;
-  output reg [WQ_DEPTH-1:0] que_rq_war_hold;
+  output reg [WQ_DEPTH-1:0] que_rq_war_hold;  // value of the next cycle
   output reg [PV_RANKS-1:0] que_rq_rank_busy;
   input wire [WQ_DEPTH-1:0] que_wq_capped;
   input wire sch_col_valid;
@@ -137,7 +137,9 @@ module pv_que_rq (
   wire [N-1:0] que_rq_rd_dec = {{(N - 1) {1'b0}}, que_rq_col_rd} << sch_col_entry;
   wire [N-1:0] que_rq_resv_dec = {{(N - 1) {1'b0}}, que_rq_resv_valid} << que_rq_resv_entry;
   wire [N-1:0] que_rq_join_dec = {{(N - 1) {1'b0}}, que_rq_join_valid} << que_rq_join_entry;
-  wire [N-1:0] que_rq_cand_dec = {{(N - 1) {1'b0}}, que_rq_join_cand} << que_rq_join_entry;
+  wire [N-1:0] que_rq_war_keep = que_rq_valid_q & que_rq_war_q & ~que_rq_war_set;
+  wire que_rq_war_ins = que_rq_ins_valid && que_rq_ins_war;
+  wire que_rq_war_mark = ((que_rq_war_set & que_rq_valid_q) != {N{1'b0}});
 
   // JOIN MASKS
   // Only words not yet delivered to the slot are added to the burst. A demanded word
@@ -231,8 +233,14 @@ module pv_que_rq (
   assign que_rq_free_any = ~&que_rq_taken;
 
   // LINE LOOKUPS AND WRITE HOLDS
+  // The holds are formed from the next state of the read entries, for the view registers of the
+  // write queue. A read written or marked in this cycle holds the write of the insertion stage.
+  // A read issued in this cycle still holds its write in the next, which keeps the column
+  // command off the path into the write queue view. A new read never lands on a valid entry.
   always @(*) begin
     que_rq_war_hold = {WQ_DEPTH{1'b0}};
+    que_rq_war_hold[que_rq_ins_war_entry] = que_rq_war_ins;
+    que_rq_war_hold[que_rq_war_set_entry] = que_rq_war_hold[que_rq_war_set_entry] | que_rq_war_mark;
     que_rq_rd_look_entry = {RQ_W{1'b0}};
     for (entry = N - 1; entry >= 0; entry = entry - 1) begin
       que_rq_rd_match[entry] = que_rq_valid_q[entry] &&
@@ -244,7 +252,7 @@ module pv_que_rq (
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_rq_look_match[entry] = que_rq_valid_q[entry] &&
           (que_rq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_rq_look_line);
-      if (que_rq_valid_q[entry] && que_rq_war_q[entry]) begin
+      if (que_rq_war_keep[entry]) begin
         que_rq_war_hold[que_rq_war_entry_q[entry*WQ_W+:WQ_W]] = 1'b1;
       end
     end
@@ -262,7 +270,7 @@ module pv_que_rq (
   // that cycle's pick, and pv_sch leaves it out of the next one by comparing the mask with its
   // readiness. An entry out of the previous pick takes no join, so a run of joins keeps it out
   // of at most two picks in a row.
-  assign que_rq_out = que_rq_cand_dec & ~que_rq_rest_q;
+  assign que_rq_out = que_rq_join_cand_oh & ~que_rq_rest_q;
   assign que_rq_join_rest = que_rq_rest_q[que_rq_join_entry];
 
   // SCHEDULER VIEW

@@ -22,6 +22,7 @@ module pv_que_wins (
     que_wq_wr_look_line,
     que_wq_wr_look_hit,
     que_wq_wr_look_entry,
+    que_wq_wr_look_match,
     que_wq_valid,
     que_wq_rest,
     que_wq_free_any,
@@ -39,7 +40,6 @@ module pv_que_wins (
     que_wi_go_scrub,
     que_wi_go_scrub_mask,
     que_wi_busy,
-    que_wi_busy_entry,
     que_wi_war_set,
     que_wi_last_valid,
     que_wi_last_entry,
@@ -81,6 +81,7 @@ module pv_que_wins (
   output wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   input wire que_wq_wr_look_hit;
   input wire [WQ_W-1:0] que_wq_wr_look_entry;
+  input wire [WQ_DEPTH-1:0] que_wq_wr_look_match;
   input wire [WQ_DEPTH-1:0] que_wq_valid;
   input wire [WQ_DEPTH-1:0] que_wq_rest;
   input wire que_wq_free_any;
@@ -97,8 +98,7 @@ module pv_que_wins (
   output wire [PV_AXI_QOS_W-1:0] que_wi_go_qos;
   output wire que_wi_go_scrub;
   output wire [PV_MASK_W-1:0] que_wi_go_scrub_mask;
-  output wire que_wi_busy;
-  output wire [WQ_W-1:0] que_wi_busy_entry;
+  output wire [WQ_DEPTH-1:0] que_wi_busy;
   output wire [RQ_DEPTH-1:0] que_wi_war_set;
   output reg que_wi_last_valid;
   output reg [WQ_W-1:0] que_wi_last_entry;
@@ -141,6 +141,7 @@ module pv_que_wins (
   reg [WQ_W-1:0] que_wi_hit_entry_s3;
   reg [RQ_DEPTH-1:0] que_wi_reads_s3;  // older reads of the line
   reg que_wi_last_match_s3;  // same line as the write ahead of it
+  reg [WQ_DEPTH-1:0] que_wi_busy_s3;  // entry the write in stage 3 may merge into
 
   wire [PV_PORTS-1:0] que_wi_grant;
   reg [PV_PORT_W-1:0] que_wi_grant_port;
@@ -173,6 +174,17 @@ module pv_que_wins (
       que_wq_free_any;
   wire que_wi_move_s2 = que_wi_valid_s2 && (!que_wi_valid_s3 || que_wi_sure_s3);
   wire que_wi_take = !que_wi_valid_s2 || que_wi_move_s2;
+
+  // BUSY ENTRY
+  // The one-hot entry of stage 3 is registered from the next values of its stage registers.
+  // A write that moves up hits the entry the write ahead of it takes in this cycle, or the
+  // entry of its own lookup, and a waiting write keeps its entry.
+  wire que_wi_last_match_s2 = (que_wi_line_s2 == que_wi_line_s3);
+  wire que_wi_stay_s3 = que_wi_valid_s3 && !que_wi_go_s3 && !que_wi_scrub_full_s3;
+  wire [WQ_DEPTH-1:0] que_wi_go_dec = {{(WQ_DEPTH - 1) {1'b0}}, que_wi_go_s3} << que_wi_go_entry;
+  wire [WQ_DEPTH-1:0] que_wi_busy_next = que_wi_move_s2 ?
+      ((que_wi_go_s3 && que_wi_last_match_s2) ? que_wi_go_dec : que_wq_wr_look_match) :
+      (que_wi_busy_s3 & {WQ_DEPTH{que_wi_stay_s3}});
 
   // A scrub goes ahead of the ports, straight into the stage when it is free and
   // through the register otherwise. A scrub that finds the register still full
@@ -265,6 +277,7 @@ module pv_que_wins (
       que_wi_last_match_s3 <= 1'b0;
       que_wi_last_valid    <= 1'b0;
       que_wi_last_entry    <= {WQ_W{1'b0}};
+      que_wi_busy_s3       <= {WQ_DEPTH{1'b0}};
       que_aw_done          <= {PV_PORTS{1'b0}};
     end else begin
       if (que_wi_take) begin
@@ -279,7 +292,7 @@ module pv_que_wins (
         que_wi_scrub_s3 <= que_wi_scrub_s2;
         que_wi_hit_s3 <= que_wq_wr_look_hit;
         que_wi_hit_entry_s3 <= que_wq_wr_look_entry;
-        que_wi_last_match_s3 <= (que_wi_line_s2 == que_wi_line_s3);
+        que_wi_last_match_s3 <= que_wi_last_match_s2;
         que_wi_reads_s3     <= que_rq_look_match |
             (que_wi_new_read_vec & {RQ_DEPTH{que_wi_new_read_s2}});
       end else if (que_wi_go_s3 || que_wi_scrub_full_s3) begin
@@ -295,6 +308,7 @@ module pv_que_wins (
 
       que_wi_last_valid <= que_wi_go_s3;
       que_wi_last_entry <= que_wi_go_entry;
+      que_wi_busy_s3    <= que_wi_busy_next;
 
       for (port = 0; port < PV_PORTS; port = port + 1) begin
         que_aw_done[port] <= que_wi_go_s3 && !que_wi_scrub_s3 &&
@@ -344,8 +358,7 @@ module pv_que_wins (
   assign que_wi_go_scrub_mask = que_wi_scrub_mask_s3;
 
   // The pick leaves out the entry a write in this stage may merge into.
-  assign que_wi_busy          = que_wi_valid_s3 && que_wi_hit;
-  assign que_wi_busy_entry    = que_wi_hit_entry;
+  assign que_wi_busy          = que_wi_busy_s3;
 
   // The read queue ignores the bits of reads that have issued.
   assign que_wi_war_set       = que_wi_reads_s3 & {RQ_DEPTH{que_wi_go_s3}};

@@ -11,7 +11,6 @@ module pv_que_wq (
     que_wq_go_scrub,
     que_wq_go_scrub_mask,
     que_wq_busy,
-    que_wq_busy_entry,
     que_wq_rest,
     que_wq_war_hold,
     que_wq_rd_look_line,
@@ -20,6 +19,7 @@ module pv_que_wq (
     que_wq_wr_look_line,
     que_wq_wr_look_hit,
     que_wq_wr_look_entry,
+    que_wq_wr_look_match,
     que_wq_free_any,
     que_wq_free_entry,
     que_wq_rank_busy,
@@ -28,6 +28,7 @@ module pv_que_wq (
     sch_col_entry,
     wdp_word_full,
     wdp_word_part,
+    wdp_word_any,
     wdp_fill_done,
     wdp_fill_done_entry,
     rdp_fill_valid,
@@ -72,16 +73,16 @@ module pv_que_wq (
   input wire [PV_AXI_QOS_W-1:0] que_wq_go_qos;
   input wire que_wq_go_scrub;  // the insertion is a scrub with no bytes
   input wire [PV_MASK_W-1:0] que_wq_go_scrub_mask;
-  input wire que_wq_busy;  // a write in the insertion stage targets this entry
-  input wire [WQ_W-1:0] que_wq_busy_entry;
+  input wire [N-1:0] que_wq_busy;  // a write in the insertion stage targets this entry
   output wire [N-1:0] que_wq_rest;  // out of the previous pick or new, takes no merge
-  input wire [N-1:0] que_wq_war_hold;
+  input wire [N-1:0] que_wq_war_hold;  // value of the next cycle
   input wire [PV_LINE_W-1:0] que_wq_rd_look_line;
   output wire que_wq_rd_look_hit;
   output reg [WQ_W-1:0] que_wq_rd_look_entry;
   input wire [PV_LINE_W-1:0] que_wq_wr_look_line;
   output wire que_wq_wr_look_hit;
   output reg [WQ_W-1:0] que_wq_wr_look_entry;
+  output reg [N-1:0] que_wq_wr_look_match;
   output wire que_wq_free_any;
   output reg [WQ_W-1:0] que_wq_free_entry;
   output reg [PV_RANKS-1:0] que_wq_rank_busy;
@@ -90,6 +91,7 @@ module pv_que_wq (
   input wire [RQ_W-1:0] sch_col_entry;
   input wire [N*PV_WORDS-1:0] wdp_word_full;
   input wire [N*PV_WORDS-1:0] wdp_word_part;
+  input wire [N*PV_WORDS-1:0] wdp_word_any;
   input wire wdp_fill_done;
   input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire rdp_fill_valid;
@@ -126,6 +128,12 @@ module pv_que_wq (
   reg [N-1:0] que_wq_rest_q;
   reg [WQ_W:0] que_wq_count_q;
   reg [WQ_W:0] que_wq_rmw_count_q;
+  reg que_wq_rmw_room_q;
+
+  // VIEW REGISTERS
+  reg [N-1:0] que_wq_ready_pre_q;  // live, not held, words shown
+  reg [N-1:0] que_wq_rmw_pre_q;  // live, with room for an RMW read
+  reg [N-1:0] que_wq_part_ok_q;  // partial words want an RMW read
 
   wire que_wq_col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   wire que_wq_col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
@@ -133,20 +141,33 @@ module pv_que_wq (
   wire que_wq_fill_lost = rdp_fill_valid && rdp_fill_phyerr;
   wire que_wq_done_lost = que_wq_lost_q[wdp_fill_done_entry] ||
       (que_wq_fill_lost && (rdp_fill_entry == wdp_fill_done_entry));
-  wire [PV_MASK_W-1:0] que_wq_done_bytes = wdp_word_full[wdp_fill_done_entry*PV_WORDS+:PV_WORDS] |
-      wdp_word_part[wdp_fill_done_entry*PV_WORDS+:PV_WORDS];
+  wire [PV_MASK_W-1:0] que_wq_done_bytes = wdp_word_any[wdp_fill_done_entry*PV_WORDS+:PV_WORDS] &
+      {PV_WORDS{!que_wq_scrub_new_q[wdp_fill_done_entry]}};
 
   // A lost fill of an entry with no valid byte frees it, unless a merge
   // arrives in the same cycle.
   wire que_wq_drop = wdp_fill_done && que_wq_done_lost && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
       !(que_wq_go && !que_wq_go_alloc && (que_wq_go_entry == wdp_fill_done_entry));
   wire que_wq_alloc_now = que_wq_go && que_wq_go_alloc;
-  wire que_wq_rmw_free = (que_wq_rmw_count_q < RMW_LIMIT);
+  wire [WQ_W:0] que_wq_rmw_count_d = que_wq_rmw_count_q + {{WQ_W{1'b0}}, que_wq_col_rmw} -
+      {{WQ_W{1'b0}}, wdp_fill_done};
+
+  // RMW ROOM OF THE NEXT CYCLE
+  // The compares are made on the three counts the next one can be, so that the column command
+  // only selects among them.
+  wire [WQ_W:0] que_wq_rmw_count_up = que_wq_rmw_count_q + 1'b1;
+  wire [WQ_W:0] que_wq_rmw_count_down = que_wq_rmw_count_q - 1'b1;
+  wire que_wq_rmw_keep = (que_wq_col_rmw == wdp_fill_done);
+  wire que_wq_rmw_free_d = que_wq_rmw_keep ? (que_wq_rmw_count_q < RMW_LIMIT) :
+      que_wq_col_rmw ? (que_wq_rmw_count_up < RMW_LIMIT) : (que_wq_rmw_count_down < RMW_LIMIT);
+  wire que_wq_rmw_room_d = que_wq_rmw_keep ? (que_wq_rmw_count_q < RMW_PICK_LIMIT) :
+      que_wq_col_rmw ? (que_wq_rmw_count_up < RMW_PICK_LIMIT) :
+      (que_wq_rmw_count_down < RMW_PICK_LIMIT);
 
   // An RMW read picked in this cycle issues in the next, and one picked in the cycle before may
   // still raise the count then, so the pick keeps one place free. An RMW read in the pick
   // register therefore always has room in its bundle cycle.
-  assign que_wq_rmw_room = (que_wq_rmw_count_q < RMW_PICK_LIMIT);
+  assign que_wq_rmw_room = que_wq_rmw_room_q;
 
   // ENTRY DECODES
   wire [N-1:0] que_wq_go_dec = {{(N - 1) {1'b0}}, que_wq_go} << que_wq_go_entry;
@@ -155,18 +176,68 @@ module pv_que_wq (
   wire [N-1:0] que_wq_done_dec = {{(N - 1) {1'b0}}, wdp_fill_done} << wdp_fill_done_entry;
   wire [N-1:0] que_wq_drop_dec = {{(N - 1) {1'b0}}, que_wq_drop} << wdp_fill_done_entry;
   wire [N-1:0] que_wq_lost_dec = {{(N - 1) {1'b0}}, que_wq_fill_lost} << rdp_fill_entry;
-  wire [N-1:0] que_wq_busy_dec = {{(N - 1) {1'b0}}, que_wq_busy} << que_wq_busy_entry;
   wire [N-1:0] que_wq_alloc_dec = que_wq_go_dec & {N{que_wq_go_alloc}};
   wire [N-1:0] que_wq_port_dec = que_wq_go_dec & {N{!que_wq_go_scrub}};
 
   reg [N-1:0] que_wq_rd_match;
-  reg [N-1:0] que_wq_wr_match;
+  reg [PV_MASK_W-1:0] que_wq_words;
+  reg [PV_MASK_W-1:0] que_wq_full_eff;
   reg [PV_MASK_W-1:0] que_wq_part_eff;
   reg [PV_MASK_W-1:0] que_wq_scrub_want;
   reg [PV_MASK_W-1:0] que_wq_want;
-  reg [PV_MASK_W-1:0] que_wq_bytes;
   reg [PV_LINE_W-1:0] que_wq_line;
   integer entry;
+
+  // NEXT ENTRY STATE
+  reg [N-1:0] que_wq_valid_d;
+  reg [N-1:0] que_wq_pend_d;
+  reg [N-1:0] que_wq_lost_d;
+  reg [N*PV_MASK_W-1:0] que_wq_scrub_d;
+  wire [N-1:0] que_wq_scrub_new_d = que_wq_alloc_dec & {N{que_wq_go_scrub}};
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (que_wq_alloc_dec[entry]) begin
+        que_wq_valid_d[entry] = 1'b1;
+      end else if (que_wq_wr_dec[entry] || que_wq_drop_dec[entry]) begin
+        que_wq_valid_d[entry] = 1'b0;
+      end else begin
+        que_wq_valid_d[entry] = que_wq_valid_q[entry];
+      end
+
+      // RMW read in flight
+      if (que_wq_alloc_dec[entry]) begin
+        que_wq_pend_d[entry] = 1'b0;
+      end else if (que_wq_rmw_dec[entry]) begin
+        que_wq_pend_d[entry] = 1'b1;
+      end else if (que_wq_done_dec[entry]) begin
+        que_wq_pend_d[entry] = 1'b0;
+      end else begin
+        que_wq_pend_d[entry] = que_wq_pend_q[entry];
+      end
+
+      // A new merge gets its own RMW read, so the lost one is retried with it.
+      if (que_wq_port_dec[entry]) begin
+        que_wq_lost_d[entry] = 1'b0;
+      end else if (que_wq_lost_dec[entry]) begin
+        que_wq_lost_d[entry] = 1'b1;
+      end else begin
+        que_wq_lost_d[entry] = que_wq_lost_q[entry];
+      end
+
+      // A lost scrub read is not retried, and its empty words are never written.
+      if (que_wq_alloc_dec[entry]) begin
+        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_go_scrub_mask;
+      end else if (que_wq_go_dec[entry]) begin
+        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] =
+            que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] | que_wq_go_scrub_mask;
+      end else if (que_wq_lost_dec[entry]) begin
+        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
+      end else begin
+        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W];
+      end
+    end
+  end
 
   // ENTRY UPDATE
   always @(posedge clk or negedge rst_n) begin
@@ -184,13 +255,16 @@ module pv_que_wq (
       que_wq_merged_q    <= {N{1'b0}};
       que_wq_rest_q      <= {N{1'b0}};
     end else begin
-      que_wq_merged_q <= que_wq_go_dec & ~que_wq_alloc_dec;
-      que_wq_rest_q   <= que_wq_out | que_wq_merged_q | que_wq_alloc_q;
+      que_wq_valid_q     <= que_wq_valid_d;
+      que_wq_pend_q      <= que_wq_pend_d;
+      que_wq_lost_q      <= que_wq_lost_d;
+      que_wq_scrub_q     <= que_wq_scrub_d;
+      que_wq_alloc_q     <= que_wq_alloc_dec;
+      que_wq_scrub_new_q <= que_wq_scrub_new_d;
+      que_wq_merged_q    <= que_wq_go_dec & ~que_wq_alloc_dec;
+      que_wq_rest_q      <= que_wq_out | que_wq_merged_q | que_wq_alloc_q | que_wq_alloc_dec;
 
       for (entry = 0; entry < N; entry = entry + 1) begin
-        que_wq_alloc_q[entry] <= que_wq_alloc_dec[entry];
-        que_wq_scrub_new_q[entry] <= que_wq_alloc_dec[entry] && que_wq_go_scrub;
-
         // Age
         if (que_wq_alloc_dec[entry]) begin
           que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= {PV_AGE_W{1'b0}};
@@ -204,47 +278,32 @@ module pv_que_wq (
           que_wq_capped_q[entry] <= 1'b0;
         end
 
-        // Allocation, merge and free
+        // Line and QoS
         if (que_wq_alloc_dec[entry]) begin
-          que_wq_valid_q[entry] <= 1'b1;
           que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] <= que_wq_go_line;
           que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_wq_go_qos;
-        end else begin
-          if (que_wq_go_dec[entry] &&
-              (que_wq_go_qos > que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W])) begin
-            que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_wq_go_qos;
-          end
-          if (que_wq_wr_dec[entry] || que_wq_drop_dec[entry]) begin
-            que_wq_valid_q[entry] <= 1'b0;
-          end
-        end
-
-        // RMW read in flight
-        if (que_wq_alloc_dec[entry]) begin
-          que_wq_pend_q[entry] <= 1'b0;
-        end else if (que_wq_rmw_dec[entry]) begin
-          que_wq_pend_q[entry] <= 1'b1;
-        end else if (que_wq_done_dec[entry]) begin
-          que_wq_pend_q[entry] <= 1'b0;
-        end
-
-        // A new merge gets its own RMW read, so the lost one is retried with it.
-        if (que_wq_port_dec[entry]) begin
-          que_wq_lost_q[entry] <= 1'b0;
-        end else if (que_wq_lost_dec[entry]) begin
-          que_wq_lost_q[entry] <= 1'b1;
-        end
-
-        // A lost scrub read is not retried, and its empty words are never written.
-        if (que_wq_alloc_dec[entry]) begin
-          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <= que_wq_go_scrub_mask;
-        end else if (que_wq_go_dec[entry]) begin
-          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <=
-              que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] | que_wq_go_scrub_mask;
-        end else if (que_wq_lost_dec[entry]) begin
-          que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] <= {PV_MASK_W{1'b0}};
+        end else if (que_wq_go_dec[entry] &&
+                     (que_wq_go_qos > que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W])) begin
+          que_wq_qos_q[entry*PV_AXI_QOS_W+:PV_AXI_QOS_W] <= que_wq_go_qos;
         end
       end
+    end
+  end
+
+  // VIEW UPDATE
+  // The entry terms of the view are registered from their next values, so that only the word
+  // state of pv_wdp is left in front of the view outputs.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      que_wq_ready_pre_q <= {N{1'b0}};
+      que_wq_rmw_pre_q   <= {N{1'b0}};
+      que_wq_part_ok_q   <= {N{1'b0}};
+      que_wq_rmw_room_q  <= 1'b1;
+    end else begin
+      que_wq_ready_pre_q <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & ~que_wq_scrub_new_d;
+      que_wq_rmw_pre_q <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
+      que_wq_part_ok_q <= ~que_wq_lost_d & ~que_wq_scrub_new_d;
+      que_wq_rmw_room_q <= que_wq_rmw_room_d;
     end
   end
 
@@ -256,8 +315,7 @@ module pv_que_wq (
     end else begin
       que_wq_count_q <= que_wq_count_q + {{WQ_W{1'b0}}, que_wq_alloc_now} -
           {{WQ_W{1'b0}}, que_wq_col_wr} - {{WQ_W{1'b0}}, que_wq_drop};
-      que_wq_rmw_count_q <= que_wq_rmw_count_q + {{WQ_W{1'b0}}, que_wq_col_rmw} -
-          {{WQ_W{1'b0}}, wdp_fill_done};
+      que_wq_rmw_count_q <= que_wq_rmw_count_d;
     end
   end
 
@@ -268,20 +326,20 @@ module pv_que_wq (
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_rd_match[entry] = que_wq_valid_q[entry] &&
           (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_rd_look_line);
-      que_wq_wr_match[entry] = que_wq_valid_q[entry] &&
+      que_wq_wr_look_match[entry] = que_wq_valid_q[entry] &&
           (que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W] == que_wq_wr_look_line);
       // At most one valid entry holds a line, so the OR is the encoder.
       if (que_wq_rd_match[entry]) begin
         que_wq_rd_look_entry = que_wq_rd_look_entry | entry[WQ_W-1:0];
       end
-      if (que_wq_wr_match[entry]) begin
+      if (que_wq_wr_look_match[entry]) begin
         que_wq_wr_look_entry = que_wq_wr_look_entry | entry[WQ_W-1:0];
       end
     end
   end
 
   assign que_wq_rd_look_hit = |que_wq_rd_match;
-  assign que_wq_wr_look_hit = |que_wq_wr_match;
+  assign que_wq_wr_look_hit = |que_wq_wr_look_match;
 
   // FREE ENTRY
   always @(*) begin
@@ -296,24 +354,24 @@ module pv_que_wq (
   assign que_wq_free_any = ~&que_wq_valid_q;
 
   // SCHEDULER VIEW
+  // The words of an entry allocated by a scrub in the previous cycle are left out.
   always @(*) begin
     que_wq_rank_busy = {PV_RANKS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_line = que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W];
-      que_wq_bytes = wdp_word_full[entry*PV_WORDS+:PV_WORDS] |
-          wdp_word_part[entry*PV_WORDS+:PV_WORDS];
+      que_wq_words = wdp_word_any[entry*PV_WORDS+:PV_WORDS];
+      que_wq_full_eff = wdp_word_full[entry*PV_WORDS+:PV_WORDS] &
+          {PV_WORDS{!que_wq_scrub_new_q[entry]}};
       // After a lost RMW read the partial words are written poisoned.
-      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{!que_wq_lost_q[entry]}};
-      que_wq_scrub_want = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] &
-          ~wdp_word_full[entry*PV_WORDS+:PV_WORDS];
+      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{que_wq_part_ok_q[entry]}};
+      que_wq_scrub_want = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] & ~que_wq_full_eff;
       que_wq_want = que_wq_part_eff | que_wq_scrub_want;
-      que_wq_ready[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_want == {PV_MASK_W{1'b0}}) && (que_wq_bytes != {PV_MASK_W{1'b0}}) &&
-          !que_wq_war_hold[entry];
-      que_wq_rmw[entry] = que_wq_valid_q[entry] && !que_wq_pend_q[entry] &&
-          (que_wq_want != {PV_MASK_W{1'b0}}) && que_wq_rmw_free;
+      que_wq_ready[entry] = que_wq_ready_pre_q[entry] && (que_wq_want == {PV_MASK_W{1'b0}}) &&
+          (que_wq_words != {PV_MASK_W{1'b0}});
+      que_wq_rmw[entry] = que_wq_rmw_pre_q[entry] && (que_wq_want != {PV_MASK_W{1'b0}});
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
-      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_bytes;
+      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words &
+          {PV_WORDS{!que_wq_scrub_new_q[entry]}};
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
         que_wq_line[PV_LA_BG_LSB+:PV_BG_W],
@@ -332,8 +390,8 @@ module pv_que_wq (
   // insertion stage targets is out of this cycle's pick, and pv_sch leaves it out of the next
   // one by comparing the mask and kind with its readiness. A new entry reaches the pick only in
   // its second cycle, so it takes no merge in its first two.
-  assign que_wq_rest      = que_wq_rest_q | que_wq_alloc_q;
-  assign que_wq_out       = que_wq_busy_dec & ~que_wq_rest;
+  assign que_wq_rest      = que_wq_rest_q;
+  assign que_wq_out       = que_wq_busy & ~que_wq_rest_q;
 
   assign que_wq_valid     = que_wq_valid_q;
   assign que_wq_capped    = que_wq_capped_q;

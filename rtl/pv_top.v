@@ -179,6 +179,7 @@ module pv_top (
   wire [    PV_MASK_W-1:0]  que_cpy_mask;
   wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
   wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_any;
   wire                      wdp_fill_done;
   wire [      PV_WQ_W-1:0]  wdp_fill_done_entry;
   wire                      wdp_wr_stall;
@@ -491,6 +492,7 @@ module pv_top (
       .que_cpy_mask       (que_cpy_mask),
       .wdp_word_full      (wdp_word_full),
       .wdp_word_part      (wdp_word_part),
+      .wdp_word_any       (wdp_word_any),
       .wdp_fill_done      (wdp_fill_done),
       .wdp_fill_done_entry(wdp_fill_done_entry),
       .wdp_wr_stall       (wdp_wr_stall),
@@ -568,6 +570,7 @@ module pv_top (
       .sch_col_mask       (sch_col_mask),
       .wdp_word_full      (wdp_word_full),
       .wdp_word_part      (wdp_word_part),
+      .wdp_word_any       (wdp_word_any),
       .wdp_fill_done      (wdp_fill_done),
       .wdp_fill_done_entry(wdp_fill_done_entry),
       .wdp_wr_stall       (wdp_wr_stall),

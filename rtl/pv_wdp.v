@@ -24,6 +24,7 @@ module pv_wdp (
     sch_col_mask,
     wdp_word_full,
     wdp_word_part,
+    wdp_word_any,
     wdp_fill_done,
     wdp_fill_done_entry,
     wdp_wr_stall,
@@ -77,6 +78,7 @@ module pv_wdp (
   // ENTRY STATE TO QUE
   output wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
   output wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  output wire [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_any;  // some byte valid
   output wire wdp_fill_done;
   output wire [PV_WQ_W-1:0] wdp_fill_done_entry;
   output wire wdp_wr_stall;
@@ -212,6 +214,59 @@ module pv_wdp (
     end
   end
 
+  // NEXT BYTE VALID
+  reg [PV_WQ_DEPTH*PV_LINE_STRB_W-1:0] wdp_byte_valid_d;
+
+  always @(*) begin
+    for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
+      if (que_wm_valid && que_wm_entry == entry_idx[PV_WQ_W-1:0]) begin
+        if (que_wm_alloc) begin
+          wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] = que_wm_strb;
+        end else begin
+          wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+              wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | que_wm_strb;
+        end
+      end else if (fill_go && fill_entry == entry_idx[PV_WQ_W-1:0]) begin
+        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | fill_byte_en;
+      end else if (drain_start && sch_col_entry[PV_WQ_W-1:0] == entry_idx[PV_WQ_W-1:0]) begin
+        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] = {PV_LINE_STRB_W{1'b0}};
+      end else begin
+        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W];
+      end
+    end
+  end
+
+  // WORD STATE
+  // Full and partial words are registered from the next byte valid bits, so that pv_que sees
+  // them straight from flops.
+  reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full_q;
+  reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part_q;
+  reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_any_q;
+
+  genvar entry_gen;
+  genvar word_gen;
+  generate
+    for (entry_gen = 0; entry_gen < PV_WQ_DEPTH; entry_gen = entry_gen + 1) begin : g_entry
+      for (word_gen = 0; word_gen < PV_WORDS; word_gen = word_gen + 1) begin : g_word
+        wire [PV_WORD_BYTES-1:0] word_valid =
+            wdp_byte_valid_d[entry_gen*PV_LINE_STRB_W+word_gen*PV_WORD_BYTES+:PV_WORD_BYTES];
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
+            wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
+            wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= 1'b0;
+          end else begin
+            wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= &word_valid;
+            wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= (|word_valid) & ~(&word_valid);
+            wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= |word_valid;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // BYTE VALID AND POISON
   // A drained entry is left empty, because a scrub allocates without a merge.
   // Its poison is kept one cycle longer for the drain read.
@@ -220,44 +275,22 @@ module pv_wdp (
       wdp_byte_valid_q <= {(PV_WQ_DEPTH * PV_LINE_STRB_W) {1'b0}};
       wdp_poison_q     <= {(PV_WQ_DEPTH * PV_WORDS) {1'b0}};
     end else begin
+      wdp_byte_valid_q <= wdp_byte_valid_d;
       for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
         if (que_wm_valid && que_wm_entry == entry_idx[PV_WQ_W-1:0]) begin
-          if (que_wm_alloc) begin
-            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <= que_wm_strb;
-          end else begin
-            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <=
-                wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | que_wm_strb;
-          end
           wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= merge_new_poison;
         end else if (fill_go && fill_entry == entry_idx[PV_WQ_W-1:0]) begin
-          wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <=
-              wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | fill_byte_en;
           wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= fill_new_poison;
-        end else begin
-          if (drain_start && sch_col_entry[PV_WQ_W-1:0] == entry_idx[PV_WQ_W-1:0]) begin
-            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] <= {PV_LINE_STRB_W{1'b0}};
-          end
-          if (drain_rd_q && drain_entry_q == entry_idx[PV_WQ_W-1:0]) begin
-            wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= {PV_WORDS{1'b0}};
-          end
+        end else if (drain_rd_q && drain_entry_q == entry_idx[PV_WQ_W-1:0]) begin
+          wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= {PV_WORDS{1'b0}};
         end
       end
     end
   end
 
-  // WORD STATE
-  genvar entry_gen;
-  genvar word_gen;
-  generate
-    for (entry_gen = 0; entry_gen < PV_WQ_DEPTH; entry_gen = entry_gen + 1) begin : g_entry
-      for (word_gen = 0; word_gen < PV_WORDS; word_gen = word_gen + 1) begin : g_word
-        wire [PV_WORD_BYTES-1:0] word_valid =
-            wdp_byte_valid_q[entry_gen*PV_LINE_STRB_W+word_gen*PV_WORD_BYTES+:PV_WORD_BYTES];
-        assign wdp_word_full[entry_gen*PV_WORDS+word_gen] = &word_valid;
-        assign wdp_word_part[entry_gen*PV_WORDS+word_gen] = (|word_valid) & ~(&word_valid);
-      end
-    end
-  endgenerate
+  assign wdp_word_full = wdp_word_full_q;
+  assign wdp_word_part = wdp_word_part_q;
+  assign wdp_word_any  = wdp_word_any_q;
 
   // FILL DONE AND STALL
   reg               wdp_fill_done_q;

@@ -46,7 +46,21 @@ module pv_que_chk (
     que_wq_rmw_room,
     que_rq_valid,
     que_rq_mask,
-    que_rq_pred
+    que_rq_pred,
+    que_wq_mask,
+    que_wq_rmw_mask,
+    wq_pend,
+    wq_scrub,
+    wq_scrub_new,
+    wq_rmw_count,
+    rq_valid_flops,
+    rq_war,
+    rq_war_entry,
+    rq_rest,
+    rq_join_cand,
+    rq_join_entry,
+    wi_busy,
+    wi_busy_entry
 );
 
   `include "pv_cfg.vh"
@@ -104,6 +118,20 @@ module pv_que_chk (
   input logic [RQ_DEPTH-1:0] que_rq_valid;
   input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
   input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
+  input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
+  input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input logic [WQ_DEPTH-1:0] wq_pend;  // entry flops the view is recomputed from
+  input logic [WQ_DEPTH*PV_MASK_W-1:0] wq_scrub;
+  input logic [WQ_DEPTH-1:0] wq_scrub_new;
+  input logic [WQ_W:0] wq_rmw_count;
+  input logic [RQ_DEPTH-1:0] rq_valid_flops;
+  input logic [RQ_DEPTH-1:0] rq_war;
+  input logic [RQ_DEPTH*WQ_W-1:0] rq_war_entry;
+  input logic [RQ_DEPTH-1:0] rq_rest;
+  input logic rq_join_cand;  // join candidate of the read insertion stage
+  input logic [RQ_W-1:0] rq_join_entry;
+  input logic wi_busy;  // write insertion stage hits an entry
+  input logic [WQ_W-1:0] wi_busy_entry;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -282,6 +310,68 @@ module pv_que_chk (
   assert property (wdp_fill_done |->
       !que_wq_ready[wdp_fill_done_entry] && !que_wq_rmw[wdp_fill_done_entry]);
 
+  // REGISTERED VIEW
+  // The view outputs come from flops written with next values. Each is compared here with its
+  // plain form, computed from the entry flops and the word state of this cycle. A read holds
+  // its write through the cycle after it issues.
+  logic [RQ_DEPTH-1:0] rd_issued_q;
+  logic [WQ_DEPTH-1:0] war_hold;
+  logic [WQ_DEPTH-1:0] plain_ready, plain_rmw;
+  logic [WQ_DEPTH*PV_MASK_W-1:0] plain_mask, plain_rmw_mask;
+  logic [WQ_DEPTH-1:0] plain_wq_out;
+  logic [RQ_DEPTH-1:0] plain_rq_out;
+
+  always_comb begin
+    logic [PV_MASK_W-1:0] keep, full, part, want, bytes;
+    war_hold = '0;
+    for (int entry = 0; entry < RQ_DEPTH; entry++) begin
+      if ((rq_valid_flops[entry] || rd_issued_q[entry]) && rq_war[entry]) begin
+        war_hold[rq_war_entry[entry*WQ_W+:WQ_W]] = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      keep = {PV_MASK_W{!wq_scrub_new[entry]}};
+      full = wdp_word_full[entry*PV_WORDS+:PV_WORDS] & keep;
+      part = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & keep;
+      bytes = full | part;
+      want = (part & {PV_MASK_W{!que_wq_lost[entry]}}) | (wq_scrub[entry*PV_MASK_W+:PV_MASK_W] & ~full);
+      plain_ready[entry] = que_wq_valid[entry] && !wq_pend[entry] && (want == '0) && (bytes != '0) &&
+          !war_hold[entry];
+      plain_rmw[entry] = que_wq_valid[entry] && !wq_pend[entry] && (want != '0) &&
+          (wq_rmw_count < PV_FILL_DEPTH);
+      plain_mask[entry*PV_MASK_W+:PV_MASK_W] = bytes;
+      plain_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = want;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_issued_q <= '0;
+    end else begin
+      rd_issued_q <= (sch_col_valid && (sch_col_kind == PV_KIND_RD)) ? (RQ_DEPTH'(1) << sch_col_entry) : '0;
+    end
+  end
+
+  a_read_issue_valid :
+  assert property (sch_col_valid && (sch_col_kind == PV_KIND_RD) |-> que_rq_valid[sch_col_entry]);
+
+  assign plain_wq_out = (wi_busy ? (WQ_DEPTH'(1) << wi_busy_entry) : '0) &
+      ~(wq_out_q | wq_merge2_q | wq_alloc_q | wq_alloc2_q);
+  assign plain_rq_out = (rq_join_cand ? (RQ_DEPTH'(1) << rq_join_entry) : '0) & ~rq_rest;
+
+  a_view_ready :
+  assert property (que_wq_ready == plain_ready);
+  a_view_rmw :
+  assert property (que_wq_rmw == plain_rmw);
+  a_view_mask :
+  assert property (que_wq_mask == plain_mask);
+  a_view_rmw_mask :
+  assert property (que_wq_rmw_mask == plain_rmw_mask);
+  a_view_write_out :
+  assert property (que_wq_out == plain_wq_out);
+  a_view_read_out :
+  assert property (que_rq_out == plain_rq_out);
+
   // COPIES
   a_copy_not_after_wr :
   assert property (col_wr |=> !que_cpy_valid);
@@ -363,5 +453,19 @@ bind pv_que pv_que_chk #(
     .que_wq_rmw_room    (que_wq_rmw_room),
     .que_rq_valid       (que_rq_valid),
     .que_rq_mask        (que_rq_mask),
-    .que_rq_pred        (que_rq_pred)
+    .que_rq_pred        (que_rq_pred),
+    .que_wq_mask        (que_wq_mask),
+    .que_wq_rmw_mask    (que_wq_rmw_mask),
+    .wq_pend            (u_wq.que_wq_pend_q),
+    .wq_scrub           (u_wq.que_wq_scrub_q),
+    .wq_scrub_new       (u_wq.que_wq_scrub_new_q),
+    .wq_rmw_count       (u_wq.que_wq_rmw_count_q),
+    .rq_valid_flops     (u_rq.que_rq_valid_q),
+    .rq_war             (u_rq.que_rq_war_q),
+    .rq_war_entry       (u_rq.que_rq_war_entry_q),
+    .rq_rest            (u_rq.que_rq_rest_q),
+    .rq_join_cand       (u_rins.que_ri_join_cand_s3),
+    .rq_join_entry      (u_rins.que_ri_coal_entry_s3),
+    .wi_busy            (u_wins.que_wi_valid_s3 && u_wins.que_wi_hit),
+    .wi_busy_entry      (u_wins.que_wi_hit_entry)
 );

@@ -13,6 +13,9 @@ module pv_wdp_chk (
     input logic [5:0] sch_col_entry,
     input logic [7:0] sch_col_mask,
     input logic [383:0] wdp_word_full,
+    input logic [383:0] wdp_word_part,
+    input logic [383:0] wdp_word_any,
+    input logic [3071:0] byte_valid,
     input logic wdp_wr_stall,
     input logic drain_rd_q,
     input logic fill_head_valid,
@@ -50,6 +53,22 @@ module pv_wdp_chk (
   a_stall_honoured: assert property (wdp_wr_stall |-> !que_wm_valid);
   a_fill_progress: assert property (fill_head_valid |-> ##[0:2] !que_wm_valid);
 
+  // REGISTERED WORD STATE
+  // The word flops must match the reductions of the byte valid flops in every cycle.
+  logic [383:0] plain_full, plain_part, plain_any;
+
+  always_comb begin
+    for (int word = 0; word < 384; word++) begin
+      plain_full[word] = &byte_valid[word*8+:8];
+      plain_part[word] = (|byte_valid[word*8+:8]) && !(&byte_valid[word*8+:8]);
+      plain_any[word] = |byte_valid[word*8+:8];
+    end
+  end
+
+  a_word_full: assert property (wdp_word_full == plain_full);
+  a_word_part: assert property (wdp_word_part == plain_part);
+  a_word_any: assert property (wdp_word_any == plain_any);
+
   // DRAIN OF FULL WORDS ONLY
   a_drain_full: assert property (sch_col_valid && sch_col_kind == KIND_WR |->
       (sch_col_mask & ~wdp_word_full[sch_col_entry*8+:8]) == 8'd0);
@@ -69,6 +88,9 @@ bind pv_wdp pv_wdp_chk u_chk (
     .sch_col_entry,
     .sch_col_mask,
     .wdp_word_full,
+    .wdp_word_part,
+    .wdp_word_any,
+    .byte_valid(wdp_byte_valid_q),
     .wdp_wr_stall,
     .drain_rd_q,
     .fill_head_valid,

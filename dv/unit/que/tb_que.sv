@@ -76,6 +76,7 @@ module tb_que;
   wire [PV_MASK_W-1:0]         que_cpy_mask;
   logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full;
   logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part;
+  logic [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_any;
   logic                        wdp_fill_done;
   logic [PV_WQ_W-1:0]          wdp_fill_done_entry;
   logic                        wdp_wr_stall;
@@ -236,6 +237,38 @@ module tb_que;
     bit [7:0] any;
     for (int w = 0; w < PV_WORDS; w++) any[w] = (wb_valid[entry][8*w+:8] != 8'd0);
     return any;
+  endfunction
+
+  // WRITE VIEW MODEL
+  // The view of a write entry expected in a cycle, from the buffer model as the cycles before
+  // left it. A fill clears its entry's RMW read in flight two cycles on, one after wdp_fill_done.
+  bit view_model = 1'b0;
+  bit wb_live[PV_WQ_DEPTH];
+  int fill_at[PV_WQ_DEPTH];
+  int last_fill_at = -10;
+  int changed_at[PV_WQ_DEPTH];  // last merge or fill
+  int view_checks, ready_after_change, rmw_after_change, merges_at_done;
+
+  function automatic void check_write_view();
+    int count = rmw_outstanding + ((last_fill_at == cycle - 1) ? 1 : 0);
+    for (int e = 0; e < PV_WQ_DEPTH; e++) begin
+      bit [7:0] any = word_any(e);
+      bit [7:0] want = any & ~word_full(e);
+      bit pend = wb_rmw_out[e] || fill_at[e] == cycle - 1;
+      bit ready = wb_live[e] && !pend && want == 8'd0 && any != 8'd0;
+      bit rmw = wb_live[e] && !pend && want != 8'd0 && count < MAX_RMW;
+      if (que_wq_valid[e] != wb_live[e])
+        fail($sformatf("write entry %0d valid %0b, expected %0b", e, que_wq_valid[e], wb_live[e]));
+      if (que_wq_ready[e] != ready || que_wq_rmw[e] != rmw)
+        fail($sformatf("write entry %0d ready %0b rmw %0b, expected %0b %0b (words %02h full %02h)",
+                       e, que_wq_ready[e], que_wq_rmw[e], ready, rmw, any, word_full(e)));
+      if (wb_live[e] && (que_wq_mask[8*e+:8] != any || que_wq_rmw_mask[8*e+:8] != want))
+        fail($sformatf("write entry %0d mask %02h rmw mask %02h, expected %02h %02h", e,
+                       que_wq_mask[8*e+:8], que_wq_rmw_mask[8*e+:8], any, want));
+      if (changed_at[e] == cycle - 1 && ready) ready_after_change++;
+      if (changed_at[e] == cycle - 1 && rmw) rmw_after_change++;
+      view_checks++;
+    end
   endfunction
 
   // View helpers
@@ -435,6 +468,7 @@ module tb_que;
       bit [7:0] any = word_any(e);
       wdp_word_full[8*e+:8] = full;
       wdp_word_part[8*e+:8] = any & ~full;
+      wdp_word_any[8*e+:8] = any;
     end
 
   endfunction
@@ -525,6 +559,8 @@ module tb_que;
   // A copy sees the buffer before this cycle's merge, and a read's snapshot is memory before
   // this cycle's write. The merge wins over a fill, and a drain sees both.
   function automatic void observe();
+    if (view_model) check_write_view();
+
     // Scrub allocations carry no bytes, so their line comes from the view
     if (que_scrub_drop) scrubs_dropped++;
     for (int e = 0; e < PV_WQ_DEPTH; e++) begin
@@ -703,6 +739,9 @@ module tb_que;
           read_line[tag_read[que_rins_port][que_rins_tag]] == line)
         same_cycle_hits++;
       wm_at[e] = cycle;
+      changed_at[e] = cycle;
+      if (!que_wm_alloc && fill_at[e] == cycle - 1) merges_at_done++;
+      if (que_wm_alloc) wb_live[e] = 1'b1;
       if (que_wm_alloc) begin
         if (!que_wq_alloc[e] || wq_line(e) != line) alloc_view_late++;
         wb_valid[e] = '0;
@@ -766,6 +805,9 @@ module tb_que;
       end
       wb_rmw_out[e] = 1'b0;
       rmw_outstanding--;
+      fill_at[e] = cycle;
+      last_fill_at = cycle;
+      changed_at[e] = cycle;
       if (trace) $display("cycle %0d: fill entry %0d mask %02h, stall %0b, now full %02h", cycle, e,
                           fill_now.mask, wdp_wr_stall, word_full(e));
       fill_done_entry = e;
@@ -877,6 +919,7 @@ module tb_que;
           dram_data[line] = data;
           dram_poison[line] = poison;
           wb_picked[e] = 1'b1;
+          wb_live[e] = 1'b0;
         end
         default: ;
       endcase
@@ -1119,6 +1162,7 @@ module tb_que;
     rdp_scrub_mask = '0;
     wdp_word_full = '0;
     wdp_word_part = '0;
+    wdp_word_any = '0;
     wdp_fill_done = 1'b0;
     wdp_fill_done_entry = '0;
     wdp_wr_stall = 1'b0;
@@ -1152,6 +1196,9 @@ module tb_que;
       wb_picked[e] = 1'b0;
       wb_rmw_out[e] = 1'b0;
       wq_picked_at[e] = -10;
+      wb_live[e] = 1'b0;
+      fill_at[e] = -10;
+      changed_at[e] = -10;
     end
     for (int e = 0; e < PV_RQ_DEPTH; e++) begin
       rq_picked_at[e] = -10;
@@ -1334,6 +1381,12 @@ module tb_que;
     if (scrub_percent > 0)
       $display("%0d scrubs asked, %0d dropped, %0d scrub entries", scrubs_asked, scrubs_dropped,
                scrub_entries);
+    if (view_model) begin
+      $display("%0d write entry views checked, %0d ready and %0d RMW in the cycle after a word change, %0d merges in a fill-done cycle",
+               view_checks, ready_after_change, rmw_after_change, merges_at_done);
+      if (ready_after_change == 0 || rmw_after_change == 0 || merges_at_done == 0)
+        fail("no entry turned ready or RMW right after a word change, or no merge met a fill-done cycle");
+    end
   endtask
 
   // MAIN
@@ -1466,6 +1519,19 @@ module tb_que;
         pick_write_percent = 70;
         fill_latency_min = 4;
         fill_latency_max = 8;
+      end
+      // Partial writes of few lines with short fills, so merges and fills change the words of
+      // an entry in the cycle it turns ready. The view is checked against the buffer model.
+      "view_word_races": begin
+        line_count = 2;
+        read_percent = 0;
+        partial_percent = 70;
+        pick_read_percent = 0;
+        pick_write_percent = 60;
+        fill_latency_min = 2;
+        fill_latency_max = 6;
+        fill_stall_percent = 20;
+        view_model = 1'b1;
       end
       "rq_last_entry": begin
         line_count = PV_RQ_DEPTH + 3;
