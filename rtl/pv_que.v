@@ -223,6 +223,7 @@ module pv_que (
   wire [WQ_DEPTH-1:0] que_rq_war_hold;
   wire [PV_RANKS-1:0] que_rq_rank_busy;
   wire [PV_RANKS-1:0] que_wq_rank_busy;
+  wire [WQ_DEPTH-1:0] que_wq_capped_all;
 
   // READ INSERTION STAGE
   wire que_ri_alloc;
@@ -449,7 +450,7 @@ module pv_que (
       .que_rq_war_set_entry(que_wi_go_entry),
       .que_rq_war_hold     (que_rq_war_hold),
       .que_rq_rank_busy    (que_rq_rank_busy),
-      .que_wq_capped       (que_wq_capped),
+      .que_wq_capped       (que_wq_capped_all),
       .sch_col_valid       (sch_col_valid),
       .sch_col_kind        (sch_col_kind),
       .sch_col_entry       (sch_col_entry),
@@ -510,6 +511,7 @@ module pv_que (
       .que_wq_rmw          (que_wq_rmw),
       .que_wq_rmw_room     (que_wq_rmw_room),
       .que_wq_capped       (que_wq_capped),
+      .que_wq_capped_all   (que_wq_capped_all),
       .que_wq_alloc        (que_wq_alloc),
       .que_wq_scrub_new    (que_wq_scrub_new),
       .que_wq_bank         (que_wq_bank),

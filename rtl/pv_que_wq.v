@@ -40,6 +40,7 @@ module pv_que_wq (
     que_wq_rmw,
     que_wq_rmw_room,
     que_wq_capped,
+    que_wq_capped_all,
     que_wq_alloc,
     que_wq_scrub_new,
     que_wq_bank,
@@ -103,6 +104,7 @@ module pv_que_wq (
   output reg [N-1:0] que_wq_rmw;
   output wire que_wq_rmw_room;  // the pick may take an RMW read
   output wire [N-1:0] que_wq_capped;
+  output wire [N-1:0] que_wq_capped_all;  // age cap reached, for the read queue
   output wire [N-1:0] que_wq_alloc;
   output wire [N-1:0] que_wq_scrub_new;  // allocated by a scrub in the previous cycle
   output reg [N*PV_BANK_W-1:0] que_wq_bank;
@@ -134,6 +136,10 @@ module pv_que_wq (
   reg [N-1:0] que_wq_ready_pre_q;  // live, not held, words shown
   reg [N-1:0] que_wq_rmw_pre_q;  // live, with room for an RMW read
   reg [N-1:0] que_wq_part_ok_q;  // partial words want an RMW read
+  reg [N-1:0] que_wq_keep_q;  // words shown
+  reg [N*PV_MASK_W-1:0] que_wq_scrub_keep_q;  // scrub words wanted unless full
+  reg [N*PV_MASK_W-1:0] que_wq_scrub_all_q;  // scrub words of a new scrub entry
+  reg [N-1:0] que_wq_capped_view_q;
 
   wire que_wq_col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   wire que_wq_col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
@@ -181,7 +187,6 @@ module pv_que_wq (
 
   reg [N-1:0] que_wq_rd_match;
   reg [PV_MASK_W-1:0] que_wq_words;
-  reg [PV_MASK_W-1:0] que_wq_full_eff;
   reg [PV_MASK_W-1:0] que_wq_part_eff;
   reg [PV_MASK_W-1:0] que_wq_scrub_want;
   reg [PV_MASK_W-1:0] que_wq_want;
@@ -193,7 +198,10 @@ module pv_que_wq (
   reg [N-1:0] que_wq_pend_d;
   reg [N-1:0] que_wq_lost_d;
   reg [N*PV_MASK_W-1:0] que_wq_scrub_d;
+  reg [N-1:0] que_wq_capped_d;
+  reg [N*PV_MASK_W-1:0] que_wq_keep_words;
   wire [N-1:0] que_wq_scrub_new_d = que_wq_alloc_dec & {N{que_wq_go_scrub}};
+  wire [N-1:0] que_wq_keep_d = ~que_wq_scrub_new_d;
 
   always @(*) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
@@ -236,6 +244,11 @@ module pv_que_wq (
       end else begin
         que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W];
       end
+      que_wq_keep_words[entry*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{que_wq_keep_d[entry]}};
+
+      // Age cap
+      que_wq_capped_d[entry] = !que_wq_alloc_dec[entry] && que_wq_valid_q[entry] &&
+          (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_wq_age_cap);
     end
   end
 
@@ -249,7 +262,6 @@ module pv_que_wq (
       que_wq_lost_q      <= {N{1'b0}};
       que_wq_scrub_q     <= {(N * PV_MASK_W) {1'b0}};
       que_wq_age_q       <= {(N * PV_AGE_W) {1'b0}};
-      que_wq_capped_q    <= {N{1'b0}};
       que_wq_alloc_q     <= {N{1'b0}};
       que_wq_scrub_new_q <= {N{1'b0}};
       que_wq_merged_q    <= {N{1'b0}};
@@ -261,6 +273,7 @@ module pv_que_wq (
       que_wq_scrub_q     <= que_wq_scrub_d;
       que_wq_alloc_q     <= que_wq_alloc_dec;
       que_wq_scrub_new_q <= que_wq_scrub_new_d;
+      que_wq_capped_q    <= que_wq_capped_d;
       que_wq_merged_q    <= que_wq_go_dec & ~que_wq_alloc_dec;
       que_wq_rest_q      <= que_wq_out | que_wq_merged_q | que_wq_alloc_q | que_wq_alloc_dec;
 
@@ -268,14 +281,9 @@ module pv_que_wq (
         // Age
         if (que_wq_alloc_dec[entry]) begin
           que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= {PV_AGE_W{1'b0}};
-          que_wq_capped_q[entry] <= 1'b0;
-        end else if (que_wq_valid_q[entry]) begin
-          if (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] != {PV_AGE_W{1'b1}}) begin
-            que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] + 1'b1;
-          end
-          que_wq_capped_q[entry] <= (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_wq_age_cap);
-        end else begin
-          que_wq_capped_q[entry] <= 1'b0;
+        end else if (que_wq_valid_q[entry] &&
+                     (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] != {PV_AGE_W{1'b1}})) begin
+          que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] <= que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] + 1'b1;
         end
 
         // Line and QoS
@@ -295,15 +303,23 @@ module pv_que_wq (
   // state of pv_wdp is left in front of the view outputs.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      que_wq_ready_pre_q <= {N{1'b0}};
-      que_wq_rmw_pre_q   <= {N{1'b0}};
-      que_wq_part_ok_q   <= {N{1'b0}};
-      que_wq_rmw_room_q  <= 1'b1;
+      que_wq_ready_pre_q   <= {N{1'b0}};
+      que_wq_rmw_pre_q     <= {N{1'b0}};
+      que_wq_part_ok_q     <= {N{1'b0}};
+      que_wq_keep_q        <= {N{1'b1}};
+      que_wq_scrub_keep_q  <= {(N * PV_MASK_W) {1'b0}};
+      que_wq_scrub_all_q   <= {(N * PV_MASK_W) {1'b0}};
+      que_wq_capped_view_q <= {N{1'b0}};
+      que_wq_rmw_room_q    <= 1'b1;
     end else begin
-      que_wq_ready_pre_q <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & ~que_wq_scrub_new_d;
-      que_wq_rmw_pre_q <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
-      que_wq_part_ok_q <= ~que_wq_lost_d & ~que_wq_scrub_new_d;
-      que_wq_rmw_room_q <= que_wq_rmw_room_d;
+      que_wq_ready_pre_q   <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & que_wq_keep_d;
+      que_wq_rmw_pre_q     <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
+      que_wq_part_ok_q     <= ~que_wq_lost_d & que_wq_keep_d;
+      que_wq_keep_q        <= que_wq_keep_d;
+      que_wq_scrub_keep_q  <= que_wq_scrub_d & que_wq_keep_words;
+      que_wq_scrub_all_q   <= que_wq_scrub_d & ~que_wq_keep_words;
+      que_wq_capped_view_q <= que_wq_capped_d & que_wq_valid_d;
+      que_wq_rmw_room_q    <= que_wq_rmw_room_d;
     end
   end
 
@@ -360,18 +376,16 @@ module pv_que_wq (
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_line = que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W];
       que_wq_words = wdp_word_any[entry*PV_WORDS+:PV_WORDS];
-      que_wq_full_eff = wdp_word_full[entry*PV_WORDS+:PV_WORDS] &
-          {PV_WORDS{!que_wq_scrub_new_q[entry]}};
       // After a lost RMW read the partial words are written poisoned.
       que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{que_wq_part_ok_q[entry]}};
-      que_wq_scrub_want = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] & ~que_wq_full_eff;
+      que_wq_scrub_want = que_wq_scrub_all_q[entry*PV_MASK_W+:PV_MASK_W] |
+          (que_wq_scrub_keep_q[entry*PV_MASK_W+:PV_MASK_W] & ~wdp_word_full[entry*PV_WORDS+:PV_WORDS]);
       que_wq_want = que_wq_part_eff | que_wq_scrub_want;
       que_wq_ready[entry] = que_wq_ready_pre_q[entry] && (que_wq_want == {PV_MASK_W{1'b0}}) &&
           (que_wq_words != {PV_MASK_W{1'b0}});
       que_wq_rmw[entry] = que_wq_rmw_pre_q[entry] && (que_wq_want != {PV_MASK_W{1'b0}});
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
-      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words &
-          {PV_WORDS{!que_wq_scrub_new_q[entry]}};
+      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words & {PV_WORDS{que_wq_keep_q[entry]}};
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
         que_wq_line[PV_LA_BG_LSB+:PV_BG_W],
@@ -390,14 +404,15 @@ module pv_que_wq (
   // insertion stage targets is out of this cycle's pick, and pv_sch leaves it out of the next
   // one by comparing the mask and kind with its readiness. A new entry reaches the pick only in
   // its second cycle, so it takes no merge in its first two.
-  assign que_wq_rest      = que_wq_rest_q;
-  assign que_wq_out       = que_wq_busy & ~que_wq_rest_q;
+  assign que_wq_rest       = que_wq_rest_q;
+  assign que_wq_out        = que_wq_busy & ~que_wq_rest_q;
 
-  assign que_wq_valid     = que_wq_valid_q;
-  assign que_wq_capped    = que_wq_capped_q;
-  assign que_wq_alloc     = que_wq_alloc_q;
-  assign que_wq_scrub_new = que_wq_scrub_new_q;
-  assign que_wq_qos       = que_wq_qos_q;
-  assign que_wq_count     = que_wq_count_q;
+  assign que_wq_valid      = que_wq_valid_q;
+  assign que_wq_capped     = que_wq_capped_view_q;
+  assign que_wq_capped_all = que_wq_capped_q;
+  assign que_wq_alloc      = que_wq_alloc_q;
+  assign que_wq_scrub_new  = que_wq_scrub_new_q;
+  assign que_wq_qos        = que_wq_qos_q;
+  assign que_wq_count      = que_wq_count_q;
 
 endmodule

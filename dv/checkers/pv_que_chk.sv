@@ -49,6 +49,8 @@ module pv_que_chk (
     que_rq_pred,
     que_wq_mask,
     que_wq_rmw_mask,
+    que_wq_capped,
+    wq_capped,
     wq_pend,
     wq_scrub,
     wq_scrub_new,
@@ -120,6 +122,8 @@ module pv_que_chk (
   input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
   input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input logic [WQ_DEPTH-1:0] que_wq_capped;
+  input logic [WQ_DEPTH-1:0] wq_capped;
   input logic [WQ_DEPTH-1:0] wq_pend;  // entry flops the view is recomputed from
   input logic [WQ_DEPTH*PV_MASK_W-1:0] wq_scrub;
   input logic [WQ_DEPTH-1:0] wq_scrub_new;
@@ -367,6 +371,8 @@ module pv_que_chk (
   assert property (que_wq_mask == plain_mask);
   a_view_rmw_mask :
   assert property (que_wq_rmw_mask == plain_rmw_mask);
+  a_view_capped :
+  assert property (que_wq_capped == (wq_capped & que_wq_valid));
   a_view_write_out :
   assert property (que_wq_out == plain_wq_out);
   a_view_read_out :
@@ -456,6 +462,8 @@ bind pv_que pv_que_chk #(
     .que_rq_pred        (que_rq_pred),
     .que_wq_mask        (que_wq_mask),
     .que_wq_rmw_mask    (que_wq_rmw_mask),
+    .que_wq_capped      (que_wq_capped),
+    .wq_capped          (u_wq.que_wq_capped_q),
     .wq_pend            (u_wq.que_wq_pend_q),
     .wq_scrub           (u_wq.que_wq_scrub_q),
     .wq_scrub_new       (u_wq.que_wq_scrub_new_q),
