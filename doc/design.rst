@@ -639,8 +639,8 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    75,888   9,840       -857        -469,208    33          ``wdp_word_full`` to ``que_wq_ready``
-pv_wdp    52,117   8,315       103         0           27          ``sch_col_mask`` to ``drain_mask_q``
+pv_que    80,102   10,481      -622        -391,868    33          ``wdp_word_full`` to ``que_wq_ready``
+pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
 pv_sch    294,214  31,996      -1,060      -149,159    35          ``pwr_block_next`` through the pick to
                                                                    ``pick_col_effect``
@@ -655,7 +655,8 @@ pv_reg    8,396    1,154       103         0           31          ``sched_q`` t
 Every unit was mapped by ``make synth`` and timed under the interface split
 below. The figures near 100 ps are the margins built into the shares, and
 the worst path from a flop to a flop has between +581 ps (pv_act) and
-+1,895 ps (pv_reg) in the units that meet their split. pv_port is
++1,895 ps (pv_reg) in the units that meet their split. pv_wdp keeps 13 ps on
+the path from the column command to its registered word flags. pv_port is
 instantiated four times. pv_que and pv_sch were mapped after the queue view
 moved to the entry flops, and miss their split on the interfaces listed
 under "Interface timing split". ``make -C syn synth-top``
@@ -924,16 +925,18 @@ misses by 13 ps and every other row of the port closes.
 The queue view's own fields now leave pv_que 103 to 197 ps after the clock,
 inside their 300 ps share. The pick of pv_sch takes 1,914 to 2,067 ps from
 any input that gates a candidate to ``pick_col_effect``, so every such input
-must reach pv_sch within about 430 ps of the clock, wire included. These
-interfaces do not close as they stand:
+must reach pv_sch within about 430 ps of the clock, wire included. With the
+registered view of "Queue view, pv_que to pv_sch", ``que_rq_out`` leaves
+pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
+``que_wq_rmw_room`` at 89 ps (282 ps) and ``que_wq_capped`` at 89 ps
+(306 ps), and the word flags of pv_wdp leave their flops at 89 ps (242 and
+255 ps). These interfaces do not close as they stand:
 
-- The out bits. ``que_rq_out`` leaves pv_que at 770 ps and ``que_wq_out`` at
-  601 ps, through the decode of a registered entry index. A one-hot copy of
-  the index, registered in stage 2, would leave at flop speed.
 - The kind and masks of a write entry. ``que_wq_ready``, ``que_wq_rmw``,
-  ``que_wq_mask`` and ``que_wq_rmw_mask`` are formed in pv_que from the word
-  state of pv_wdp (``wdp_word_full``, ``wdp_word_part``), and reach 1,157,
-  957, 815 and 815 ps.
+  ``que_wq_mask`` and ``que_wq_rmw_mask`` leave pv_que 362, 378, 147 and
+  249 ps after its own flops, and 232, 224, 34 and 77 ps after the word
+  flags arrive. Under the ``wdp_word_*`` share of 440 ps they reach 922, 914,
+  724 and 767 ps, against 1,157, 957, 815 and 815 ps before.
 - The gates of pv_pwr. ``pwr_block_next`` needs 804 ps in pv_pwr and
   ``pwr_cmd_next`` 543 ps, and pv_sch then needs 2,030 and 1,953 ps.
 - The command bundle of pv_sch. pv_act takes 1,408 ps from ``sch_cmd_addr``
@@ -942,7 +945,7 @@ interfaces do not close as they stand:
 
 Under this split pv_sch on its own has -1,060 ps of setup slack at SS, on the
 path from ``pwr_block_next`` into the pick (TNS -149,159 ps), and pv_que
--857 ps on ``que_wq_ready`` (TNS -469,208 ps). Hold at FF is +35 and +33 ps. Inside
+-622 ps on ``que_wq_ready`` (TNS -391,868 ps). Hold at FF is +35 and +33 ps. Inside
 pv_top, where the paths between units have their real lengths and no wire,
 the same interfaces give the worst paths (see Synthesis above).
 
@@ -1500,12 +1503,18 @@ que_cpy_valid              1         copy words que_cpy_mask of entry que_cpy_en
                                      sch_col WR, when the drain owns the read port.
 wdp_word_full              384       per entry and word: all eight bytes valid
 wdp_word_part              384       per entry and word: some but not all bytes valid
+wdp_word_any               384       per entry and word: some byte valid
 wdp_fill_done              1         pulse: the RMW fill of entry wdp_fill_done_entry is written
 wdp_wr_stall               1         pv_que must not merge in this cycle, so that a waiting fill
                                      can take the write port
 wdp_cpy_valid ...          .         the copy, one cycle after que_cpy_valid, to the copy FIFO
                                      of pv_rdp: slot, mask, data and per-word poison
 =========================  ========  =========================================================
+
+The three word flags are flops, written in every cycle with the reductions
+of the next byte-valid bits, so they always equal the reductions of the
+byte-valid bits of their cycle (``a_word_full``, ``a_word_part`` and
+``a_word_any`` in pv_wdp_chk).
 
 A merge is written in its own cycle and is seen by a copy or a drain read from
 the next cycle on. A clean write of all eight bytes of a word clears its poison
@@ -1557,11 +1566,24 @@ byte) and qos. que_wq_count counts valid write entries and que_rank_pend flags
 ranks with any queued request. The fields of an entry are defined only while
 its valid bit is set.
 
-Every field of the view is formed from flops (the entries, the stage
-registers of the insertion path for the out bits, and the byte-valid bits of
-pv_wdp), and none waits on a decision of the insertion stages. An entry
-therefore shows a write, a join or a merge from the cycle after it. A new
-read entry is also driven on the new-entry port in the cycle it is written:
+Every field of the view is formed from flops, and none waits on a decision
+of the insertion stages. An entry therefore shows a write, a join or a merge
+from the cycle after it. The fields that gate a candidate of the pick come
+from registers written with next values, so that little logic follows them:
+
+- The out bits are one-hot registers of the insertion stages, ANDed with the
+  rest bits of the entries.
+- que_wq_rmw_room is registered from the next RMW count, and que_wq_capped
+  from the next age cap and valid bit.
+- que_wq_ready, que_wq_rmw and the two write masks combine the word flags of
+  pv_wdp with entry terms that are registered from the next entry state: the
+  valid bit without an RMW read in flight, the WAR hold, the RMW room, the
+  lost fill and the scrub words. The word flags are the last gates.
+
+pv_que_chk recomputes each of these fields from the entry flops and the word
+flags of the cycle and asserts that the registered form equals it
+(``a_view_*``). A new read entry is driven on the new-entry port in the cycle
+it is written:
 
 =========================  ========  =========================================================
 que_rq_new                 1         a read entry is written at the end of this cycle, the
@@ -1586,11 +1608,12 @@ cycle must not take the entry, because its command would issue in the next
 cycle without the new words, and neither must the pick of the next cycle,
 which is made from the readiness of the old contents. The out bits cover the
 first. que_rq_out marks the join candidate of the read in the entry-write
-stage, the decode of its registered CAM entry ANDed with a registered
-candidate bit, and is set whether or not the read then joins. que_wq_out
-marks the entry that the write in the entry-write stage targets, found by its
-registered lookup or as the entry the previous write took. pv_que joins or
-merges only into an entry whose out bit is set in that cycle.
+stage, from a one-hot copy of its CAM entry that is registered only for a
+candidate, and is set whether or not the read then joins. que_wq_out marks
+the entry that the write in the entry-write stage targets, found by its
+registered lookup or as the entry the previous write took. Its one-hot
+register is written from the next values of the stage registers. pv_que
+joins or merges only into an entry whose out bit is set in that cycle.
 
 pv_sch covers the next cycle with its readiness compare. An entry enters the
 candidate sets of the pick only while it is valid in the view, its out bit
@@ -1620,6 +1643,12 @@ pick that a merge would make stale. The entry-write stage neither fills nor
 frees entries. A fill completes, and a lost fill may free, only an entry whose
 RMW read is in flight, which shows neither que_wq_ready nor que_wq_rmw.
 
+A read holds a younger write of its line until the cycle after its column
+command, one cycle longer than its valid bit. The hold enters the registered
+readiness of the write entry from the next state of the read entries, and
+leaving the column command out of it keeps ``sch_col_entry`` off that path.
+The pick of the write is only delayed, so the WAR rule is kept.
+
 The checkers assert these rules in every cycle:
 
 =========================  ============  ===================================================
@@ -1635,6 +1664,10 @@ a_write_out_run                          two picks in a row
 a_new_read_free            pv_que_chk    que_rq_new names an entry that is not valid
 a_fill_not_offered         pv_que_chk    the entry of wdp_fill_done shows neither
                                          que_wq_ready nor que_wq_rmw
+a_view_ready, _rmw,        pv_que_chk    the registered view fields equal their form
+_mask, _rmw_mask,                        from the entry flops, the word flags and the
+_capped, _write_out,                     stage registers of the cycle
+_read_out
 a_pick_col_snapshot,       pv_sch_chk    every pick in the register came from an entry
 _act_snapshot,                           that was valid and not out, with the kind and
 _pre_snapshot                            mask of its readiness
@@ -1765,6 +1798,9 @@ can occur at the top level. The queue testbench covers it in
 ``unit_que_pick_dropped``. ``unit_que_join_after_out`` covers targets that
 rest or are new, ``unit_que_merge_after_out`` writes that wait on a resting
 entry, and ``unit_que_merge_every_cycle`` a line written in every cycle.
+``unit_que_view_word_races`` checks the write view in every cycle against the
+testbench's buffer model while merges and fills change the words of an entry
+in the cycle it turns ready.
 
 Inside the command group
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -239,9 +239,8 @@ module pv_wdp (
   end
 
   // WORD STATE
-  // Full, partial and any-byte flags are registered from the next byte valid bits, so that
-  // pv_que sees them straight from flops. An entry that takes no merge or fill keeps its flags,
-  // or clears them at its drain, which keeps the column command off the reductions.
+  // Full and partial words are registered from the next byte valid bits, so that pv_que sees
+  // them straight from flops.
   reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_full_q;
   reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_part_q;
   reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_word_any_q;
@@ -250,9 +249,6 @@ module pv_wdp (
   genvar word_gen;
   generate
     for (entry_gen = 0; entry_gen < PV_WQ_DEPTH; entry_gen = entry_gen + 1) begin : g_entry
-      wire entry_write = (que_wm_valid && que_wm_entry == entry_gen) ||
-          (fill_go && fill_entry == entry_gen);
-      wire entry_drain = drain_start && sch_col_entry[PV_WQ_W-1:0] == entry_gen;
       for (word_gen = 0; word_gen < PV_WORDS; word_gen = word_gen + 1) begin : g_word
         wire [PV_WORD_BYTES-1:0] word_valid =
             wdp_byte_valid_d[entry_gen*PV_LINE_STRB_W+word_gen*PV_WORD_BYTES+:PV_WORD_BYTES];
@@ -261,14 +257,10 @@ module pv_wdp (
             wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
             wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
             wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= 1'b0;
-          end else if (entry_write) begin
+          end else begin
             wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= &word_valid;
             wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= (|word_valid) & ~(&word_valid);
             wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= |word_valid;
-          end else if (entry_drain) begin
-            wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
-            wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
-            wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= 1'b0;
           end
         end
       end
