@@ -62,6 +62,8 @@ lappend shares {que_rq_new 1330} {que_rq_new_mask 1370} {que_rq_new_pred 1370}
 lappend shares {que_rq_new_entry 790} {que_rq_new_bank 660} {que_rq_new_row 960} {que_rq_new_qos 1090}
 
 # pv_que to pv_sch and pv_msk
+# The write entry's kind and masks pass pv_wdp's word flags straight on.
+lappend shares {que_wq_ready 680} {que_wq_rmw 680} {que_wq_rmw_mask 520} {que_wq_mask 480}
 lappend shares {que_rq_* 300} {que_wq_* 300}
 
 # pv_que to pv_wdp
@@ -89,7 +91,7 @@ lappend shares {rdp_fill_data 1530} {rdp_fill_ue 1530} {rdp_fill_mask 1530} {rdp
 lappend shares {rdp_skip_rd 190} {rdp_skip_next 430} {rdp_ce_* 1100} {rdp_ue_* 1100}
 
 # pv_wdp to pv_que, pv_msk, pv_rdp and pv_phy
-lappend shares {wdp_word_* 440} {wdp_wr_stall 440} {wdp_fill_done* 780} {wdp_wb_valid 780}
+lappend shares {wdp_word_* 190} {wdp_wr_stall 440} {wdp_fill_done* 780} {wdp_wb_valid 780}
 lappend shares {wdp_cpy_* 1130} {wdp_wb_beats 1430}
 
 # pv_sch to pv_bnk, pv_act, pv_bst, pv_phy and pv_reg
