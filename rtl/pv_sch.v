@@ -416,37 +416,12 @@ module pv_sch (
   );
 
   // COLUMN EFFECT TABLES
-  // One set of tables serves the column winner of the pick and the column command of the bundle.
+  // One set of tables serves the column command of the pick register and that of the bundle.
   wire eff_ready;
   wire table_fill;
   wire [2:0] table_step;
-  wire win_col_valid;
-  wire win_col_write;
-  wire [PV_PHASE_W-1:0] win_col_phase;
-  wire [1:0] win_col_clocks;
-  wire [8*PV_CODE_W-1:0] win_col_effect;
   wire [1:0] out_col_clocks;
   wire [8*PV_CODE_W-1:0] out_col_effect;
-
-  pv_sch_eff u_eff (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .reg_cfg     (reg_cfg),
-      .reg_upd_stop(reg_upd_stop),
-      .eff_ready   (eff_ready),
-      .table_fill  (table_fill),
-      .table_step  (table_step),
-      .pick_valid  (win_col_valid),
-      .pick_write  (win_col_write),
-      .pick_phase  (win_col_phase),
-      .pick_clocks (win_col_clocks),
-      .pick_effect (win_col_effect),
-      .out_valid   (out_col_valid),
-      .out_write   (out_col_write),
-      .out_phase   (out_col_phase),
-      .out_clocks  (out_col_clocks),
-      .out_effect  (out_col_effect)
-  );
 
   // READINESS STAGE
   wire [CANDS-1:0] rdy_col;
@@ -624,6 +599,7 @@ module pv_sch (
   wire [PV_BANK_W-1:0] pick_col_bank;
   wire [PV_MASK_W-1:0] pick_col_mask;
   wire pick_col_write;
+  wire [1:0] pick_col_clocks;
   wire [8*PV_CODE_W-1:0] pick_col_effect;
   wire pick_act_valid;
   wire [CAND_W-1:0] pick_act_index;
@@ -640,6 +616,28 @@ module pv_sch (
   wire guard_write;
   wire [RQ_W-1:0] guard_index;
   wire [PV_RANKS-1:0] rank_held;
+
+  // The column command of the pick register selects its codes here, at the start of the next
+  // pick, which keeps the table select out of the end of the pick loop.
+  pv_sch_eff u_eff (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_cfg     (reg_cfg),
+      .reg_upd_stop(reg_upd_stop),
+      .eff_ready   (eff_ready),
+      .table_fill  (table_fill),
+      .table_step  (table_step),
+      .pick_valid  (pick_col_valid),
+      .pick_write  (pick_col_write),
+      .pick_phase  (pick_col_phase),
+      .pick_clocks (pick_col_clocks),
+      .pick_effect (pick_col_effect),
+      .out_valid   (out_col_valid),
+      .out_write   (out_col_write),
+      .out_phase   (out_col_phase),
+      .out_clocks  (out_col_clocks),
+      .out_effect  (out_col_effect)
+  );
 
   // Read-queue winners
   wire rq_col_valid;
@@ -890,7 +888,7 @@ module pv_sch (
       .pick_col_bank    (pick_col_bank),
       .pick_col_mask    (pick_col_mask),
       .pick_col_write   (pick_col_write),
-      .pick_col_effect  (pick_col_effect),
+      .pick_col_clocks  (pick_col_clocks),
       .pick_act_valid   (pick_act_valid),
       .pick_act_index   (pick_act_index),
       .pick_act_phase   (pick_act_phase),
@@ -899,11 +897,6 @@ module pv_sch (
       .pick_pre_index   (pick_pre_index),
       .pick_pre_bank    (pick_pre_bank),
       .pick_pre_closed  (pick_pre_closed),
-      .win_col_valid    (win_col_valid),
-      .win_col_write    (win_col_write),
-      .win_col_phase    (win_col_phase),
-      .win_col_clocks   (win_col_clocks),
-      .win_col_effect   (win_col_effect),
       .rrd_s_code       (rrd_s_code),
       .rrd_l_code       (rrd_l_code),
       .fit_rank         (fit_rank),

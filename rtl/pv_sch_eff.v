@@ -48,7 +48,9 @@ module pv_sch_eff (
   output wire table_fill;  // the tables of every module take the keys of table_step
   output wire [STEP_W-1:0] table_step;
 
-  // COLUMN WINNER OF THE PICK, CODES FOR THE CYCLE AFTER ITS BUNDLE
+  // COLUMN COMMAND OF THE PICK REGISTER, CODES FOR THE CYCLE AFTER ITS BUNDLE
+  // The codes are read from the tables a cycle after the pick. The tables never change under a
+  // valid pick register, because a fill keeps issue closed in the cycle of the pick.
   input wire pick_valid;
   input wire pick_write;
   input wire [PV_PHASE_W-1:0] pick_phase;

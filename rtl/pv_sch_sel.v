@@ -59,7 +59,7 @@ module pv_sch_sel (
     pick_col_bank,
     pick_col_mask,
     pick_col_write,
-    pick_col_effect,
+    pick_col_clocks,
     pick_act_valid,
     pick_act_index,
     pick_act_phase,
@@ -68,11 +68,6 @@ module pv_sch_sel (
     pick_pre_index,
     pick_pre_bank,
     pick_pre_closed,
-    win_col_valid,
-    win_col_write,
-    win_col_phase,
-    win_col_clocks,
-    win_col_effect,
     rrd_s_code,
     rrd_l_code,
     fit_rank,
@@ -95,7 +90,6 @@ module pv_sch_sel (
   localparam CAND_W = INDEX_W + 1;
   localparam FIT_COSTS = 2 * PV_MASK_W;  // a cost plus the ACT of the bundle in between
   localparam CLOCKS_W = 2;
-  localparam RELATIONS = 8;  // {same rank, same bg, next write}
 
   input wire clk;
   input wire rst_n;
@@ -173,7 +167,7 @@ module pv_sch_sel (
   output reg [PV_BANK_W-1:0] pick_col_bank;
   output reg [PV_MASK_W-1:0] pick_col_mask;
   output reg pick_col_write;
-  output reg [RELATIONS*PV_CODE_W-1:0] pick_col_effect;  // by {same rank, same bg, next write}
+  output reg [CLOCKS_W-1:0] pick_col_clocks;
   output reg pick_act_valid;
   output reg [CAND_W-1:0] pick_act_index;
   output reg [PV_PHASE_W-1:0] pick_act_phase;  // earliest legal phase
@@ -182,13 +176,6 @@ module pv_sch_sel (
   output reg [CAND_W-1:0] pick_pre_index;
   output reg [PV_BANK_W-1:0] pick_pre_bank;
   output reg pick_pre_closed;
-
-  // COLUMN WINNER AND THE CODES IT LEAVES EACH RELATION A CYCLE AFTER ITS BUNDLE
-  output wire win_col_valid;
-  output wire win_col_write;
-  output wire [PV_PHASE_W-1:0] win_col_phase;
-  output wire [CLOCKS_W-1:0] win_col_clocks;
-  input wire [RELATIONS*PV_CODE_W-1:0] win_col_effect;
 
   // FEEDBACK TO THE QUEUE PICKS
   output wire [PV_CODE_W-1:0] rrd_s_code;
@@ -202,7 +189,6 @@ module pv_sch_sel (
   output wire [PV_RANKS-1:0] rank_held;
   output wire [PV_RANKS-1:0] sch_starve;
 
-  localparam [PV_CODE_W-1:0] CODE_FREE = {1'b1, {PV_PHASE_W{1'b0}}};
   localparam [PV_PHASE_W-1:0] LAST_PHASE = {PV_PHASE_W{1'b1}};
 
   // Write-queue winner instead of the read-queue one: a higher tier, or the current mode on a
@@ -395,11 +381,6 @@ module pv_sch_sel (
     end
   endgenerate
 
-  assign win_col_valid  = col_valid_win;
-  assign win_col_write  = col_write_win;
-  assign win_col_phase  = col_phase_win;
-  assign win_col_clocks = col_clocks_win;
-
   // ACT AS THE BUNDLE PLACES IT
   // The bundle stage moves an ACT past a column command in its phase. A widening PRE to the
   // ACT's closed bank may go with it as a pair, which opens up to eight sectors at a phase
@@ -420,7 +401,7 @@ module pv_sch_sel (
       pick_col_bank   <= {PV_BANK_W{1'b0}};
       pick_col_mask   <= {PV_MASK_W{1'b0}};
       pick_col_write  <= 1'b0;
-      pick_col_effect <= {RELATIONS{CODE_FREE}};
+      pick_col_clocks <= {CLOCKS_W{1'b0}};
       pick_act_valid  <= 1'b0;
       pick_act_index  <= {CAND_W{1'b0}};
       pick_act_phase  <= {PV_PHASE_W{1'b0}};
@@ -438,7 +419,7 @@ module pv_sch_sel (
       pick_col_bank   <= col_bank_win;
       pick_col_mask   <= col_mask_win;
       pick_col_write  <= col_write_win;
-      pick_col_effect <= win_col_effect;
+      pick_col_clocks <= col_clocks_win;
       pick_act_valid  <= act_valid_win;
       pick_act_index  <= {act_take_write, act_index_win};
       pick_act_phase  <= act_phase_win;
