@@ -335,34 +335,73 @@ module pv_sch_sel (
     end
   end
 
-  reg [PV_PHASE_W-1:0] pick_act_placed;  // phase the ACT takes in the bundle, or a later one
-  reg [ PV_COST_W-1:0] pick_act_cost;  // ACT cost in the bundle or more, minus one
-  assign rrd_s_code = rrd_s_table_q[pick_act_placed];
-  assign rrd_l_code = rrd_l_table_q[pick_act_placed];
+  // ACT AS THE BUNDLE PLACES IT
+  // The bundle stage moves an ACT past a column command in its phase. A widening PRE to the
+  // ACT's closed bank may go with it as a pair, which opens up to eight sectors at a phase
+  // chosen only there. The feedback then takes the last phase and eight sectors, so the next
+  // ACT is never picked early. The ACT itself keeps its earliest phase.
+  // Both are formed from the pick register, at the start of the next pick, to keep the bank
+  // and phase compares out of the end of the pick loop.
+  reg [PV_COST_W-1:0] pick_act_cost;  // minus one
+  wire act_after_col = pick_col_valid && (pick_col_phase == pick_act_phase);
+  wire act_pair_maybe = pick_pre_valid && pick_pre_closed && (pick_pre_bank == pick_act_bank);
+  wire [PV_PHASE_W-1:0] act_placed = act_pair_maybe ? LAST_PHASE :
+      pick_act_phase + {{(PV_PHASE_W - 1) {1'b0}}, act_after_col};
+  wire [PV_COST_W-1:0] act_charge = act_pair_maybe ? {PV_COST_W{1'b1}} : pick_act_cost;
+
+  assign rrd_s_code = rrd_s_table_q[act_placed];
+  assign rrd_l_code = rrd_l_table_q[act_placed];
 
   // WINDOW FIT PER RANK
   // The ACT in between adds its cost to every ACT of its rank. The table of that rank is
   // shifted by the registered cost once, ahead of the per-candidate select. A candidate sees one
   // bit, set when it fits from phase 0, so that its phase needs no window term. An ACT that
   // would fit only from a later phase of the cycle waits a cycle.
+  // The window arrives late, so each entry is reduced to its phase-0 bit first, and the shift
+  // is a one-hot AND-OR whose selects come from flops.
   reg [PV_RANKS*PV_MASK_W*PV_CODE_W-1:0] fit_code;
+  reg [PV_RANKS*FIT_COSTS-1:0] fit_now;
+  reg [PV_RANKS*(PV_MASK_W+1)-1:0] fit_shift;  // by {rank, ACT cost in between plus one}
   reg [PV_COST_W:0] fit_index;
   reg [PV_CODE_W-1:0] fit_entry;
+  reg fit_bit;
   integer fit_rank_idx;
   integer fit_cost_idx;
+  integer fit_step;
 
   always @(*) begin
     for (fit_rank_idx = 0; fit_rank_idx < PV_RANKS; fit_rank_idx = fit_rank_idx + 1) begin
+      for (fit_cost_idx = 0; fit_cost_idx < FIT_COSTS; fit_cost_idx = fit_cost_idx + 1) begin
+        fit_entry = act_fit_ahead[(fit_rank_idx*FIT_COSTS+fit_cost_idx)*PV_CODE_W+:PV_CODE_W];
+        fit_now[fit_rank_idx*FIT_COSTS+fit_cost_idx] = fit_entry[PV_CODE_OK] &&
+            (fit_entry[PV_PHASE_W-1:0] == {PV_PHASE_W{1'b0}});
+      end
+
+      for (fit_step = 0; fit_step <= PV_MASK_W; fit_step = fit_step + 1) begin
+        if (pick_act_valid &&
+            (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == fit_rank_idx[PV_RANK_W-1:0])) begin
+          fit_shift[fit_rank_idx*(PV_MASK_W+1)+fit_step] =
+              ({1'b0, act_charge} + 1'b1 == fit_step[PV_COST_W:0]);
+        end else begin
+          fit_shift[fit_rank_idx*(PV_MASK_W+1)+fit_step] = (fit_step == 0);
+        end
+      end
+
       for (fit_cost_idx = 0; fit_cost_idx < PV_MASK_W; fit_cost_idx = fit_cost_idx + 1) begin
         fit_index = {1'b0, fit_cost_idx[PV_COST_W-1:0]};
         if (pick_act_valid &&
             (pick_act_bank[PV_BANK_W-1-:PV_RANK_W] == fit_rank_idx[PV_RANK_W-1:0])) begin
-          fit_index = fit_index + {1'b0, pick_act_cost} + 1'b1;
+          fit_index = fit_index + {1'b0, act_charge} + 1'b1;
         end
         fit_entry = act_fit_ahead[{fit_rank_idx[PV_RANK_W-1:0], fit_index}*PV_CODE_W+:PV_CODE_W];
         fit_code[(fit_rank_idx*PV_MASK_W+fit_cost_idx)*PV_CODE_W+:PV_CODE_W] = fit_entry;
-        fit_rank[fit_rank_idx*PV_MASK_W+fit_cost_idx] = fit_entry[PV_CODE_OK] &&
-            (fit_entry[PV_PHASE_W-1:0] == {PV_PHASE_W{1'b0}});
+
+        fit_bit = 1'b0;
+        for (fit_step = 0; fit_step <= PV_MASK_W; fit_step = fit_step + 1) begin
+          fit_bit = fit_bit || (fit_shift[fit_rank_idx*(PV_MASK_W+1)+fit_step] &&
+              fit_now[fit_rank_idx*FIT_COSTS+fit_cost_idx+fit_step]);
+        end
+        fit_rank[fit_rank_idx*PV_MASK_W+fit_cost_idx] = fit_bit;
       end
     end
   end
@@ -381,17 +420,6 @@ module pv_sch_sel (
     end
   endgenerate
 
-  // ACT AS THE BUNDLE PLACES IT
-  // The bundle stage moves an ACT past a column command in its phase. A widening PRE to the
-  // ACT's closed bank may go with it as a pair, which opens up to eight sectors at a phase
-  // chosen only there. The feedback then takes the last phase and eight sectors, so the next
-  // ACT is never picked early. The ACT itself keeps its earliest phase.
-  wire act_after_col = col_valid_win && (col_phase_win == act_phase_win);
-  wire act_pair_maybe = pre_valid_win && pre_closed_win && (pre_bank_win == act_bank_win);
-  wire [PV_PHASE_W-1:0] act_placed_win = act_pair_maybe ? LAST_PHASE :
-      act_phase_win + {{(PV_PHASE_W - 1) {1'b0}}, act_after_col};
-  wire [PV_COST_W-1:0] act_charge_win = act_pair_maybe ? {PV_COST_W{1'b1}} : act_cost_win;
-
   // PICK REGISTER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,7 +433,6 @@ module pv_sch_sel (
       pick_act_valid  <= 1'b0;
       pick_act_index  <= {CAND_W{1'b0}};
       pick_act_phase  <= {PV_PHASE_W{1'b0}};
-      pick_act_placed <= {PV_PHASE_W{1'b0}};
       pick_act_bank   <= {PV_BANK_W{1'b0}};
       pick_act_cost   <= {PV_COST_W{1'b0}};
       pick_pre_valid  <= 1'b0;
@@ -423,9 +450,8 @@ module pv_sch_sel (
       pick_act_valid  <= act_valid_win;
       pick_act_index  <= {act_take_write, act_index_win};
       pick_act_phase  <= act_phase_win;
-      pick_act_placed <= act_placed_win;
       pick_act_bank   <= act_bank_win;
-      pick_act_cost   <= act_charge_win;
+      pick_act_cost   <= act_cost_win;
       pick_pre_valid  <= pre_valid_win;
       pick_pre_index  <= {pre_take_write, pre_index_win};
       pick_pre_bank   <= pre_bank_win;
