@@ -429,25 +429,32 @@ The window bit of a candidate is set when its cost fits from phase 0 with the
 ACT in between charged, so an ACT that would fit only later in the cycle waits
 a cycle and the ACT phase needs no window term.
 
-The column winner carries the code it leaves each of the eight relations,
-looked up after the choice in the tables of pv_sch_eff. The ACT winner
-carries its phase and its cost, and the cost shifts the window-fit bits of its
-rank once, ahead of the per-candidate select. The burst's bus clocks and the
-ACT's cost are registered per entry with the readiness and selected with the
-winner.
+The pick register keeps the column command's kind, phase and burst clocks,
+and pv_sch_eff looks up the code it leaves each of the eight relations at the
+start of the next pick. The lookup is kept out of the end of the pick, which
+is the longest path of the unit. The tables never change under a valid pick
+register, because a fill keeps issue closed in the cycle of the pick. The ACT
+winner carries its phase and its cost. The cost shifts the window-fit bits of
+its rank once, ahead of the per-candidate select, as a one-hot choice between
+window bits that are first reduced to their phase-0 bit. The burst's bus
+clocks and the ACT's cost are registered per entry with the readiness and
+selected with the winner.
 
 The bundle stage places the ACT one phase later when the column command takes
-its earliest phase, so the ACT winner carries that placed phase for tRRD. A
+its earliest phase, so the next pick takes that placed phase for tRRD. A
 widening PRE picked for the ACT's closed bank can form a pair with it, which
 moves the ACT behind the PRE and opens the widened mask. The pair is decided
-only in the bundle stage, so with such a PRE the winner carries the last phase
-and a cost of eight sectors. The next ACT may then wait longer than it needs
-to, but it is never early.
+only in the bundle stage, so with such a PRE the next pick takes the last
+phase and a cost of eight sectors. The next ACT may then wait longer than it
+needs to, but it is never early. Both are formed from the pick register at
+the start of the next pick, so the phase and bank compares stay out of the
+end of the pick.
 
 An ACT or PRE whose only legal phase is the last one is not picked when the
 column winner takes the last phase, because the bundle stage would drop it.
 The check is made on the winners ahead of the pick register, so the next pick
-is not fed a command that never issues.
+is not fed a command that never issues. Each queue's PRE winner looks up the
+late bit of its own bank, and the read or write choice comes last.
 
 Gates of the next cycle
 ~~~~~~~~~~~~~~~~~~~~~~~
