@@ -57,6 +57,7 @@ module pv_sch_chk (
     pick_act_index,
     pick_pre_valid,
     pick_pre_index,
+    table_fill,
     rdy_mask,
     rdy_write_q,
     bank_q,
@@ -143,6 +144,7 @@ module pv_sch_chk (
   input logic [CAND_W-1:0] pick_act_index;
   input logic pick_pre_valid;
   input logic [CAND_W-1:0] pick_pre_index;
+  input logic table_fill;
   input logic [CANDS*PV_MASK_W-1:0] rdy_mask;  // mask of the readiness
   input logic [CANDS-1:0] rdy_write_q;  // kind of the readiness
   input logic [CANDS*PV_BANK_W-1:0] bank_q;
@@ -421,6 +423,10 @@ module pv_sch_chk (
   a_pick_pre_snapshot :
   assert property (pick_pre_valid |-> picked_live(pick_pre_index));
 
+  // The codes of the column command in the pick register are read a cycle after the pick
+  a_pick_col_tables_held :
+  assert property (table_fill |=> !pick_col_valid);
+
   // One write entry a cycle shows its allocation, and a new read entry is free in the view
   a_wq_alloc_one :
   assert property ($onehot0(que_wq_alloc));
@@ -571,6 +577,7 @@ bind pv_sch pv_sch_chk #(
     .pick_act_index (pick_act_index),
     .pick_pre_valid (pick_pre_valid),
     .pick_pre_index (pick_pre_index),
+    .table_fill     (table_fill),
     .rdy_mask       (rdy_mask),
     .rdy_write_q    (rdy_write_q),
     .bank_q         (bank_q),
