@@ -453,8 +453,7 @@ end of the pick.
 An ACT or PRE whose only legal phase is the last one is not picked when the
 column winner takes the last phase, because the bundle stage would drop it.
 The check is made on the winners ahead of the pick register, so the next pick
-is not fed a command that never issues. Each queue's PRE winner looks up the
-late bit of its own bank, and the read or write choice comes last.
+is not fed a command that never issues.
 
 Gates of the next cycle
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -278,11 +278,7 @@ module pv_sch_sel (
   wire [INDEX_W-1:0] pre_index_win = pre_take_write ? wq_pre_index : rq_pre_index;
   wire [PV_BANK_W-1:0] pre_bank_win = pre_take_write ? wq_pre_bank : rq_pre_bank;
   wire pre_closed_win = pre_take_write ? wq_pre_closed : rq_pre_closed;
-
-  // Each queue winner looks up its own bank, so that the choice is the last gate
-  wire rq_pre_late = !rq_pre_closed && rdy_bank_pre_late[rq_pre_bank];
-  wire wq_pre_late = !wq_pre_closed && rdy_bank_pre_late[wq_pre_bank];
-  wire pre_late_win = pre_take_write ? wq_pre_late : rq_pre_late;
+  wire pre_late_win = !pre_closed_win && rdy_bank_pre_late[pre_bank_win];
 
   // LAST PHASE
   // An ACT or PRE legal only in the last phase finds it taken by a column command there. It is
