@@ -1172,6 +1172,7 @@ pv_reg    1      3,105     2,870     0.50   0       -53       -9,595  14       0
 pv_reg    2      3,105     2,870     0.45   0       54        0       29       0      11         4.4     routed
 pv_act    1      12,169    11,693    0.43   0       2         0       10       0      40         12.4    routed
 pv_msk    1      14,447    13,941    0.43   0       27        0       30              14         13.6    global route
+pv_phy    3      23,514    22,878    0.33   9       -13       -13     22              35         14.0    global route
 ========  =====  ========  ========  =====  ======  ========  ======  =======  =====  =========  ======  ===================
 
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
@@ -1195,10 +1196,17 @@ second try, with +54 ps of setup and +29 ps of hold.
   route parasitics, with the run time to that stage. Its peak memory is that
   of detailed routing, which had 9,116 violations left a fifth of the way
   through its first pass and had not finished when the table was written.
+  That run was stopped before it finished.
+- pv_phy's third try, at 30% utilization, is the first to route globally
+  without overflow (368,523 um of wire). Its figures are again the flow's
+  own after global routing, with the run time to that stage. Detailed routing
+  ended its first pass after 27 minutes with 10,643 violations and was
+  stopped in its second, at 14.0 GB, so that ``make gls`` could have the
+  memory. The results up to global routing are kept, so a later run starts
+  at detailed routing.
 
-pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp have not been laid out under the
-split, and pv_que and pv_sch have no layout (see ``known_issues.rst``,
-Layout).
+pv_wdp, pv_port, pv_bnk and pv_rdp have not been laid out under the split,
+and pv_que and pv_sch have no layout (see ``known_issues.rst``, Layout).
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
