@@ -272,7 +272,7 @@ package pv_tb_pkg;
   // Update stop as pv_reg drives it, recorded by pv_top_checker while upd_stop_watch is set
   bit     upd_stop_watch;
   int     upd_stop_leaks;
-  int     upd_stop_pwr_first;     // pv_pwr commands issued in the first cycle of a stop
+  int     upd_stop_pwr_first;     // pv_pwr commands issued in the first two cycles of a stop
   longint upd_stop_cycles;
   longint upd_stop_rise_at[$];
   longint upd_stop_fall_at[$];

@@ -614,7 +614,7 @@
     gate_stats(stop_length, low, mean, high);
     $display("MEASURE pwrgate_upd_stop %0d updates under traffic, %0d stops: %0d between a PREA and its REF (%0d with the REF after the stop), %0d inside tRFC, %0d REFs in all",
              copies, upd_stop_rise_at.size(), in_prea, held_ref, in_trfc, gate_refs);
-    $display("MEASURE pwrgate_upd_stop stop length min %0d mean %0.1f max %0d cycles, %0d stop cycles, %0d pv_pwr commands in a stop's first cycle, %0d commands issued later in a stop",
+    $display("MEASURE pwrgate_upd_stop stop length min %0d mean %0.1f max %0d cycles, %0d stop cycles, %0d pv_pwr commands in a stop's first two cycles, %0d commands issued later in a stop",
              low, mean, high, upd_stop_cycles, upd_stop_pwr_first, upd_stop_leaks);
     if (in_prea == 0) tb_fail("test", "no stop met a refresh between its PREA and its REF");
     if (in_trfc == 0) tb_fail("test", "no stop landed inside tRFC");

@@ -319,14 +319,15 @@ module pv_top_checker
     end
 
   // UPDATE STOP
-  // pv_sch drops its bundle in every cycle of the stop. A pv_pwr command decided in the cycle before
-  // the stop rose still issues in its first cycle, so pv_pwr is held only from the second.
-  logic [1:0] upd_stop_q;
+  // pv_sch drops its bundle in every cycle of the stop. pv_pwr decides a command two cycles before
+  // it issues, so a command decided in the cycle before the stop rose still issues in its second
+  // cycle, and pv_pwr is held only from the third.
+  logic [2:0] upd_stop_q;
 
   always @(posedge clk)
     if (!rst_n) upd_stop_q <= 0;
     else begin
-      upd_stop_q <= {upd_stop_q[0], reg_upd_stop};
+      upd_stop_q <= {upd_stop_q[1:0], reg_upd_stop};
       if (upd_stop_watch) begin
         if (reg_upd_stop && !upd_stop_q[0]) upd_stop_rise_at.push_back(now_cycle);
         if (!reg_upd_stop && upd_stop_q[0]) upd_stop_fall_at.push_back(now_cycle);
@@ -336,7 +337,7 @@ module pv_top_checker
             if (dfi_cs_n[4*ph+:4] != 4'hF) begin
               logic [3:0] op;
               op = dfi_address[24*ph+:4];
-              if (upd_stop_q[1] || op == PV_OP_ACT || op == PV_OP_PRE || op == PV_OP_RD || op == PV_OP_WR) begin
+              if (upd_stop_q[2] || op == PV_OP_ACT || op == PV_OP_PRE || op == PV_OP_RD || op == PV_OP_WR) begin
                 upd_stop_leaks++;
                 tb_fail("checker", $sformatf("opcode %0d on phase %0d issued in the update stop", op, ph));
               end else upd_stop_pwr_first++;
