@@ -658,13 +658,13 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    80,102   10,481      -622        -391,868    33          ``wdp_word_full`` to ``que_wq_ready``
+pv_que    80,102   10,481      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
 pv_sch    294,214  31,996      -1,060      -149,159    35          ``pwr_block_next`` through the pick to
                                                                    ``pick_col_effect``
-pv_bnk    38,828   4,958       101         0           41          ``bnk_rank_closed`` flop to its port
-pv_act    49,873   5,484       100         0           28          ``sch_starve`` to ``act_hold``
+pv_bnk    38,828   4,958       51          0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
+pv_act    49,873   5,484       64          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
 pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port

@@ -63,8 +63,8 @@ existing one, and the ninth word of the last entry falls outside both
 vectors. Verilator stops the build on SELRANGE and MULTIDRIVEN. Built with
 both warnings waived for that copy only, the row survives
 ``top_rand_mix_s1``. ``equiv-80`` pairs every register and memory bit of the
-two copies of pv_wdp by name and proves all 34,659 pairs, outputs included,
-equal one step on from equal pairs (Yosys ``equiv_simple``, 22 minutes on a
+two copies of pv_wdp by name and proves all 38,115 pairs, outputs included,
+equal one step on from equal pairs (Yosys ``equiv_simple``, 21 minutes on a
 loaded machine). The whole-module miter (``row-80``) fails at step 1 only
 because the write-data RAM starts with free contents in each copy.
 
