@@ -264,6 +264,7 @@ module pv_que_wq (
       que_wq_age_q       <= {(N * PV_AGE_W) {1'b0}};
       que_wq_alloc_q     <= {N{1'b0}};
       que_wq_scrub_new_q <= {N{1'b0}};
+      que_wq_capped_q    <= {N{1'b0}};
       que_wq_merged_q    <= {N{1'b0}};
       que_wq_rest_q      <= {N{1'b0}};
     end else begin
