@@ -455,19 +455,6 @@ column winner takes the last phase, because the bundle stage would drop it.
 The check is made on the winners ahead of the pick register, so the next pick
 is not fed a command that never issues.
 
-The bundle stage places each command as a one-hot vector of phases. A
-placement that depends on a later decision is formed for every outcome and
-selected by that decision in the last gates. The PRE is placed both alone and
-beside the single ACT, and the ACT both on its own and behind the PRE of a
-pair. The window code of the ACT is joined with its bank and tRRD codes for
-each of the eight costs, and the sector count of the picked bank selects the
-result. The counts of all 64 latched masks are formed in parallel, modulo
-eight, which is enough because the window codes are indexed by the cost less
-one in three bits. The valid, rank and address bits of each phase are then
-one AND-OR over the column command, the ACT, the PRE and the pv_pwr command.
-The row of the PRE is selected by a decoded index, because it feeds a row
-compare in each of the 112 candidates.
-
 Gates of the next cycle
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -730,10 +717,7 @@ it maps to 49,873 cells and takes 986 ps from
 ``act_fit_ahead``, 1,175 ps before). ``act_rrd_now`` leaves at 185 ps. Yosys
 equivalence checking (``equiv_make``, ``equiv_simple -seq``,
 ``equiv_induct``) proved every register and output equal to the previous
-pv_act, and pv_sch_out equal to its previous version with ``issue_open`` low
-in a pv_pwr cycle, as pv_sch connects it.
-The one-hot placement of the bundle stage takes pv_sch_out from 24,462 to
-29,997 cells and pv_sch from 295,636 to 301,221 (``make -C syn unit-pv_sch``).
+pv_act.
 
 pv_bnk was at 177,775 cells and -2,266 ps while it applied the phases of a
 bundle one after another, and at 41,603 cells and 757 ps with the parallel
@@ -887,7 +871,10 @@ signals                                 from      to                        S (p
 ``que_rq_new_bank``                     pv_que    pv_sch                    660     1,590   274     1,196
 ``que_rq_new_row``                      pv_que    pv_sch                    960     1,290   278     599
 ``que_rq_new_qos``                      pv_que    pv_sch                    1,090   1,160   190     258
-``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   1,157   2,067
+``que_wq_ready``, ``que_wq_rmw``        pv_que    pv_sch                    680     1,570   378     1,779
+``que_wq_rmw_mask``                     pv_que    pv_sch                    520     1,730   249     1,729
+``que_wq_mask``                         pv_que    pv_sch                    480     1,770   147     1,700
+``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   194     1,745
 ``que_wm_entry``                        pv_que    pv_wdp                    1,060   1,190   924     1,046
 ``que_wm_valid``, ``que_wm_alloc``      pv_que    pv_wdp                    1,300   950     772     586
 ``que_wm_*``                            pv_que    pv_wdp                    960     1,290   99      447
@@ -910,15 +897,16 @@ signals                                 from      to                        S (p
 ``rdp_skip_rd``                         pv_rdp    pv_sch                    190     2,060   89      -
 ``rdp_skip_next``                       pv_rdp    pv_sch                    430     1,820   326     -
 ``rdp_ce_*``, ``rdp_ue_*``              pv_rdp    pv_reg                    1,100   1,150   104     178
-``wdp_word_*``, ``wdp_wr_stall``        pv_wdp    pv_que                    440     1,810   255     991
+``wdp_word_*``                          pv_wdp    pv_que                    190     2,060   89      847
+``wdp_wr_stall``                        pv_wdp    pv_que                    440     1,810   255     691
 ``wdp_fill_done*``, ``wdp_wb_valid``    pv_wdp    pv_msk, pv_phy, pv_que    780     1,470   103     793
 ``wdp_cpy_*``                           pv_wdp    pv_rdp                    1,130   1,120   218     307
 ``wdp_wb_beats``                        pv_wdp    pv_phy                    1,430   820     797     179
-``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,150   1,100   -       894
+``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,250   1,000   -       894
                                                   pv_phy
-``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   740     1,510   -       999
+``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   1,250   1,000   -       999
                                                   pv_phy, pv_reg
-``sch_act_mask``                        pv_sch    pv_act, pv_reg            970     1,280   -       972
+``sch_act_mask``                        pv_sch    pv_act, pv_reg            1,230   1,020   -       972
 ``sch_pre_row``                         pv_sch    pv_bnk                    1,960   290     -       184
 ``sch_starve``                          pv_sch    pv_act                    2,120   130     -       30
 ``sch_quiet``                           pv_sch    pv_reg                    1,840   410     -       302
@@ -934,9 +922,9 @@ signals                                 from      to                        S (p
 ``act_*``                               pv_act    pv_sch                    190     2,060   89      -
 ``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
 ``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      565
-``pwr_block_next``                      pv_pwr    pv_sch                    1,280   970     94      -
-``pwr_cmd_next``                        pv_pwr    pv_sch                    930     1,320   146     -
-``pwr_rank_block``                      pv_pwr    pv_sch                    500     1,750   89      -
+``pwr_block_next``                      pv_pwr    pv_sch                    200     2,050   94      1,823
+``pwr_cmd_next``                        pv_pwr    pv_sch                    250     2,000   146     1,753
+``pwr_rank_block``                      pv_pwr    pv_sch                    190     2,060   89      1,824
 ``pwr_cmd_*``                           pv_pwr    pv_sch                    320     1,930   218     -
 ``pwr_init_done``                       pv_pwr    pv_reg, pv_sch            230     2,020   149     137
 ``pwr_init_start``, ``pwr_cke``         pv_pwr    pv_phy                    1,160   1,090   139     30
@@ -980,15 +968,14 @@ pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
   ``pwr_block_next`` and ``pwr_cmd_next``, which leaves room for shares near
   200 ps, but ``syn/unit.sdc`` still gives them 1,280, 500 and 930 ps.
 - The command bundle of pv_sch. pv_act took 1,408 ps from ``sch_cmd_addr``
-  to its tRRD timers, so ``sch_cmd_*`` got 740 ps, and pv_sch formed the
-  bundle in 1,609 ps. With the one-hot placement of the bundle stage and the
-  late select in pv_act, the largest receiver figure of ``sch_cmd_*`` is
-  999 ps (pv_bnk) and pv_sch forms ``sch_cmd_addr`` 1,144 ps after the clock
-  of its pick register (1,375 ps before). The two add up to 2,143 ps, within
-  the 2,250 ps of the split, but the sender share of 740 ps in
-  ``syn/unit.sdc`` still follows the old pv_act figure. The worst sender path
-  runs from ``pick_col_bank`` through the ``bnk_col_now`` select, the column
-  gates and the placement of the ACT and PRE.
+  to its tRRD timers, and with the late select it takes 986 ps, so the
+  largest receiver figure of ``sch_cmd_*`` is now 999 ps (pv_bnk). pv_sch
+  forms ``sch_cmd_addr`` 1,375 ps after the clock of its pick register, and
+  up to 1,606 ps after a late gate such as ``bnk_lat_mask`` enters. A one-hot
+  placement of the bundle stage brought the first figure to 1,144 ps but
+  added 5,585 cells to pv_sch, whose count must not grow, so it was not
+  kept. ``sch_cmd_*`` get 1,250 ps (``sch_act_mask`` 1,230 ps), which leaves every receiver its figure,
+  and pv_sch misses its side of the split on them.
 
 Under this split pv_sch on its own has -1,060 ps of setup slack at SS, on the
 path from ``pwr_block_next`` into the pick (TNS -149,159 ps), and pv_que

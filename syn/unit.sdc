@@ -95,7 +95,7 @@ lappend shares {wdp_word_* 190} {wdp_wr_stall 440} {wdp_fill_done* 780} {wdp_wb_
 lappend shares {wdp_cpy_* 1130} {wdp_wb_beats 1430}
 
 # pv_sch to pv_bnk, pv_act, pv_bst, pv_phy and pv_reg
-lappend shares {sch_cmd_rank 1150} {sch_cmd_* 1200} {sch_act_valid 1200} {sch_act_mask 1130}
+lappend shares {sch_cmd_rank 1250} {sch_cmd_* 1250} {sch_act_valid 1250} {sch_act_mask 1230}
 lappend shares {sch_pre_row 1960} {sch_starve 2120} {sch_quiet 1840}
 
 # pv_sch to pv_que, pv_wdp and pv_phy
