@@ -645,13 +645,13 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    80,102   10,481      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
+pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    294,214  31,996      -1,060      -149,159    35          ``pwr_block_next`` through the pick to
-                                                                   ``pick_col_effect``
-pv_bnk    38,828   4,958       51          0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
-pv_act    49,873   5,484       64          0           28          ``sch_cmd_addr`` to ``act_fit_now``
+pv_sch    295,633  32,118      -372        -34,212     35          ``bnk_lat_valid`` through the bundle to
+                                                                   ``sch_cmd_addr``
+pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
+pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
 pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port
@@ -659,34 +659,52 @@ pv_reg    8,396    1,154       103         0           31          ``sched_q`` t
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 Every unit was mapped by ``make synth`` and timed under the interface split
-below. The figures near 100 ps are the margins built into the shares, and
-the worst path from a flop to a flop has between +581 ps (pv_act) and
-+1,895 ps (pv_reg) in the units that meet their split. pv_wdp keeps 13 ps on
-the path from the column command to its registered word flags. pv_port is
-instantiated four times. pv_que and pv_sch were mapped after the queue view
-moved to the entry flops, and miss their split on the interfaces listed
-under "Interface timing split". ``make -C syn synth-top``
-maps pv_top whole, pv_sch included, to 968,856 cells, 294,496 of them in
-pv_sch. Its clk group has -311 ps of setup slack at SS and -1.7 ps of hold at
-FF. These are the five worst paths that leave one unit and end in another:
+below. The figures near 100 ps are the margins built into the shares. On
+the mapping before the retiming described below, the worst path from a flop
+to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
+that met their split, and it has not been listed again. pv_wdp keeps 13 ps
+on the path from the column command to its registered word flags, pv_que
+3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
+from the bundle. pv_port is instantiated four times. pv_sch misses its split
+on the bundle and at the end of the pick (see "Interface timing split").
+
+``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
+cells, 294,075 of them in pv_sch. Its clk group has +83 ps of setup
+slack at SS and -1.7 ps of hold at FF. These are the five worst paths that
+leave one unit and end in another:
 
 =====  ===============================  ======================================
 slack  from                             to
 (ps)
 =====  ===============================  ======================================
--311   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[8]``
--308   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[9]``
--308   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[6]``
--298   pv_pwr, ``u_ref/rank_q[0]``      pv_sch, ``pick_col_effect[10]``
--297   pv_sch, ``pick_act_bank[1]``     pv_act, ``rrd_t_q[113]``
++83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[326]``
++83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[497]``
++83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``bnk_pre_now[42]``
++83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[494]``
++83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[324]``
 =====  ===============================  ======================================
 
-The first four run through ``pwr_block_next`` into the candidate sets of the
-pick, and the fifth through the command bundle into pv_act's tRRD timers.
-Both are interfaces that do not close under the split. These figures are
-from before pv_pwr drove ``pwr_block_next`` and ``pwr_cmd_next`` from flops,
-and pv_top has not been mapped since. Before the queue view came from the
-entry flops, pv_top had 974,439 cells and -716 ps, and all five
+All five run from the pick register of pv_sch through the bundle stage into
+the PRE timers of pv_bnk, and they are also the worst paths of the clk group.
+The worst hold path at FF (-1.7 ps) runs from the write stage of pv_rdp into
+a read-buffer macro and is left to hold repair after clock tree synthesis.
+The first mapping of this RTL had a flop without reset in pv_que, whose D
+input the unbuffered reset net reached through logic, so that path fell into
+the clk group with -257,847 ps. The flop now resets (``known_issues.rst``).
+An OpenSTA run over that mapping that left out the paths from the reset
+synchronizer gave +83 ps with the bundle stage as it is, and +172 ps on a
+second mapping with the one-hot placement of "Interface timing split"
+(302,131 cells of pv_sch on its own). The run above is of the fixed RTL.
+
+The mapping before had -311 ps, on paths from the refresh rank register of
+pv_pwr through ``pwr_block_next`` into the candidate sets of the pick, and
+-297 ps from the pick register through the command bundle into pv_act's
+tRRD timers. Since then pv_pwr drives its gates from flops, pv_que drives
+the out bits and the write entry's terms from flops, pv_act applies the
+issued ACT in its last gates, and the pick forms the column relation codes
+and the ACT placement from the pick register at the start of the next pick
+("Feedback" and "Queue view, pv_que to pv_sch"). Before the queue view came
+from the entry flops, pv_top had 974,439 cells and -716 ps, and all five
 worst paths ran from stage 3 of pv_que's read insertion through the entry
 logic of the read queue (1.35 ns) and the view into the pick. The first
 mapping with pv_sch inside had -1,448 ps on the same start point through the
@@ -945,43 +963,44 @@ misses by 13 ps and every other row of the port closes.
 
 The rows of pv_pwr's ports were measured again on the netlist of
 ``make -C syn unit-pv_pwr`` after its gates to pv_sch became flops. No input
-of pv_pwr reaches an output any more.
+of pv_pwr reaches an output any more, and the gates now take s + 100 ps.
 
-The queue view's own fields now leave pv_que 103 to 197 ps after the clock,
-inside their 300 ps share. The pick of pv_sch takes 1,914 to 2,067 ps from
-any input that gates a candidate to ``pick_col_effect``, so every such input
-must reach pv_sch within about 430 ps of the clock, wire included. With the
-registered view of "Queue view, pv_que to pv_sch", ``que_rq_out`` leaves
-pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
-``que_wq_rmw_room`` at 89 ps (282 ps) and ``que_wq_capped`` at 89 ps
-(306 ps), and the word flags of pv_wdp leave their flops at 89 ps (242 and
-255 ps). These interfaces do not close as they stand:
+The pick of pv_sch took 1,914 to 2,067 ps from any input that gates a
+candidate, when the relation codes of the column command were selected at
+the end of the pick. With the selection at the start of the next pick it
+takes 1,823 and 1,824 ps from ``pwr_block_next`` and ``pwr_rank_block``,
+1,779 ps from ``que_wq_rmw``, 1,745 ps from ``que_rq_mask`` and 1,845 ps
+from ``act_fit_ahead`` (``make -C syn ports DESIGN=pv_sch``), so every such
+input must still reach pv_sch within about 640 ps of the clock, wire
+included. The r column gives these figures for the rows into pv_sch.
 
-- The kind and masks of a write entry. ``que_wq_ready``, ``que_wq_rmw``,
-  ``que_wq_mask`` and ``que_wq_rmw_mask`` leave pv_que 362, 378, 147 and
-  249 ps after its own flops, and 232, 224, 34 and 77 ps after the word
-  flags arrive. Under the ``wdp_word_*`` share of 440 ps they reach 922, 914,
-  724 and 767 ps, against 1,157, 957, 815 and 815 ps before.
-- The shares of pv_pwr's gates. ``pwr_block_next`` and ``pwr_rank_block``
-  leave pv_pwr from flops at 94 and 89 ps, and ``pwr_cmd_next``, the OR of
-  two flops, at 146 ps. pv_sch needs 2,030 and 1,953 ps from
-  ``pwr_block_next`` and ``pwr_cmd_next``, which leaves room for shares near
-  200 ps, but ``syn/unit.sdc`` still gives them 1,280, 500 and 930 ps.
-- The command bundle of pv_sch. pv_act took 1,408 ps from ``sch_cmd_addr``
-  to its tRRD timers, and with the late select it takes 986 ps, so the
-  largest receiver figure of ``sch_cmd_*`` is now 999 ps (pv_bnk). pv_sch
-  forms ``sch_cmd_addr`` 1,375 ps after the clock of its pick register, and
-  up to 1,606 ps after a late gate such as ``bnk_lat_mask`` enters. A one-hot
-  placement of the bundle stage brought the first figure to 1,144 ps but
-  added 5,585 cells to pv_sch, whose count must not grow, so it was not
-  kept. ``sch_cmd_*`` get 1,250 ps (``sch_act_mask`` 1,230 ps), which leaves every receiver its figure,
-  and pv_sch misses its side of the split on them.
+With the registered view of "Queue view, pv_que to pv_sch", ``que_rq_out``
+leaves pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
+``que_wq_rmw_room`` and ``que_wq_capped`` at 89 ps (282 and 306 ps), and the
+word flags of pv_wdp leave their flops at 89 ps (242 and 255 ps).
+``que_wq_ready``, ``que_wq_rmw``, ``que_wq_mask`` and ``que_wq_rmw_mask``
+leave pv_que 362, 378, 147 and 249 ps after its own flops, and 232, 224, 34
+and 77 ps after the word flags arrive, so their shares are set by that
+straight path from ``wdp_word_*``.
 
-Under this split pv_sch on its own has -1,060 ps of setup slack at SS, on the
-path from ``pwr_block_next`` into the pick (TNS -149,159 ps), and pv_que
--622 ps on ``que_wq_ready`` (TNS -391,868 ps). Hold at FF is +35 and +33 ps. Inside
-pv_top, where the paths between units have their real lengths and no wire,
-the same interfaces give the worst paths (see Synthesis above).
+The command bundle does not close under the split. pv_act took 1,408 ps from
+``sch_cmd_addr`` to its tRRD timers, and with the late select it takes
+986 ps, so the largest receiver figure of ``sch_cmd_*`` is now 999 ps
+(pv_bnk). pv_sch forms ``sch_cmd_addr`` 1,375 ps after the clock of its pick
+register, and up to 1,622 ps after a late gate such as ``bnk_lat_valid``
+enters. A one-hot placement of the bundle stage brought the first figure to
+1,144 ps but added 5,585 cells to pv_sch, whose count must not grow, so it
+was not kept. ``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps,
+which leaves every receiver its figure, and pv_sch misses its side.
+
+Under this split pv_sch on its own has -372 ps of setup slack at SS
+(TNS -34,212 ps), on the path from ``bnk_lat_valid`` through the bundle
+stage to ``sch_cmd_addr``, and -209 ps inside the clk group, on the path from
+``que_wq_rmw`` to ``pick_pre_valid``, where the late PRE bit is looked up by
+the PRE winner's bank. Before the changes above it had -1,060 ps (TNS
+-149,159 ps) and pv_que -857 ps. Hold at FF is +35 ps. Every other unit meets
+its split. Inside pv_top, where the paths between units have their real
+lengths and no wire, see Synthesis above.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
@@ -1085,9 +1104,10 @@ phase needs 2 levels after the choice instead of the effect tables. A
 candidate's phases pass the tRRD join of each closed bank (10 levels from the
 pick register) and the 64:1 select, so the ACT phase is ready after 16 levels
 and the column phase after 19. Both are before the winner fields select them,
-at about 23. If the
-column path misses, the effect tables can be selected for each queue's winner
-before the choice, which takes 2 levels off.
+at about 23. This estimate was made for the loop with the effect tables at
+its end. They are now selected from the pick register at the start of the
+next pick (see Feedback), beside the bank-code select, and the mapped figures
+are in "Interface timing split".
 
 Layout
 ------
@@ -1222,9 +1242,10 @@ FAIL, and a missing netlist or cell library fails both.
 uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
 the smoke test replaces that unit's RTL by the netlist and keeps the RTL of
 the others, built with ``PV_ASAP7_MACROS`` so that the macro models run there
-too. ``make gls`` has run only on pv_reg, and not yet on the netlist of
-pv_top from ``make -C syn synth-top``. The times below are from the shared
-machine, the Verilator build with two jobs.
+too. On pv_top, ``make gls`` has run on the netlist of ``make -C syn
+synth-top`` from before the last retiming (968,856 cells), not on the current
+one. The times below are from the shared machine, the pv_reg Verilator build
+with two jobs and the pv_top build with six.
 
 ==============================================  ======  ==============================  ===========
 run                                             result  wall time                       peak memory
@@ -1233,6 +1254,7 @@ X check, pv_reg netlist (8,396 cells)           pass    3 s compile, 14 s run   
 smoke, pv_reg netlist with the RTL of the rest  pass    15 min build, 2 s run           1.7 GB
 X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run        580 MB
 X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run         1.6 GB
+X check, pv_top netlist (968,856 cells)         pass    about 7 min in all              6.9 GB+
 ==============================================  ======  ==============================  ===========
 
 The third row checked the pv_top harness itself and is not part of

@@ -215,43 +215,53 @@ units into a sender and a receiver share of the period less 250 ps of wire
   mapping of the per-queue pick gave 322,918 cells on its own and 317,122
   inside pv_top. The second, with the read class and the tRRD phase joined
   into per-bank codes, gave 295,766 inside pv_top. With the queue view from
-  the entry flops the unit maps to 294,214 cells on its own (``make -C syn
-  unit-pv_sch``, submodules kept) and 294,496 inside pv_top (``make -C syn
-  synth-top``), its best figure, and is 248,228 generic cells (``make -C syn
-  generic-pv_sch``). The split is in the Synthesis section of ``design.rst``.
+  the entry flops the unit mapped to 294,214 cells on its own and 294,496
+  inside pv_top, its best figure. After the pick loop was shortened it maps
+  to 295,633 cells on its own (``make -C syn unit-pv_sch``, submodules kept)
+  under the current shares, against 295,636 for the RTL before that change
+  mapped the same way, and to 294,075 inside pv_top (``make -C syn
+  synth-top``). It is 248,428 generic cells (``make -C syn generic-pv_sch``).
   Most of the picks' cells are the selects of the per-bank codes by each
   candidate's bank, and the ways left to shrink them lengthen the pick loop.
-- pv_sch misses its share of the interface split on its own, by -1,060 ps
-  at SS (TNS -149,159 ps, ``make -C syn unit-pv_sch``, 294,214 cells, hold
-  +35 ps at FF), and pv_que by -857 ps (TNS -469,208 ps, 75,888 cells). The
-  pick takes about 2.0 ns from any input that gates a candidate, so those
-  inputs must leave their units at flop speed, and four kinds do not: the
-  out bits of pv_que (770 and 601 ps, through the decode of a registered
-  index), the kind and masks of a write entry (formed in pv_que from the
-  word state of pv_wdp, up to 1,157 ps), the next-cycle gates of pv_pwr
-  (``pwr_block_next`` at 804 ps) and, on the way out, the command bundle
-  (1,609 ps against the 740 ps that pv_act leaves it). The worst paths of
-  pv_top run through the third and the fourth.
-- pv_act maps to 41,796 cells (``make -C syn unit-pv_act``, +342 ps at SS)
+  Two timing changes were tried and left out because they grow the unit: a
+  one-hot placement in the bundle stage (5,585 more cells, ``sch_cmd_addr``
+  from 1,375 to 1,144 ps) and a select of the late PRE bit per candidate
+  before the pick (13,210 more cells, the worst pick input from 1,824 to
+  1,629 ps).
+- pv_sch misses its side of the interface split on its own after two
+  attempts, by -372 ps of setup at SS (TNS -34,212 ps, ``make -C syn
+  unit-pv_sch``, hold +35 ps at FF). The first attempt had -1,060 ps. The
+  worst paths are the command bundle, which pv_sch forms 1,375 ps after its
+  pick register and up to 1,622 ps after a late gate such as
+  ``bnk_lat_mask`` enters it, against the 1,250 ps share that pv_act and
+  pv_bnk need for their receiver figures of 986 and 999 ps, and the pick,
+  which misses by 209 ps at ``pick_pre_valid``, where the late PRE bit is
+  looked up by the PRE winner's bank at the end of the loop. The pick needs
+  1,823 and 1,824 ps from ``pwr_block_next`` and ``pwr_rank_block``, 1,779 ps
+  from ``que_wq_rmw`` and 1,845 ps from ``act_fit_ahead``. Every other unit
+  meets its split on its own, pv_bnk by 1 ps and pv_que by 3 ps
+  (``design.rst``, Synthesis).
+- pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
   entries of each rank, so that ``act_fit_now`` leaves a flop for the late
-  bundle stage.
+  bundle stage, which took it to 41,796 cells. The issued ACT now selects
+  precomputed tRRD loads and window shifts in the last gates, which takes
+  the path from ``sch_cmd_addr`` from 1,408 to 986 ps and adds 8,077 cells.
 - pv_bst maps to 17,658 cells (``make -C syn unit-pv_bst``, +867 ps at SS)
   against its first figure of 12,037, which is its budget. The class timers
   now load from tables of stepped sums, so that the issued command reaches
   them through a decode and a select, which the late bundle stage needs.
-- pv_top misses the clock. Mapped whole with pv_sch inside (``make -C syn
-  synth-top``, 968,856 cells) after the queue view moved to the entry flops,
-  its clk group has -311 ps of setup slack at SS before placement, its best
-  figure, on the path from the refresh rank register of pv_pwr through
-  ``pwr_block_next`` into the candidate sets of the pick
-  (``pick_col_effect``). The fifth worst path between units, at -297 ps,
-  runs from the pick register of pv_sch through the command bundle into the
-  tRRD timers of pv_act. Hold at FF is -1.7 ps before placement. This is the
-  first mapping with the flop view. The two before it had -1,448 ps and
-  -716 ps, through the insertion stage of pv_que. The reset nets are
-  unbuffered before placement, so the asynchronous group is not timed.
+- pv_top meets the clock before placement but has not been laid out. Mapped
+  whole with pv_sch inside (``make -C syn synth-top``, 1,002,884 cells), its
+  clk group has +83 ps of setup slack at SS, on the paths from the pick
+  register of pv_sch through the bundle stage into the PRE timers of pv_bnk,
+  and -1.7 ps of hold at FF on the write stage of pv_rdp into a read-buffer
+  macro, which hold repair after clock tree synthesis is left to fix. The
+  mappings before had -1,448, -716 and -311 ps. The reset nets are
+  unbuffered before placement, so the asynchronous group is not timed, and
+  wires between units are not modelled, so the figure holds only with the
+  units placed close to their neighbours.
 - Layout under the interface split (``make pnr``, table in ``design.rst``):
   pv_act and pv_reg are routed with no DRC violation and no negative slack
   (+2 and +54 ps of setup at SS, +10 and +29 ps of hold at FF, pv_reg at its
@@ -268,11 +278,14 @@ units into a sender and a receiver share of the period less 250 ps of wire
   brings its tree to the port latency, as a chip-wide tree would. Both were
   routed with no DRC violation. pv_msk reached global routing with +27 ps
   of setup and +30 ps of hold in the flow's report, and its detailed routing
-  had not finished. pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp have not been
+  did not finish. pv_phy's third try, at 30% utilization, routed globally
+  without overflow for the first time (-13 ps of setup and +22 ps of hold in
+  the flow's report), and its detailed routing was stopped in its second
+  pass with 10,643 violations left after the first, so that ``make gls``
+  could have the memory. pv_wdp, pv_port, pv_bnk and pv_rdp have not been
   laid out under the split. Their last figures, from before it, are a
-  global route with positive slack for pv_wdp, overflow in global routing
-  for pv_phy at 40% and a failed pin placement for pv_bnk at 40%. pv_que and pv_rdp have not been placed at
-  full size. pv_sch has no layout. At 16 read and 12 write entries it is
+  global route with positive slack for pv_wdp and a failed pin placement
+  for pv_bnk at 40%. pv_que and pv_rdp have not been placed at full size. pv_sch has no layout. At 16 read and 12 write entries it is
   still about 78,000 generic cells, too large to route here, so its reduced
   build needs smaller depths or a split of the unit.
 
@@ -289,7 +302,22 @@ Verification not closed
   netlist at 9.3 GB, so that the layout run could have the memory. The X check
   drives no AXI traffic, and the smoke test runs our flop models in place of
   the library's UDP flops (Layout section of ``design.rst``).
-- ``make formal`` passes all ten tasks on the current RTL (172 s with two
+- ``top_pwrgate_upd_stop`` first allowed pv_pwr a command only in the first
+  cycle of an update stop. pv_pwr now decides a command two cycles before it
+  issues, so a command decided in the cycle before the stop issues in the
+  stop's second cycle, and seeds 1 and 3 failed on two PREAs and one REF
+  issued there. The stop is internal, the specification only asks that the
+  controller stop before it copies the timing registers, and the copy waits
+  for ``pwr_quiet``, so the check now allows pv_pwr commands in the first two
+  cycles and still none from pv_sch. This was a change of the check, not of
+  the design.
+- The first mapping of pv_top after the retiming showed a flop of pv_que
+  (the age-cap flags of the write queue) without its reset. The flags are
+  loaded in every cycle, so they hold a defined value from the first clock
+  edge, and no test saw a difference. They now reset. A check that every new control flop has a reset was made on
+  that netlist by comparing its unreset flops with those of the previous
+  netlist, and found no other.
+- ``make formal`` passes all ten tasks on the current RTL (88 s of solver time with two
   jobs on a loaded machine), but stays outside CI. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a

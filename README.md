@@ -61,13 +61,15 @@ Release 1.0 is the tree of 2026-12-22. It contains:
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
 
-Every figure below names the make target that measured it. The release does
-not meet four of the requirements' release criteria, and
-`doc/known_issues.rst` gives each with its best figure: pv_top mapped whole
-misses 400 MHz at the slow corner, pv_sch is over its cell budget, `make pnr`
-has not taken every unit to a routed layout with no DRC violation and no
-negative slack, and the mapped pv_top has passed the check from unknown
-values but not yet a top-level test.
+Every figure below names the make target that measured it. pv_top mapped
+whole meets 400 MHz at the slow corner before placement (`make -C syn
+synth-top`, +83 ps). The release does not meet three of the requirements'
+release criteria, and `doc/known_issues.rst` gives each with its best
+figure: pv_sch is over its cell budget, `make pnr` has not taken every unit
+to a routed layout with no DRC violation and no negative slack, and the
+mapped pv_top has passed the check from unknown values but not yet a
+top-level test. pv_sch also misses its side of the interface split on its
+own.
 
 ## Running
 
@@ -115,13 +117,13 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 113 and 112 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 10 of 12 units meet their share of the interface split on their own. pv_sch has -1,060 ps and pv_que -857 ps under it, on interfaces that do not close yet. pv_top mapped whole (968,856 cells) has -311 ps, from pv_pwr's refresh rank through `pwr_block_next` into the pick of pv_sch | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 294,214 mapped alone, 294,496 inside pv_top, 248,228 generic cells | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,002,884 cells) has +83 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_bnk. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -372 ps, on the command bundle, and by -209 ps at the end of the pick | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 295,633 mapped alone, 294,075 inside pv_top, 248,428 generic cells | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
-| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs | `make gls` (check from unknown values) |
-| one top-level test on the mapped pv_top | passes | no result. Its Verilator build of the netlist was stopped after 52 minutes of processor time, still elaborating (`doc/known_issues.rst`) | `make gls` (smoke test) |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act (+2 ps setup, +10 ps hold) and pv_reg (+54 ps, +29 ps) routed with no DRC violation under the interface split. pv_pwr (-1 ps setup and -12 ps hold, or -20 ps and +28 ps) and pv_bst (+144 ps and -22 ps, or -10 ps and +45 ps) miss after two tries each. The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
+| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist mapped before the last retiming of pv_pwr, pv_que, pv_act and pv_sch. Not run on the current netlist | `make gls` (check from unknown values) |
+| one top-level test on the mapped pv_top | passes | @SMOKEROW@ | `make gls` (smoke test) |
+| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_act (+2 ps setup, +10 ps hold) and pv_reg (+54 ps, +29 ps) routed with no DRC violation under the interface split. pv_pwr (-1 ps setup and -12 ps hold, or -20 ps and +28 ps) and pv_bst (+144 ps and -22 ps, or -10 ps and +45 ps) miss after two tries each. pv_msk and pv_phy reached global routing (+27 ps and -13 ps of setup in the flow's report). The other units have no layout under the split (`doc/design.rst`, Layout) | `make pnr` |
 
 ## Continuous integration
 
@@ -152,16 +154,16 @@ These run outside CI:
   room for, and the proofs take a few minutes of processor time on top.
 - `make model`, `make synth`, `make pnr` and `make gls`
 
-Their last results, from 2026-12-21 and 2026-12-22:
+Their last results, from 2026-12-21 and 2026-12-22 (formal, model and synth on the current tree):
 
 | target | last result |
 |---|---|
-| `make formal` | all 10 proofs pass on the current RTL, in 172 s with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make formal` | all 10 proofs pass on the current RTL, 88 s of solver time with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the tree before the queue view moved to the entry flops, passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage). Not run since that change |
-| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states) and `pv_insert.m` passes (482,906 states, with the pick reading only flops), in 207 s on a loaded machine (83 s and 116 s). `pv_insert.m` does not model a write that waits while its entry sits in the pick register |
-| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_que and pv_sch meet 2.5 ns at SS. pv_sch maps to 294,214 cells against its budget of 200,000, with -1,060 ps, and pv_que to 75,888 cells with -857 ps, on the interfaces that do not close yet (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 968,856 cells, 294,496 of them in pv_sch, with -311 ps at SS on the path from pv_pwr through `pwr_block_next` into the pick of pv_sch, and -1.7 ps of hold at FF before placement |
-| `make pnr` | under the interface split: pv_act and pv_reg routed with no DRC violation and no negative slack at SS and FF. pv_pwr and pv_bst routed with no DRC violation but miss by 1 to 20 ps of setup or 12 to 22 ps of hold after two tries each. pv_msk reached global routing with +27 ps setup and +30 ps hold, and its detailed routing did not finish. pv_wdp, pv_port, pv_phy, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
-| `make gls` | not run on the netlist of the current pv_top, whose build needs about half of the machine's memory and could not run beside the layouts. On the previous netlist of pv_top the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 52 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 110 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
+| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 295,633 cells against its budget of 200,000, with -372 ps on the command bundle and -209 ps at the end of the pick (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,002,884 cells, 294,075 of them in pv_sch, with +83 ps at SS and -1.7 ps of hold at FF before placement |
+| `make pnr` | under the interface split: pv_act and pv_reg routed with no DRC violation and no negative slack at SS and FF. pv_pwr and pv_bst routed with no DRC violation but miss by 1 to 20 ps of setup or 12 to 22 ps of hold after two tries each. pv_msk reached global routing with +27 ps setup and +30 ps hold, and pv_phy, at its third try and 30% utilization, with -13 ps setup and +22 ps hold. The detailed routing of neither finished. pv_wdp, pv_port, pv_bnk and pv_rdp not laid out under the split, pv_que and pv_sch not at all. pv_rdp, pv_que and pv_sch take reduced depths in layout (`doc/design.rst`, Layout) |
+| `make gls` | @GLSROW@ |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
