@@ -1254,11 +1254,12 @@ X check, pv_reg netlist (8,396 cells)           pass    3 s compile, 14 s run   
 smoke, pv_reg netlist with the RTL of the rest  pass    15 min build, 2 s run           1.7 GB
 X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run        580 MB
 X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run         1.6 GB
-X check, pv_top netlist (968,856 cells)         pass    about 7 min in all              6.9 GB+
+X check, pv_top netlist (968,856 cells)         pass    about 7 min in all              see below
 ==============================================  ======  ==============================  ===========
 
-The third row checked the pv_top harness itself and is not part of
-``make gls``. The fourth measured how Icarus scales. Compile memory and
+The Icarus compile of the pv_top netlist was seen at 6.9 GB and its run at
+4.1 GB, but their peaks were not recorded. The third row checked the pv_top
+harness itself and is not part of ``make gls``. The fourth measured how Icarus scales. Compile memory and
 simulation time grew linearly with the copies, by about 12 KB of compile
 memory, 5 KB of simulation memory and 1 ms of processor time for the 600
 cycles per cell. For the million cells of pv_top this gives about 12 GB and 2
