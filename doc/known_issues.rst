@@ -292,16 +292,16 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` has not run on the netlist of the current pv_top, mapped after
-  the queue view moved to the entry flops. Either check needs about half of
-  the machine's memory, and the layouts held the machine. On the previous
-  netlist of pv_top the check from unknown values passed in Icarus, with 614
-  cycles after reset and no unknown control output, and the smoke test has
-  no result. Its Verilator
-  build was stopped after 52 minutes of processor time, still elaborating the
-  netlist at 9.3 GB, so that the layout run could have the memory. The X check
-  drives no AXI traffic, and the smoke test runs our flop models in place of
-  the library's UDP flops (Layout section of ``design.rst``).
+- ``make gls`` has not run on the netlist of the current pv_top. It ran on
+  the netlist of the mapping before the last retiming (968,856 cells), with
+  nothing else of size on the machine. The check from unknown values passed
+  in Icarus, with 614 cycles after reset and no unknown control output. The
+  smoke test has no result after two attempts. Its Verilator build (six
+  jobs) was @SMOKESTATE@. The first attempt was stopped after 52 minutes of
+  processor time, still elaborating, so that a layout run could have the
+  memory. The X check drives no
+  AXI traffic, and the smoke test runs our flop models in place of the
+  library's UDP flops (Layout section of ``design.rst``).
 - ``top_pwrgate_upd_stop`` first allowed pv_pwr a command only in the first
   cycle of an update stop. pv_pwr now decides a command two cycles before it
   issues, so a command decided in the cycle before the stop issues in the
@@ -403,8 +403,8 @@ Weaknesses
   ``?:`` takes the wider of its two arms. In every row of the table such an
   expression is a one-bit constant in both arms, so the widths match, but the
   runner does not check widths for new rows.
-- CI takes 30.5 minutes on two cores (README, CI time), just over the
-  requirements' aim of half an hour. An earlier tree took 65.7 minutes on
+- CI takes 33.5 minutes on two cores with the rest of the machine busy
+  (README, CI time), over the requirements' aim of half an hour. An earlier tree took 65.7 minutes on
   two cores, and the cause of the difference has not been found.
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,

@@ -193,27 +193,29 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree before its last document commits, while a layout ran on the other
-six cores. It took 30.5 minutes and ended with 427 passed and 0 failed: lint,
-elab, 82 unit tests, 266 top-level tests, the runner and the 76 rows of the
-mutant table (67 killed, 7 proved equivalent, 2 waived, none surviving). An
-earlier tree with 73 rows took 65.7 minutes on two cores with nothing else
-running, and we have not found why the two differ by so much, so we keep the
-90-minute limit. On all eight cores, beside the same layout, the current tree
-took 25.1 minutes. The figures come from `build/ci_times.txt`. Processor
-time is user plus system time. Lint, elab and the two bench builds run side
-by side, so their wall times overlap.
+the tree before its last document commits, while the other six cores ran a
+mapping of pv_top, unit mappings, the proofs, the models and the Verilator
+build of the gate-level smoke test. It took 33.5 minutes and ended with 451
+passed and 0 failed: lint, elab, 83 unit tests, 289 top-level tests, the
+runner and the 76 rows of the mutant table (67 killed, 7 proved equivalent,
+2 waived, none surviving). The run before, with 266 top-level tests and a
+layout beside it, took 30.5 minutes. An earlier tree with 73 rows took 65.7
+minutes on two cores with nothing else running, and we have not found why
+the figures differ by so much, so we keep the 90-minute limit. On all eight
+cores an earlier tree took 25.1 minutes. The figures come from
+`build/ci_times.txt`. Processor time is user plus system time. Lint, elab
+and the two bench builds run side by side, so their wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 2.5 min | 1.1 min |
-| elab | 1.3 min | 0.6 min |
-| unit benches, build | 6.5 min | 5.9 min |
-| top-level bench, build | 7.5 min | 6.0 min |
-| unit tests | 1.8 min | 2.5 min |
-| top-level tests | 4.0 min | 6.9 min |
-| mutants (76 rows) | 18.9 min | 33.0 min |
-| whole run | 30.5 min | |
+| lint | 1.8 min | 0.7 min |
+| elab | 1.1 min | 0.5 min |
+| unit benches, build | 5.5 min | 5.3 min |
+| top-level bench, build | 7.5 min | 5.7 min |
+| unit tests | 2.0 min | 2.7 min |
+| top-level tests | 4.3 min | 8.6 min |
+| mutants (76 rows) | 21.7 min | 36.8 min |
+| whole run | 33.5 min | |
 
 ### Mutant table
 
@@ -227,7 +229,7 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 76 rows in 18.9
+The whole table ran in the two-core CI measurement above: 76 rows in 21.7
 minutes, 67 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
