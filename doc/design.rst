@@ -703,8 +703,8 @@ tRRD timers. Since then pv_pwr drives its gates from flops, pv_que drives
 the out bits and the write entry's terms from flops, pv_act applies the
 issued ACT in its last gates, and the pick forms the column relation codes
 and the ACT placement from the pick register at the start of the next pick
-("Feedback" and "Queue view, pv_que to pv_sch"). Before the queue view came
-from the entry flops, pv_top had 974,439 cells and -716 ps, and all five
+("Feedback" and "Queue view, pv_que to pv_sch"). Before the queue view
+came from the entry flops, pv_top had 974,439 cells and -716 ps, and all five
 worst paths ran from stage 3 of pv_que's read insertion through the entry
 logic of the read queue (1.35 ns) and the view into the pick. The first
 mapping with pv_sch inside had -1,448 ps on the same start point through the

@@ -294,14 +294,15 @@ Verification not closed
 
 - ``make gls`` has not run on the netlist of the current pv_top. It ran on
   the netlist of the mapping before the last retiming (968,856 cells), with
-  nothing else of size on the machine. The check from unknown values passed
-  in Icarus, with 614 cycles after reset and no unknown control output. The
-  smoke test has no result after two attempts. Its Verilator build (six
-  jobs) was @SMOKESTATE@. The first attempt was stopped after 52 minutes of
-  processor time, still elaborating, so that a layout run could have the
-  memory. The X check drives no
-  AXI traffic, and the smoke test runs our flop models in place of the
-  library's UDP flops (Layout section of ``design.rst``).
+  no layout beside it. The check from unknown values passed in Icarus, with
+  614 cycles after reset and no unknown control output. The smoke test has
+  no result after two attempts. Its Verilator build (six jobs) was stopped
+  after 116 minutes of processor time and two hours of wall time, still
+  elaborating the netlist at 9.2 GB, because it could not finish in the
+  time left. The first attempt was stopped after 52 minutes of processor
+  time, still elaborating, so that a layout run could have the memory. The
+  X check drives no AXI traffic, and the smoke test runs our flop models in
+  place of the library's UDP flops (Layout section of ``design.rst``).
 - ``top_pwrgate_upd_stop`` first allowed pv_pwr a command only in the first
   cycle of an update stop. pv_pwr now decides a command two cycles before it
   issues, so a command decided in the cycle before the stop issues in the
