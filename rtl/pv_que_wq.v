@@ -136,7 +136,6 @@ module pv_que_wq (
   reg [N-1:0] que_wq_ready_pre_q;  // live, not held, words shown
   reg [N-1:0] que_wq_rmw_pre_q;  // live, with room for an RMW read
   reg [N-1:0] que_wq_part_ok_q;  // partial words want an RMW read
-  reg [N-1:0] que_wq_keep_q;  // words shown
   reg [N*PV_MASK_W-1:0] que_wq_scrub_keep_q;  // scrub words wanted unless full
   reg [N*PV_MASK_W-1:0] que_wq_scrub_all_q;  // scrub words of a new scrub entry
   reg [N-1:0] que_wq_capped_view_q;
@@ -307,7 +306,6 @@ module pv_que_wq (
       que_wq_ready_pre_q   <= {N{1'b0}};
       que_wq_rmw_pre_q     <= {N{1'b0}};
       que_wq_part_ok_q     <= {N{1'b0}};
-      que_wq_keep_q        <= {N{1'b1}};
       que_wq_scrub_keep_q  <= {(N * PV_MASK_W) {1'b0}};
       que_wq_scrub_all_q   <= {(N * PV_MASK_W) {1'b0}};
       que_wq_capped_view_q <= {N{1'b0}};
@@ -316,7 +314,6 @@ module pv_que_wq (
       que_wq_ready_pre_q   <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & que_wq_keep_d;
       que_wq_rmw_pre_q     <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
       que_wq_part_ok_q     <= ~que_wq_lost_d & que_wq_keep_d;
-      que_wq_keep_q        <= que_wq_keep_d;
       que_wq_scrub_keep_q  <= que_wq_scrub_d & que_wq_keep_words;
       que_wq_scrub_all_q   <= que_wq_scrub_d & ~que_wq_keep_words;
       que_wq_capped_view_q <= que_wq_capped_d & que_wq_valid_d;
@@ -386,7 +383,7 @@ module pv_que_wq (
           (que_wq_words != {PV_MASK_W{1'b0}});
       que_wq_rmw[entry] = que_wq_rmw_pre_q[entry] && (que_wq_want != {PV_MASK_W{1'b0}});
       que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
-      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words & {PV_WORDS{que_wq_keep_q[entry]}};
+      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words & {PV_WORDS{!que_wq_scrub_new_q[entry]}};
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
         que_wq_line[PV_LA_BG_LSB+:PV_BG_W],
