@@ -1670,6 +1670,7 @@ module tb_sch;
   endtask
 
   `include "dv/unit/sch/tb_sch_rules.svh"
+  `include "dv/unit/sch/tb_sch_latch.svh"
 
   // CYCLE LIMIT
   // Each test may run its fixed stimulus plus two ISSUE_BOUND waits. A directed test without a
@@ -1735,6 +1736,10 @@ module tb_sch;
           "tier_masks": test_tier_masks();
           "join_widens_past_open": test_widen_past_open(1'b0);
           "merge_widens_past_open": test_widen_past_open(1'b1);
+          "pair_phase_order": test_pair_phase_order();
+          "pair_window_full": test_pair_window_full();
+          "pair_capped_alone": test_pair_capped_alone();
+          "latch_other_row": test_latch_other_row();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
