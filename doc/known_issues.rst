@@ -9,7 +9,19 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``unit_sch_pair_window_full`` and ``depth_sch_pair_window_full``: with rank
+  0's window at 31 sectors, a widening pair on bank 1 (0x01 latched for the
+  row and a read of word 3 waiting) drops its PRE and sends the ACT alone with
+  0x01, so the read of word 3 takes a second PRE and ACT. The test expects
+  the PRE of 0x09 alone and the ACT held until the window has room for both
+  sectors. The round at 24 sectors passes.
+- ``unit_sch_latch_other_row`` and ``depth_sch_latch_other_row``: a bank
+  holds 0xF0 latched for a queued write of row 0x20, and a read of row 0x30
+  arrives in read mode. For word 0 the read's PRE carries 0xF1 and its ACT
+  opens five sectors. For word 5, which the old latch covers, the read gets no
+  PRE and its ACT opens 0xF0. The capped read fails the same way. The test
+  expects a PRE of the read's own word and a one-sector ACT, because a latch
+  belongs to the row it was latched for (``interface.rst``, "Sector state").
 
 Surviving mutants
 -----------------
