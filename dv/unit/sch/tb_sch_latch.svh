@@ -126,10 +126,6 @@
     return count;
   endfunction
 
-  function automatic int logged_time(int index);
-    return 4 * bank_log[index].cycle + bank_log[index].phase;
-  endfunction
-
   task automatic wait_write(int entry, string what);
     int start = cycle;
     while (wq[entry].valid && cycle - start < 2000) step();
@@ -243,7 +239,7 @@
     int pair_bank = 1;
     int fill_banks[3] = '{11, 15, 3};
     int fills[3];
-    int narrow = -1, first, second, window, start;
+    int narrow = -1, first, second, window;
     int expected = seven ? 31 : 24;
     string what = $sformatf("window %0d", expected);
     if (capped) what = {what, ", capped ACT"};
