@@ -442,3 +442,68 @@ revised plan and looked for faults that the change brings in.
        pv_sch budget stays 200,000 cells.
      - ``make -C syn synth-top`` (pv_top mapped whole under the split),
        ``make pnr``
+
+Widening pairs and latch ownership
+----------------------------------
+
+pv_sch now takes an ACT's latch with its pick, and a widening PRE picked in
+the same cycle for the ACT's closed bank and row forms a pair with it. Four
+cases of that change are settled below. Items are numbered on from the review
+of the queue view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 30
+     - Rank 0's window holds 31 of 32 sectors and bank 5 is closed with {0}
+       latched for row R. Reads of words 0 and 3 of R reach the pick
+       together, so the 1-sector ACT and a PRE widening the latch to {0,3}
+       are picked as a pair. Checked at the latch's cost, the pair opens two
+       sectors and takes the window to 33.
+     - high
+     - The ACT of a pair is checked against the window at 8 sectors, and the
+       window is charged the PRE's mask. A pair that does not fit sends the
+       PRE alone and the ACT waits for the widened latch. When the ACT's
+       request is age-capped, the ACT goes alone and the PRE is dropped.
+     - ``top_latch_pair_fit_s1`` (31 sectors in the window) and ``_s2``
+       (24, where the pair fits and leaves in one cycle)
+   * - 31
+     - A column command to another bank takes the phase that the pair's PRE
+       would use. If the PRE is placed after the ACT, the ACT opens the old
+       latch and the PRE closes the row it has just opened, and pv_bnk and
+       the candidates' status in pv_sch no longer match the device.
+     - high
+     - The PRE of a pair always reaches the DFI in an earlier phase of the
+       same cycle than its ACT, and the bank state opens the PRE's mask.
+     - ``top_latch_pair_phase_s1``, with a RD to another bank at each of
+       phases 0 to 3 of the pair's cycle and the bank status compared after
+       every ACT
+   * - 32
+     - Holding a pair's ACT until the window has room for 8 sectors can
+       lower the activation rate of random single-sector reads below twice
+       full-row mode, or drop ACT picks.
+     - medium
+     - Only a pair is checked at 8 sectors. The rate target and the limit of
+       no dropped ACT pick stay as they are.
+     - ``top_perf_act_s1``, which also prints the sectors activated per
+       request and, with ``+SCH_PAIR_REPORT``, the pairs picked and those
+       that did not fit
+   * - 33
+     - A closed bank holds {4..7} latched for the row of a queued write. In
+       read mode a read of another row wants word 0, and a PRE that adds to
+       the latch opens five sectors for one word. A read of another row for
+       word 5, which the old latch covers, gets an ACT with the write's
+       latch and opens four.
+     - medium
+     - A latch belongs to the row it was set for. A PRE that replaces another
+       row's latch carries only the new row's words, an ACT applies a latch
+       only for the row it was set for, and a request of another row that the
+       old latch covers gets a replacing PRE.
+     - ``top_latch_own_s1``, with the read below the age cap, capped, and
+       capped in a full window under the starvation guard

@@ -1209,21 +1209,38 @@ class pv_tests;
     wait_idle();
   endtask
 
+  function longint sectors_activated();
+    longint total = 0;
+    for (int n = 1; n <= 8; n++) total += longint'(n) * dev.act_sectors[n];
+    return total;
+  endfunction
+
   task test_perf_act();
     real sectored, fullrow;
+    real sectored_cost, fullrow_cost;
+    longint sectors;
+    int reads;
     tm.set_act_rate();
     tm.ref_en = 0;
     tm.pred_en = 0;
     tm.coal_en = 0;
     tb_start();
     set_ports(100, 100, 0);
+    sectors = sectors_activated();
+    reads = sb.read_bursts;
     act_rate_phase(4000, sectored);
+    sectored_cost = real'(sectors_activated() - sectors) / real'(sb.read_bursts - reads);
     settle(200);
     tm.fullrow = 1;
     reg_write(PV_REG_CTRL, tm.ctrl_value());
+    sectors = sectors_activated();
+    reads = sb.read_bursts;
     act_rate_phase(4000, fullrow);
+    fullrow_cost = real'(sectors_activated() - sectors) / real'(sb.read_bursts - reads);
     $display("MEASURE random single-sector reads, 16 banks: %0.3f ACT per cycle sectored, %0.3f full-row, ratio %0.2f (limit 2)",
              sectored, fullrow, fullrow > 0 ? sectored / fullrow : 0.0);
+    $display("MEASURE random single-sector reads, 16 banks: %0.3f sectors activated per request sectored, %0.3f full-row",
+             sectored_cost, fullrow_cost);
     if (fullrow <= 0 || sectored < 2.0 * fullrow) tb_fail("test", "activation rate below twice full-row mode");
     settle(200);
   endtask
@@ -2380,6 +2397,7 @@ class pv_tests;
 `include "pv_tb_tests_hold.svh"
 `include "pv_tb_tests_pwrgate.svh"
 `include "pv_tb_tests_wkind.svh"
+`include "pv_tb_tests_latch.svh"
 
   task run_test(input string name);
     case (name)
@@ -2501,6 +2519,9 @@ class pv_tests;
       "pwrgate_pd_bursts":     test_pwrgate_pd_bursts();
       "pwrgate_sr_traffic":    test_pwrgate_sr_traffic();
       "pwrgate_upd_stop":      test_pwrgate_upd_stop();
+      "latch_pair_fit":        test_latch_pair_fit();
+      "latch_pair_phase":      test_latch_pair_phase();
+      "latch_own":             test_latch_own();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase
