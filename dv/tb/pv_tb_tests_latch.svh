@@ -5,6 +5,12 @@
   // so a gate-level run reports the status as unreadable and the test fails.
   localparam int LATCH_CANDS = PV_RQ_DEPTH + PV_WQ_DEPTH;
 
+  bit status_watch_on;
+  int status_checked;
+  int status_candidates;
+  int status_skipped;
+  int pair_order_checked;
+
   function bit [LATCH_CANDS-1:0] candidates_valid();
 `ifdef PV_GLS
     return '0;
@@ -32,6 +38,7 @@
       bit        st_row_open = tb_top.u_dut.u_sch.u_st.st_row_open[c];
       bit [7:0]  st_mask = tb_top.u_dut.u_sch.u_st.st_open_mask[8*c+:8];
       if (!steady[c] || int'(cand_bank) != bank) continue;
+      status_candidates++;
       if (!st_open || st_row_open != (cand_row == row) || st_mask != sectors)
         text = {text, $sformatf(" pv_sch_st candidate %0d (row %0d) open %0d row open %0d sectors %02x;",
                                 c, cand_row, st_open, st_row_open, st_mask)};
@@ -43,11 +50,8 @@
   // STATUS AGREEMENT AFTER EVERY ACT
   // Three cycles after an ACT on the DFI, pv_bnk and pv_sch_st must hold the row and sectors that
   // the device opened. A snapshot counts only when no other ACT, PRE or rank-wide command reaches
-  // the bank within eight cycles of the ACT, because pv_bnk leads the DFI by the issue pipeline.
-  bit status_watch_on;
-  int status_checked;
-  int status_skipped;
-  int pair_order_checked;
+  // the bank within eight cycles of the ACT, so that no command still in the issue pipeline can
+  // change the state under comparison.
 
   function bit touches_bank(pv_cmd_rec command, int bank);
     if (command.op == PV_OP_ACT || command.op == PV_OP_PRE) return command.bank == bank;
@@ -325,11 +329,12 @@
 
   // PAIR AGAINST THE COLUMN COMMAND PHASE
   // Ports 2 and 3 stream full-line row hits to banks 0 and 1 of bank group 0 of rank 1, in turn,
-  // with tCCD_L at 5 nCK, so a RD goes out every 5 nCK and its phase steps through 0 to 3. Pairs on
-  // bank 5 of rank 0 (tRP 60 nCK) are then formed as in latch_pair_fit, with the lead moved after
-  // every round, until a pair has met a RD at each phase of its cycle. The pair's reads have QoS
-  // 15, so the stream does not delay them at the port arbiter. Every ACT of the test is checked
-  // against pv_bnk and pv_sch_st.
+  // with tCCD_L at 5 nCK, so four cycles in five carry a RD and its phase steps through 0 to 3.
+  // Pairs on bank 5 of rank 0 are formed as in latch_pair_fit, with the lead moved after every
+  // round. The pair's cycle follows its first PRE by tRP, so tRP steps from 60 to 76 nCK between
+  // groups of rounds, with the stream stopped for the update, until a pair has met a RD at each
+  // phase of its cycle. The pair's reads have QoS 15, so the stream does not delay them at the
+  // port arbiter. Every ACT of the test is checked against pv_bnk and pv_sch_st.
   bit stream_on;
   int stream_bank;
 
@@ -344,13 +349,14 @@
   endtask
 
   task test_latch_pair_phase();
+    int precharges[5] = '{60, 64, 68, 72, 76};
     int lead = 6;
     int seen[5] = '{0, 0, 0, 0, 0};
     int together = 0;
     int rounds = 0;
     bit covered = 0;
-    tm.trp = 60;
-    tm.trc = 112;
+    tm.trp = precharges[0];
+    tm.trc = tm.tras + tm.trp;
     tm.tccd_l = 5;
     tm.ref_en = 0;
     tm.pred_en = 0;
@@ -363,58 +369,75 @@
     log_cmds = 1;
     for (int ba = 0; ba < 2; ba++) do_txn(make_read(2, addr_of(1, 0, ba, 50, 0), 1, 5));
     do_txn(make_read(0, addr_of(0, 1, 1, 99, 0), 1, 5));
-
     status_watch_on = 1;
-    stream_on = 1;
     fork
       watch_bank_status();
-      pair_stream();
     join_none
-    repeat (50) @(posedge vif.clk);
 
-    for (int k = 0; k < 80 && !covered; k++) begin
-      int outcome;
-      int act_index;
-      longint legal;
-      longint inserted;
-      longint first_pre;
-      int phase = 4;
-      rounds++;
+    // Each tRP moves the pair's cycle against the 5-cycle pattern of the stream
+    foreach (precharges[g]) begin
+      if (covered) break;
+      if (tm.trp != precharges[g]) begin
+        tm.trp = precharges[g];
+        tm.trc = tm.tras + tm.trp;
+        reg_write(PV_REG_TIM0, tm.reg_value(PV_REG_TIM0));
+        reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+        reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 200);
+      end
+      stream_on = 1;
+      fork
+        pair_stream();
+      join_none
+      repeat (50) @(posedge vif.clk);
+
+      for (int k = 0; k < 12 && !covered; k++) begin
+        int row = 600 + rounds;
+        int outcome;
+        int act_index;
+        longint legal;
+        longint inserted;
+        longint first_pre;
+        int phase = 4;
+        rounds++;
+        repeat (20) @(posedge vif.clk);
+        pair_round(row, lead, outcome, legal, inserted, act_index, first_pre);
+        if (legal < 0) break;
+        if (act_index < 0) begin
+          tb_fail("test", $sformatf("tRP %0d: no ACT for row %0d", tm.trp, row));
+          continue;
+        end
+        foreach (cmd_log[i])
+          if ((cmd_log[i].op == PV_OP_RD || cmd_log[i].op == PV_OP_WR) && cmd_log[i].bank != PAIR_BANK &&
+              cmd_log[i].t / 4 == dev.act_log_time[act_index] / 4)
+            phase = cmd_log[i].t % 4;
+        if (outcome == PAIR_TOGETHER) begin
+          together++;
+          seen[phase]++;
+          if (dev.act_log_sectors[act_index] != 8'h09)
+            tb_fail("test", $sformatf("row %0d: the pair's ACT opened sectors %02x, expected 09", row,
+                                      dev.act_log_sectors[act_index]));
+        end
+        $display("NOTE  latch_pair_phase row %0d, tRP %0d, lead %0d: %s, column command %s in the ACT's cycle. Bank 5:%s",
+                 row, tm.trp, lead, outcome_name(outcome), phase < 4 ? $sformatf("at phase %0d", phase) : "absent",
+                 bank_story(PAIR_BANK, first_pre, dev.act_log_time[act_index] + 4));
+        lead = next_lead(lead, outcome);
+        covered = seen[0] > 0 && seen[1] > 0 && seen[2] > 0 && seen[3] > 0;
+      end
+
+      stream_on = 0;
       repeat (20) @(posedge vif.clk);
-      pair_round(600 + k, lead, outcome, legal, inserted, act_index, first_pre);
-      if (legal < 0) break;
-      if (act_index < 0) begin
-        tb_fail("test", $sformatf("round %0d: no ACT for row %0d", k, 600 + k));
-        continue;
-      end
-      foreach (cmd_log[i])
-        if ((cmd_log[i].op == PV_OP_RD || cmd_log[i].op == PV_OP_WR) && cmd_log[i].bank != PAIR_BANK &&
-            cmd_log[i].t / 4 == dev.act_log_time[act_index] / 4)
-          phase = cmd_log[i].t % 4;
-      if (outcome == PAIR_TOGETHER) begin
-        together++;
-        seen[phase]++;
-        if (dev.act_log_sectors[act_index] != 8'h09)
-          tb_fail("test", $sformatf("round %0d: the pair's ACT opened sectors %02x, expected 09", k, dev.act_log_sectors[act_index]));
-      end
-      $display("NOTE  latch_pair_phase round %0d, lead %0d: %s, column command %s in the ACT's cycle. Bank 5:%s",
-               k, lead, outcome_name(outcome), phase < 4 ? $sformatf("at phase %0d", phase) : "absent",
-               bank_story(PAIR_BANK, first_pre, dev.act_log_time[act_index] + 4));
-      lead = next_lead(lead, outcome);
-      covered = seen[0] > 0 && seen[1] > 0 && seen[2] > 0 && seen[3] > 0;
+      wait_idle();
+      repeat (20) @(posedge vif.clk);
     end
 
-    stream_on = 0;
-    repeat (20) @(posedge vif.clk);
-    wait_idle();
-    repeat (20) @(posedge vif.clk);
     status_watch_on = 0;
     log_cmds = 0;
-    $display("MEASURE latch_pair_phase %0d rounds, %0d pairs in one cycle with a column command at phase 0 to 3: %0d %0d %0d %0d, %0d without one; %0d ACT and PRE of one bank in one cycle checked for order; bank status checked after %0d ACTs, %0d skipped",
-             rounds, together, seen[0], seen[1], seen[2], seen[3], seen[4], pair_order_checked, status_checked, status_skipped);
+    $display("MEASURE latch_pair_phase %0d rounds, %0d pairs in one cycle with a column command at phase 0 to 3: %0d %0d %0d %0d, %0d without one; %0d ACT and PRE of one bank in one cycle checked for order; bank status checked after %0d ACTs with %0d candidate snapshots, %0d skipped",
+             rounds, together, seen[0], seen[1], seen[2], seen[3], seen[4], pair_order_checked, status_checked,
+             status_candidates, status_skipped);
     for (int p = 0; p < 4; p++)
       if (seen[p] == 0) tb_fail("test", $sformatf("no pair met a column command at phase %0d", p));
-    if (status_checked == 0) tb_fail("test", "no ACT was followed by a bank status check");
+    if (status_checked == 0 || status_candidates == 0) tb_fail("test", "no ACT was followed by a bank status check");
     settle(200);
   endtask
 
@@ -433,14 +456,30 @@
     int pres;
     longint write_pre;
     int m;
+    int first_banks[4] = '{0, 8, 12, 3};
+    int second_banks[4] = '{1, 9, 13, 4};
+    int fills[4];
     sectors = -1;
+    foreach (fills[i]) fills[i] = ba == 1 ? first_banks[i] : second_banks[i];
 
+    // The bank, and in a busy case four more banks of the rank, open in older rows
     do_txn(make_read(0, addr_of(rank, bg, ba, row, 0), 1, 5));
+    if (busy)
+      foreach (fills[i]) do_txn(make_read(0, addr_of(rank, fills[i] / 4, fills[i] % 4, row, 0), 1, 5));
     repeat (tm.tfaw / 4 + 8) @(posedge vif.clk);
     tm.age_cap = age_cap;
     tm.wm_high = write_mode ? 1 : 32;
     tm.wm_low = write_mode ? 0 : 8;
     reg_write(PV_REG_SCHED, tm.reg_value(PV_REG_SCHED));
+
+    // Full-mask reads to the four banks precharge them ahead of the write, so their 8-sector ACTs
+    // fill the window just before the read's ACT turns legal
+    if (busy) begin
+      foreach (fills[i])
+        send(make_read(2 + i % 2, addr_of(rank, fills[i] / 4, fills[i] % 4, row + 3, 1), 1, 5, PV_BURST_INCR,
+                       {16'd0, 8'hFF}, 8'(i)));
+      repeat (12) @(posedge vif.clk);
+    end
 
     pres = dev.bank_pre_count[bank];
     send(write);
@@ -450,19 +489,6 @@
       tb_fail("test", $sformatf("case %s: the write did not leave %s closed with F0 latched", name, dev.where(bank)));
       wait_idle();
       return;
-    end
-
-    // Four 8-sector ACTs to banks never opened fill the window before the read's ACT is legal
-    if (busy) begin
-      int first_banks[4] = '{0, 8, 12, 3};
-      int second_banks[4] = '{1, 9, 13, 4};
-      repeat (30) @(posedge vif.clk);
-      for (int i = 0; i < 4; i++) begin
-        int fill = ba == 1 ? first_banks[i] : second_banks[i];
-        send(make_read(2 + i % 2, addr_of(rank, fill / 4, fill % 4, row + 3, 1), 1, 5, PV_BURST_INCR,
-                       {16'd0, 8'hFF}, 8'(i)));
-      end
-      repeat (2) @(posedge vif.clk);
     end
     send(read);
     wait_done(read, 5000);
@@ -474,8 +500,8 @@
       return;
     end
     sectors = popcount8(dev.act_log_sectors[m]);
-    $display("NOTE  latch_own case %s: read of word %0d, AGE_CAP %0d, WM_HIGH %0d, %0d sectors in the window at the AR, served %0d cycles after AR, its ACT opened %02x. %s:%s",
-             name, word, age_cap, tm.wm_high, window_before(rank, 4 * read.t_addr, 4 * read.t_addr + 1),
+    $display("NOTE  latch_own case %s: read of word %0d, AGE_CAP %0d, WM_HIGH %0d, %0d sectors in the window at its ACT, served %0d cycles after AR, its ACT opened %02x. %s:%s",
+             name, word, age_cap, tm.wm_high, window_before(rank, dev.act_log_time[m], dev.act_log_time[m]),
              read.t_done - read.t_addr, dev.act_log_sectors[m],
              dev.where(bank), bank_story(bank, write_pre - 4, 4 * now_cycle));
     if (dev.act_log_sectors[m] != 8'h01 << word)
