@@ -9,7 +9,17 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``top_latch_pair_fit_s1``: with 31 sectors in rank 0's window, and the
+  word-3 read queued at the time that forms a pair when the window has room,
+  the ACT goes out alone with {0}. The PRE for word 3 follows after tRAS and
+  the row is opened a second time. The rule that sends the PRE alone and
+  makes the ACT wait for the widened latch (design review item 30) is not in
+  this tree's pv_sch.
+- ``top_latch_own_s1``: a read of another row turns a write's {4..7} latch
+  into {0,4..7} and opens five sectors for word 0, and a read of word 5 is
+  opened with the write's latch and four sectors. This happens below the age
+  cap, with the read capped, and with the rank's window full (design review
+  item 33). The reads that wait for the write open one sector.
 
 Surviving mutants
 -----------------
