@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This is the one list of failing tests, missed targets, features not yet
 built and weaknesses found by review, probes or reasoning. Each line gives the
 reason. ``make test`` runs every failing test listed here and reports it as
@@ -21,7 +22,6 @@ Failing tests
   PRE and its ACT opens 0xF0. The capped read fails the same way. The test
   expects a PRE of the read's own word and a one-sector ACT, because a latch
   belongs to the row it was latched for (``interface.rst``, "Sector state").
-=======
 - ``top_latch_pair_fit_s1``: with 31 sectors in rank 0's window, and the
   word-3 read queued at the time that forms a pair when the window has room,
   the ACT goes out alone with {0}. The PRE for word 3 follows after tRAS and
