@@ -48,6 +48,7 @@ for line in open(file_list):
 # WAIVERS: "line <file> <first>[-<last>] <reason>", "bin <covergroup bin> <reason>" or
 # "file <file> <reason>" for a file without statements
 waived_lines = defaultdict(dict)
+line_waivers = []
 waived_bins = {}
 waived_files = {}
 for number, line in enumerate(open(waiver_path), 1):
@@ -57,6 +58,7 @@ for number, line in enumerate(open(waiver_path), 1):
     if fields[0] == "line" and len(fields) == 4:
         for source_line in spans(fields[2]):
             waived_lines[fields[1]][source_line] = fields[3].strip()
+        line_waivers.append((number, fields[1], list(spans(fields[2]))))
     elif fields[0] in ("bin", "file") and len(fields) >= 3:
         (waived_bins if fields[0] == "bin" else waived_files)[fields[1]] = line.split(None, 2)[2].strip()
     else:
@@ -100,6 +102,15 @@ for key, count in points.items():
     if comment in ARMS and int(first) not in waived_lines[path]:
         arm_total[path] += 1
         arm_hit[path] += count > 0
+
+# STALE LINE WAIVERS
+# Waivers name line numbers, so an edit above a waived line moves it out from under its waiver.
+# A waiver must therefore cover at least one line that has a coverage point and is not hit.
+for number, path, lines in line_waivers:
+    if path not in rtl_files:
+        errors.append(f"{waiver_path}:{number} waives lines of {path}, which is not in the RTL")
+    elif not any(n in line_hit[path] and not line_hit[path][n] for n in lines):
+        errors.append(f"{waiver_path}:{number} waives no uncovered line of {path}, so it has gone stale")
 
 # PER-UNIT TABLE
 table = {unit: [0, 0, 0, 0] for unit in UNITS}
