@@ -157,13 +157,13 @@ These run outside CI:
   room for, and the proofs take a few minutes of processor time on top.
 - `make model`, `make synth`, `make pnr` and `make gls`
 
-Their last results, from 2026-12-21 and 2026-12-22 (formal, model and synth on the current tree):
+Their last results, from 2026-12-21 and 2026-12-22 (synth on the current tree):
 
 | target | last result |
 |---|---|
-| `make formal` | all 10 proofs pass on the current RTL, 88 s of solver time with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | on the tree before the queue view moved to the entry flops, passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage). Not run since that change |
-| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 110 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
+| `make formal` | on the tree of commit 1edf78d, all 10 proofs pass in 45 s of wall time and 87 s of processor time with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make coverage` | on the tree of commit c4c2184, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 816 s with two jobs on benches built by the run before, which took 1,252 s from a clone with no build, both on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make model` | on the tree of commit 1edf78d, `pv_order.m` passes (3,091,672 states, 85 s) and `pv_insert.m` passes (482,906 states, 161 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 295,633 cells against its budget of 200,000, with -372 ps on the command bundle and -209 ps at the end of the pick (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,002,884 cells, 294,075 of them in pv_sch, with +83 ps at SS and -1.7 ps of hold at FF before placement |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk, pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
 | `make gls` | run on the netlist of pv_top mapped before the last retiming, not on the current one: the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 116 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
