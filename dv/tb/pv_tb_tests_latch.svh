@@ -1,8 +1,9 @@
   // WIDENING PAIRS AND LATCH OWNERSHIP
 
   // BANK STATUS INSIDE THE DUT
-  // Every hierarchical read of these tests is in this group. A netlist keeps none of the signals,
-  // so a gate-level run reports the status as unreadable and the test fails.
+  // These tests read DUT state only in this group, from the status signals that tb_top drives on
+  // the bench interface. A netlist keeps none of them, so a gate-level run reports the status as
+  // unreadable and the test fails.
   localparam int LATCH_CANDS = PV_RQ_DEPTH + PV_WQ_DEPTH;
 
   bit status_watch_on;
@@ -15,7 +16,7 @@
 `ifdef PV_GLS
     return '0;
 `else
-    return {tb_top.u_dut.u_sch.que_wq_valid, tb_top.u_dut.u_sch.que_rq_valid};
+    return {vif.que_wq_valid, vif.que_rq_valid};
 `endif
   endfunction
 
@@ -26,17 +27,17 @@
 `ifdef PV_GLS
     text = "bank status cannot be read in a gate-level run";
 `else
-    bit        open = tb_top.u_dut.u_bnk.bnk_open[bank];
-    bit [15:0] open_row = tb_top.u_dut.u_bnk.bnk_row[16*bank+:16];
-    bit [7:0]  open_mask = tb_top.u_dut.u_bnk.bnk_open_mask[8*bank+:8];
+    bit        open = vif.bnk_open[bank];
+    bit [15:0] open_row = vif.bnk_row[16*bank+:16];
+    bit [7:0]  open_mask = vif.bnk_open_mask[8*bank+:8];
     if (!open || open_row != row || open_mask != sectors)
       text = $sformatf(" pv_bnk open %0d row %0d sectors %02x;", open, open_row, open_mask);
     for (int c = 0; c < LATCH_CANDS; c++) begin
-      bit [5:0]  cand_bank = tb_top.u_dut.u_sch.u_st.cand_bank[6*c+:6];
-      bit [15:0] cand_row = tb_top.u_dut.u_sch.u_st.cand_row[16*c+:16];
-      bit        st_open = tb_top.u_dut.u_sch.u_st.st_open[c];
-      bit        st_row_open = tb_top.u_dut.u_sch.u_st.st_row_open[c];
-      bit [7:0]  st_mask = tb_top.u_dut.u_sch.u_st.st_open_mask[8*c+:8];
+      bit [5:0]  cand_bank = vif.cand_bank[6*c+:6];
+      bit [15:0] cand_row = vif.cand_row[16*c+:16];
+      bit        st_open = vif.st_open[c];
+      bit        st_row_open = vif.st_row_open[c];
+      bit [7:0]  st_mask = vif.st_open_mask[8*c+:8];
       if (!steady[c] || int'(cand_bank) != bank) continue;
       status_candidates++;
       if (!st_open || st_row_open != (cand_row == row) || st_mask != sectors)

@@ -102,6 +102,21 @@ module tb_top;
   assign pwr_sr_req = tbif.pwr_sr_req;
   assign tbif.pwr_sr_ack = pwr_sr_ack;
 
+  // Bank and candidate status for the latch tests. A netlist keeps none of these signals, so
+  // they stay undriven in a gate-level run.
+`ifndef PV_GLS
+  assign tbif.bnk_open = u_dut.u_bnk.bnk_open;
+  assign tbif.bnk_row = u_dut.u_bnk.bnk_row;
+  assign tbif.bnk_open_mask = u_dut.u_bnk.bnk_open_mask;
+  assign tbif.que_rq_valid = u_dut.u_sch.que_rq_valid;
+  assign tbif.que_wq_valid = u_dut.u_sch.que_wq_valid;
+  assign tbif.cand_bank = u_dut.u_sch.u_st.cand_bank;
+  assign tbif.cand_row = u_dut.u_sch.u_st.cand_row;
+  assign tbif.st_open = u_dut.u_sch.u_st.st_open;
+  assign tbif.st_row_open = u_dut.u_sch.u_st.st_row_open;
+  assign tbif.st_open_mask = u_dut.u_sch.u_st.st_open_mask;
+`endif
+
   pv_top u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
