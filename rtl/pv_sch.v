@@ -660,6 +660,7 @@ module pv_sch (
   wire [RQ_W-1:0] rq_pre_index;
   wire [PV_BANK_W-1:0] rq_pre_bank;
   wire rq_pre_closed;
+  wire rq_pre_late;
   wire rq_guard_present;
   wire [PV_COST_W-1:0] rq_guard_cost;
 
@@ -684,6 +685,7 @@ module pv_sch (
   wire [RQ_W-1:0] wq_pre_index;
   wire [PV_BANK_W-1:0] wq_pre_bank;
   wire wq_pre_closed;
+  wire wq_pre_late;
   wire wq_guard_present;
   wire [PV_COST_W-1:0] wq_guard_cost;
 
@@ -711,6 +713,7 @@ module pv_sch (
       .rdy_mask       (rdy_mask[0+:RQ_DEPTH*PV_MASK_W]),
       .rdy_bank_code  (rdy_read_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
+      .rdy_bank_pre_late(rdy_bank_pre_late),
       .rdy_bank_guard (rdy_bank_guard),
       .rdy_bank_open  (rdy_bank_open),
       .rdy_class_code (rdy_class_code),
@@ -752,6 +755,7 @@ module pv_sch (
       .pre_index      (rq_pre_index),
       .pre_bank       (rq_pre_bank),
       .pre_closed     (rq_pre_closed),
+      .pre_late       (rq_pre_late),
       .guard_present  (rq_guard_present),
       .guard_cost     (rq_guard_cost)
   );
@@ -780,6 +784,7 @@ module pv_sch (
       .rdy_mask       (rdy_mask[WQ_FIRST*PV_MASK_W+:WQ_DEPTH*PV_MASK_W]),
       .rdy_bank_code  (rdy_bank_code),
       .rdy_bank_pre_ok(rdy_bank_pre_ok),
+      .rdy_bank_pre_late(rdy_bank_pre_late),
       .rdy_bank_guard (rdy_bank_guard),
       .rdy_bank_open  (rdy_bank_open),
       .rdy_class_code (rdy_class_code),
@@ -821,6 +826,7 @@ module pv_sch (
       .pre_index      (wq_pre_index),
       .pre_bank       (wq_pre_bank),
       .pre_closed     (wq_pre_closed),
+      .pre_late       (wq_pre_late),
       .guard_present  (wq_guard_present),
       .guard_cost     (wq_guard_cost)
   );
@@ -835,7 +841,6 @@ module pv_sch (
       .write_mode       (write_mode_q),
       .act_fit_ahead    (act_fit_ahead),
       .act_hold         (act_hold),
-      .rdy_bank_pre_late(rdy_bank_pre_late),
       .table_fill       (table_fill),
       .table_phase      (table_step[1:0]),
       .rq_col_valid     (rq_col_valid),
@@ -873,11 +878,13 @@ module pv_sch (
       .rq_pre_index     (rq_pre_index),
       .rq_pre_bank      (rq_pre_bank),
       .rq_pre_closed    (rq_pre_closed),
+      .rq_pre_late      (rq_pre_late),
       .wq_pre_valid     (wq_pre_valid),
       .wq_pre_tier      (wq_pre_tier),
       .wq_pre_index     (wq_pre_index),
       .wq_pre_bank      (wq_pre_bank),
       .wq_pre_closed    (wq_pre_closed),
+      .wq_pre_late      (wq_pre_late),
       .rq_guard_present (rq_guard_present),
       .wq_guard_present (wq_guard_present),
       .rq_guard_cost    (rq_guard_cost),

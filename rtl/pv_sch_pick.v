@@ -23,6 +23,7 @@ module pv_sch_pick #(
     rdy_mask,
     rdy_bank_code,
     rdy_bank_pre_ok,
+    rdy_bank_pre_late,
     rdy_bank_guard,
     rdy_bank_open,
     rdy_class_code,
@@ -64,6 +65,7 @@ module pv_sch_pick #(
     pre_index,
     pre_bank,
     pre_closed,
+    pre_late,
     guard_present,
     guard_cost
 );
@@ -99,6 +101,7 @@ module pv_sch_pick #(
   input wire [DEPTH*PV_MASK_W-1:0] rdy_mask;
   input wire [PV_BANKS*PV_CODE_W-1:0] rdy_bank_code;  // without WRITES, joined with the read class
   input wire [PV_BANKS-1:0] rdy_bank_pre_ok;
+  input wire [PV_BANKS-1:0] rdy_bank_pre_late;  // PRE legal in the last phase only
   input wire [PV_BANKS-1:0] rdy_bank_guard;
   input wire [PV_BANKS-1:0] rdy_bank_open;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -152,6 +155,7 @@ module pv_sch_pick #(
   output wire [INDEX_W-1:0] pre_index;
   output wire [PV_BANK_W-1:0] pre_bank;
   output wire pre_closed;
+  output wire pre_late;  // an open bank's PRE legal in the last phase only
   output wire guard_present;
   output wire [PV_COST_W-1:0] guard_cost;  // the guard's cost as its readiness now has it
 
@@ -199,6 +203,7 @@ module pv_sch_pick #(
   reg [DEPTH-1:0] col_set;
   reg [DEPTH-1:0] act_set;
   reg [DEPTH-1:0] pre_set;
+  reg [DEPTH-1:0] pre_lates;
   reg [DEPTH-1:0] fits;
   reg [DEPTH-1:0] guard_hot;
   reg [DEPTH*PV_PHASE_W-1:0] col_phases;
@@ -267,6 +272,10 @@ module pv_sch_pick #(
           rdy_bank_pre_ok[bank];
       pre_set[entry] = usable && rdy_pre[entry] && pre_timed &&
           (rdy_pre_free[entry] || guard_hot[entry] || !rdy_bank_guard[bank]);
+
+      // The late bit travels with the winner, so that the last-phase check after the pick
+      // needs no select by the winner's bank
+      pre_lates[entry] = !rdy_pre_closed[entry] && rdy_bank_pre_late[bank];
     end
   end
 
@@ -319,7 +328,7 @@ module pv_sch_pick #(
   // per bit so that the OR is a single reduction.
   localparam COL_FIELD_W = INDEX_W + PV_PHASE_W + PV_BANK_W + PV_MASK_W + CLOCKS_W + 1;
   localparam ACT_FIELD_W = INDEX_W + PV_PHASE_W + PV_BANK_W + PV_COST_W + 1;
-  localparam PRE_FIELD_W = INDEX_W + PV_BANK_W + 1;
+  localparam PRE_FIELD_W = INDEX_W + PV_BANK_W + 2;
 
   wire [COL_FIELD_W*DEPTH-1:0] col_field;  // bit f*DEPTH+e: field bit f of entry e
   wire [ACT_FIELD_W*DEPTH-1:0] act_field;
@@ -349,7 +358,7 @@ module pv_sch_pick #(
         INDEX
       };
       wire [PRE_FIELD_W-1:0] pre_value = {
-        rdy_pre_closed[ge], bank_q[ge*PV_BANK_W+:PV_BANK_W], INDEX
+        pre_lates[ge], rdy_pre_closed[ge], bank_q[ge*PV_BANK_W+:PV_BANK_W], INDEX
       };
       for (gf = 0; gf < COL_FIELD_W; gf = gf + 1) begin : g_col
         assign col_field[gf*DEPTH+ge] = col_win[ge] & col_value[gf];
@@ -375,7 +384,7 @@ module pv_sch_pick #(
 
   assign {col_write, col_clocks, col_mask, col_bank, col_phase, col_index} = col_field_win;
   assign {act_fits, act_cost, act_bank, act_phase, act_index} = act_field_win;
-  assign {pre_closed, pre_bank, pre_index} = pre_field_win;
+  assign {pre_late, pre_closed, pre_bank, pre_index} = pre_field_win;
 
   // The guard is released when its entry leaves the queue
   assign guard_present = |(guard_hot & cand_valid & ~cand_alloc);

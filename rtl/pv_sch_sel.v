@@ -6,7 +6,6 @@ module pv_sch_sel (
     write_mode,
     act_fit_ahead,
     act_hold,
-    rdy_bank_pre_late,
     table_fill,
     table_phase,
     rq_col_valid,
@@ -44,11 +43,13 @@ module pv_sch_sel (
     rq_pre_index,
     rq_pre_bank,
     rq_pre_closed,
+    rq_pre_late,
     wq_pre_valid,
     wq_pre_tier,
     wq_pre_index,
     wq_pre_bank,
     wq_pre_closed,
+    wq_pre_late,
     rq_guard_present,
     wq_guard_present,
     rq_guard_cost,
@@ -105,9 +106,6 @@ module pv_sch_sel (
   input wire [PV_RANKS*FIT_COSTS*PV_CODE_W-1:0] act_fit_ahead;
   input wire [PV_RANKS-1:0] act_hold;
 
-  // PRE LEGAL IN THE LAST PHASE ONLY, BY BANK
-  input wire [PV_BANKS-1:0] rdy_bank_pre_late;
-
   // TABLE FILL
   input wire table_fill;
   input wire [PV_PHASE_W-1:0] table_phase;  // key of the phase tables
@@ -133,6 +131,7 @@ module pv_sch_sel (
   input wire [INDEX_W-1:0] rq_pre_index;
   input wire [PV_BANK_W-1:0] rq_pre_bank;
   input wire rq_pre_closed;
+  input wire rq_pre_late;  // legal in the last phase only
   input wire rq_guard_present;
 
   // WRITE-QUEUE WINNERS
@@ -156,6 +155,7 @@ module pv_sch_sel (
   input wire [INDEX_W-1:0] wq_pre_index;
   input wire [PV_BANK_W-1:0] wq_pre_bank;
   input wire wq_pre_closed;
+  input wire wq_pre_late;
   input wire wq_guard_present;
   input wire [PV_COST_W-1:0] rq_guard_cost;
   input wire [PV_COST_W-1:0] wq_guard_cost;
@@ -278,7 +278,7 @@ module pv_sch_sel (
   wire [INDEX_W-1:0] pre_index_win = pre_take_write ? wq_pre_index : rq_pre_index;
   wire [PV_BANK_W-1:0] pre_bank_win = pre_take_write ? wq_pre_bank : rq_pre_bank;
   wire pre_closed_win = pre_take_write ? wq_pre_closed : rq_pre_closed;
-  wire pre_late_win = !pre_closed_win && rdy_bank_pre_late[pre_bank_win];
+  wire pre_late_win = pre_take_write ? wq_pre_late : rq_pre_late;
 
   // LAST PHASE
   // An ACT or PRE legal only in the last phase finds it taken by a column command there. It is
