@@ -514,6 +514,12 @@ module pv_sch_chk (
              act_drop_limit_pct);
   end
 
+  // LATE PRE BIT OF THE PRE WINNER
+  // u_sel and u_rdy resolve upward, into the pv_sch this checker is bound to. The late bit that
+  // travels with the winner must equal the lookup by the winner's bank that it replaced.
+  a_pre_late_lookup: assert property (u_sel.pre_any_win |-> (u_sel.pre_late_win ==
+      (!u_sel.pre_closed_win && u_rdy.rdy_bank_pre_late[u_sel.pre_bank_win])));
+
 endmodule
 
 bind pv_sch pv_sch_chk #(
