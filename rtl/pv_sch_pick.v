@@ -279,6 +279,20 @@ module pv_sch_pick #(
     end
   end
 
+  // AGE ORDER BY TIER
+  // Each row keeps the older entries that have every tier bit of its own entry. It is formed
+  // from flops and shared by the three picks, which then need no tier select ahead of the age
+  // compare.
+  reg [DEPTH*DEPTH-1:0] tier_older;
+  integer row;
+
+  always @(*) begin
+    for (row = 0; row < DEPTH; row = row + 1) begin
+      tier_older[row*DEPTH+:DEPTH] = age_older[row*DEPTH+:DEPTH] &
+          (cand_capped | {DEPTH{!cand_capped[row]}}) & (cand_class | {DEPTH{!cand_class[row]}});
+    end
+  end
+
   // PICKS
   wire [DEPTH-1:0] col_win;
   wire [DEPTH-1:0] act_win;
@@ -291,7 +305,7 @@ module pv_sch_pick #(
       .cand_guard ({DEPTH{1'b0}}),
       .cand_capped(cand_capped),
       .cand_class (cand_class),
-      .age_older  (age_older),
+      .tier_older (tier_older),
       .win        (col_win),
       .win_valid  (col_valid),
       .win_tier   (col_tier)
@@ -304,7 +318,7 @@ module pv_sch_pick #(
       .cand_guard (guard_hot),
       .cand_capped(cand_capped),
       .cand_class (cand_class),
-      .age_older  (age_older),
+      .tier_older (tier_older),
       .win        (act_win),
       .win_valid  (act_valid),
       .win_tier   (act_tier)
@@ -317,7 +331,7 @@ module pv_sch_pick #(
       .cand_guard ({DEPTH{1'b0}}),
       .cand_capped(cand_capped),
       .cand_class (cand_class),
-      .age_older  (age_older),
+      .tier_older (tier_older),
       .win        (pre_win),
       .win_valid  (pre_valid),
       .win_tier   (pre_tier)

@@ -6,7 +6,7 @@ module pv_sch_win #(
     cand_guard,
     cand_capped,
     cand_class,
-    age_older,
+    tier_older,
     win,
     win_valid,
     win_tier
@@ -19,31 +19,31 @@ module pv_sch_win #(
   input wire [DEPTH-1:0] cand_guard;  // the guarded request, at most one bit
   input wire [DEPTH-1:0] cand_capped;
   input wire [DEPTH-1:0] cand_class;
-  input wire [DEPTH*DEPTH-1:0] age_older;  // bit i*DEPTH+j: j is older than i
+  input wire [DEPTH*DEPTH-1:0] tier_older;  // bit i*DEPTH+j: j is older, with every tier bit of i
   output reg [DEPTH-1:0] win;  // one-hot
   output wire win_valid;
   output wire [PV_TIER_W-1:0] win_tier;
 
-  // TIER MASK
+  // TIER FLAGS
   wire [DEPTH-1:0] guard_set = cand_set & cand_guard;
-  wire [DEPTH-1:0] capped_set = cand_set & cand_capped;
-  wire [DEPTH-1:0] capped_class_set = capped_set & cand_class;
-  wire [DEPTH-1:0] class_set = cand_set & cand_class;
   wire any_guard = |guard_set;
-  wire any_capped = |capped_set;
-  wire any_capped_class = |capped_class_set;
-  wire any_class = |class_set;
-  wire [DEPTH-1:0] capped_tier_set = any_capped_class ? capped_class_set : capped_set;
-  wire [DEPTH-1:0] open_tier_set = any_class ? class_set : cand_set;
-  wire [DEPTH-1:0] tier_set = any_guard ? guard_set :
-      (any_capped ? capped_tier_set : open_tier_set);
+  wire any_capped = |(cand_set & cand_capped);
+  wire any_capped_class = |(cand_set & cand_capped & cand_class);
+  wire any_class = |(cand_set & cand_class);
 
   // AGE PICK
+  // Each candidate is checked against the older entries of its own tier, and separately that
+  // no higher tier has a candidate. The tier flags then run beside the age compare instead of
+  // in front of it.
+  reg tier_open;
   integer cand;
 
   always @(*) begin
     for (cand = 0; cand < DEPTH; cand = cand + 1) begin
-      win[cand] = tier_set[cand] && ((tier_set & age_older[cand*DEPTH+:DEPTH]) == {DEPTH{1'b0}});
+      tier_open = cand_capped[cand] ? (cand_class[cand] || !any_capped_class) :
+          (!any_capped && (cand_class[cand] || !any_class));
+      win[cand] = guard_set[cand] || (!any_guard && cand_set[cand] && tier_open &&
+          ((cand_set & tier_older[cand*DEPTH+:DEPTH]) == {DEPTH{1'b0}}));
     end
   end
 
