@@ -341,7 +341,15 @@ the queue view of the cycle before the pick, or for a read entry written in
 that cycle from ``que_rq_new_qos``. A row hit
 goes ahead of a miss without a tier, because a hit is in the column pick and a
 miss in the ACT or PRE pick. No order between candidates is formed per cycle,
-and the age pick is the only logic repeated for each pair of candidates.
+and the age pick with its per-tier order is the only logic repeated for each
+pair of candidates.
+
+The tier cut is not placed in front of the age compare. Each queue's pick
+forms a per-tier age order from flops, in which an entry sees only the older
+entries that carry each of its own tier bits (age cap and class), and the
+three picks share it. pv_sch_win then takes a candidate when no entry of that
+order is in the set and no higher tier has a candidate, and the second check
+runs beside the first. The guarded request wins on its own.
 
 pv_sch_sel then takes one winner of each pick from the two queues. The winner
 of the current mode's queue is taken, unless the other queue's winner is in a
@@ -453,7 +461,12 @@ end of the pick.
 An ACT or PRE whose only legal phase is the last one is not picked when the
 column winner takes the last phase, because the bundle stage would drop it.
 The check is made on the winners ahead of the pick register, so the next pick
-is not fed a command that never issues.
+is not fed a command that never issues. Each PRE candidate forms its bit for
+the last phase only beside its other terms, from its bank's bit of the
+readiness and its own closed bit, and the bit leaves the one-hot select with
+the winner's bank and index. The check therefore needs no select by the
+winner's bank at the end of the pick. ``a_pre_late_lookup`` in pv_sch_chk
+asserts that the bit equals that lookup whenever there is a PRE winner.
 
 Gates of the next cycle
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -666,7 +679,7 @@ that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
-on the bundle and at the end of the pick (see "Interface timing split").
+on the bundle and on the new-entry port (see "Interface timing split").
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
 cells, 294,075 of them in pv_sch. Its clk group has +83 ps of setup
@@ -889,9 +902,9 @@ signals                                 from      to                        S (p
 ``que_rq_new_bank``                     pv_que    pv_sch                    660     1,590   274     1,196
 ``que_rq_new_row``                      pv_que    pv_sch                    960     1,290   278     599
 ``que_rq_new_qos``                      pv_que    pv_sch                    1,090   1,160   190     258
-``que_wq_ready``, ``que_wq_rmw``        pv_que    pv_sch                    680     1,570   378     1,779
-``que_wq_rmw_mask``                     pv_que    pv_sch                    520     1,730   249     1,729
-``que_wq_mask``                         pv_que    pv_sch                    480     1,770   147     1,700
+``que_wq_ready``, ``que_wq_rmw``        pv_que    pv_sch                    680     1,570   378     1,352
+``que_wq_rmw_mask``                     pv_que    pv_sch                    520     1,730   249     1,302
+``que_wq_mask``                         pv_que    pv_sch                    480     1,770   147     1,273
 ``que_rq_*``, ``que_wq_*``              pv_que    pv_msk, pv_sch            300     1,950   194     1,745
 ``que_wm_entry``                        pv_que    pv_wdp                    1,060   1,190   924     1,046
 ``que_wm_valid``, ``que_wm_alloc``      pv_que    pv_wdp                    1,300   950     772     586
@@ -940,9 +953,9 @@ signals                                 from      to                        S (p
 ``act_*``                               pv_act    pv_sch                    190     2,060   89      -
 ``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
 ``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      565
-``pwr_block_next``                      pv_pwr    pv_sch                    200     2,050   94      1,823
-``pwr_cmd_next``                        pv_pwr    pv_sch                    250     2,000   146     1,753
-``pwr_rank_block``                      pv_pwr    pv_sch                    190     2,060   89      1,824
+``pwr_block_next``                      pv_pwr    pv_sch                    200     2,050   94      1,280
+``pwr_cmd_next``                        pv_pwr    pv_sch                    250     2,000   146     1,246
+``pwr_rank_block``                      pv_pwr    pv_sch                    190     2,060   89      1,591
 ``pwr_cmd_*``                           pv_pwr    pv_sch                    320     1,930   218     -
 ``pwr_init_done``                       pv_pwr    pv_reg, pv_sch            230     2,020   149     137
 ``pwr_init_start``, ``pwr_cke``         pv_pwr    pv_phy                    1,160   1,090   139     30
@@ -971,8 +984,17 @@ the end of the pick. With the selection at the start of the next pick it
 takes 1,823 and 1,824 ps from ``pwr_block_next`` and ``pwr_rank_block``,
 1,779 ps from ``que_wq_rmw``, 1,745 ps from ``que_rq_mask`` and 1,845 ps
 from ``act_fit_ahead`` (``make -C syn ports DESIGN=pv_sch``), so every such
-input must still reach pv_sch within about 640 ps of the clock, wire
-included. The r column gives these figures for the rows into pv_sch.
+input had to reach pv_sch within about 640 ps of the clock, wire included.
+
+With the late PRE bit carried by each PRE candidate ("Feedback") the pick
+takes 1,627 ps from ``pwr_block_next``, 1,578 ps from ``que_wq_rmw`` and
+1,820 ps from ``act_fit_ahead``. With the per-tier age order as well
+("Queues and tiers") it takes 1,280, 1,352 and 1,483 ps, and 1,247 ps from
+``que_rq_mask`` (``make -C syn ports DESIGN=pv_sch``). ``act_fit_ahead`` is
+the slowest input of the pick, and ``que_wq_rmw`` keeps the least of its
+share, 218 ps. The r column gives the current figures for the rows that
+end in pv_sch alone. ``pwr_rank_block`` now ends in the readiness, through
+the bundle stage.
 
 With the registered view of "Queue view, pv_que to pv_sch", ``que_rq_out``
 leaves pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
@@ -993,11 +1015,18 @@ enters. A one-hot placement of the bundle stage brought the first figure to
 was not kept. ``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps,
 which leaves every receiver its figure, and pv_sch misses its side.
 
-Under this split pv_sch on its own has -372 ps of setup slack at SS
-(TNS -34,212 ps), on the path from ``bnk_lat_valid`` through the bundle
-stage to ``sch_cmd_addr``, and -209 ps inside the clk group, on the path from
-``que_wq_rmw`` to ``pick_pre_valid``, where the late PRE bit is looked up by
-the PRE winner's bank. Before the changes above it had -1,060 ps (TNS
+Under this split pv_sch on its own has -374 ps of setup slack at SS
+(TNS -34,080 ps, ``make -C syn unit-pv_sch``), on the path from
+``bnk_lat_valid`` through the bundle stage to ``sch_cmd_addr``. Inside the
+clk group it has -15 ps, from ``que_rq_new`` through the new entry's bank
+status to the ACT cost of the readiness, which is the new-entry miss above.
+The pick had -209 ps in the clk group while the late PRE bit was looked up
+by the PRE winner's bank, and -8 ps from ``que_wq_rmw`` to ``guard_valid``
+with the bit per candidate alone. It now meets its share. The unit maps to
+305,099 cells, against 295,633 before both changes. The late PRE bit added
+13,210 cells, and the per-tier age order took 3,744 of them back, because
+the six age picks shrank by more than the two orders cost. Before the
+changes above it had -1,060 ps (TNS
 -149,159 ps) and pv_que -857 ps. Hold at FF is +35 ps. Every other unit meets
 its split. Inside pv_top, where the paths between units have their real
 lengths and no wire, see Synthesis above.

@@ -223,22 +223,24 @@ units into a sender and a receiver share of the period less 250 ps of wire
   synth-top``). It is 248,428 generic cells (``make -C syn generic-pv_sch``).
   Most of the picks' cells are the selects of the per-bank codes by each
   candidate's bank, and the ways left to shrink them lengthen the pick loop.
-  Two timing changes were tried and left out because they grow the unit: a
-  one-hot placement in the bundle stage (5,585 more cells, ``sch_cmd_addr``
-  from 1,375 to 1,144 ps) and a select of the late PRE bit per candidate
-  before the pick (13,210 more cells, the worst pick input from 1,824 to
-  1,629 ps).
+  A one-hot placement in the bundle stage was tried and left out because it
+  grows the unit (5,585 more cells, ``sch_cmd_addr`` from 1,375 to
+  1,144 ps). The clock target now comes before the budget, so the late PRE
+  bit is selected per candidate before the pick (13,210 more cells), and the
+  per-tier age order takes 3,744 of them back. The unit maps to 305,099
+  cells (``make -C syn unit-pv_sch``).
 - pv_sch misses its side of the interface split on its own after two
-  attempts, by -372 ps of setup at SS (TNS -34,212 ps, ``make -C syn
+  attempts, by -374 ps of setup at SS (TNS -34,080 ps, ``make -C syn
   unit-pv_sch``, hold +35 ps at FF). The first attempt had -1,060 ps. The
   worst paths are the command bundle, which pv_sch forms 1,375 ps after its
   pick register and up to 1,622 ps after a late gate such as
   ``bnk_lat_mask`` enters it, against the 1,250 ps share that pv_act and
-  pv_bnk need for their receiver figures of 986 and 999 ps, and the pick,
-  which misses by 209 ps at ``pick_pre_valid``, where the late PRE bit is
-  looked up by the PRE winner's bank at the end of the loop. The pick needs
-  1,823 and 1,824 ps from ``pwr_block_next`` and ``pwr_rank_block``, 1,779 ps
-  from ``que_wq_rmw`` and 1,845 ps from ``act_fit_ahead``. Every other unit
+  pv_bnk need for their receiver figures of 986 and 999 ps. In the clk group
+  only the new-entry path from ``que_rq_new`` to the ACT cost of the
+  readiness misses, by 15 ps. The pick meets its share. It missed by 209 ps
+  while the late PRE bit was looked up by the PRE winner's bank, and its
+  slowest input is now ``act_fit_ahead`` at 1,483 ps (``make -C syn ports
+  DESIGN=pv_sch``, 1,845 ps before). Every other unit
   meets its split on its own, pv_bnk by 1 ps and pv_que by 3 ps
   (``design.rst``, Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
