@@ -661,7 +661,7 @@ pv_msk    40,752   5,588       151         0           31          ``rdp_free_va
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    295,633  32,118      -372        -34,212     35          ``bnk_lat_valid`` through the bundle to
+pv_sch    305,099  33,443      -374        -34,080     35          ``bnk_lat_valid`` through the bundle to
                                                                    ``sch_cmd_addr``
 pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
@@ -679,10 +679,12 @@ that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
-on the bundle and on the new-entry port (see "Interface timing split").
+on the bundle and on the new-entry port (see "Interface timing split"). Its
+row is from ``make -C syn unit-pv_sch`` on the current RTL.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
-cells, 294,075 of them in pv_sch. Its clk group has +83 ps of setup
+cells, 294,075 of them in pv_sch, on the RTL before the late PRE bit per
+candidate and the per-tier age order. Its clk group has +83 ps of setup
 slack at SS and -1.7 ps of hold at FF. These are the five worst paths that
 leave one unit and end in another:
 
@@ -1036,35 +1038,34 @@ Scheduler budget
 
 pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
 of the per-queue pick from their structure, counting a 2:1 multiplexer, a
-two-input gate and a flop as one cell each. The generic count of each row is
-from ``make -C syn generic-pv_sch`` on the current pick. The mapped count is
-from ``make -C syn unit-pv_sch`` on the pick before its capped high-class
-tier, the guard's current cost and the two folds above, and has not been
-taken again since.
+two-input gate and a flop as one cell each. The generic and mapped counts of
+each row are from ``make -C syn generic-pv_sch`` and ``make -C syn
+unit-pv_sch`` on the current RTL, with the late PRE bit per candidate and the
+per-tier age order.
 
 ===================  ========  =======  =======  ==================================================
 submodule            budget    generic  mapped   estimate from
 ===================  ========  =======  =======  ==================================================
-pv_sch_pick, reads   36,000    63,698   82,322   three age picks of 64 x 64 AND-OR (24,600),
+pv_sch_pick, reads   36,000    84,829   92,577   three age picks of 64 x 64 AND-OR (24,600),
                                                  per-candidate tRRD and window-fit selects and
                                                  feedback compares (9,000), winner fields (2,400)
-pv_sch_pick, writes  25,000    49,360   63,644   three age picks of 48 x 48 (13,800),
+pv_sch_pick, writes  25,000    62,139   73,738   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, guard, pick register,
+pv_sch_sel           6,000     1,827    1,693    two-way choices, turn bits, guard, pick register,
                                                  window-fit shift per rank and the phase checks
-pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
+pv_sch_eff           4,000     6,411    6,126    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    52,610   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    52,610   38,038   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
-pv_sch_st            31,000    30,589   40,930   unchanged
-pv_sch_out           21,000    20,437   26,516   unchanged
-pv_sch itself        7,500     14,000   7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   248,228  322,918
+pv_sch_st            31,000    30,589   39,408   unchanged
+pv_sch_out           21,000    20,437   24,566   unchanged
+pv_sch itself        7,500     14,000   15,508   candidate muxes, mode, class and the gate inputs
+total                200,000   282,274  305,099
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
@@ -1075,10 +1076,10 @@ pv_sch_win instances hold 155,711 (183,601 before), pv_sch_st 43,606,
 pv_sch_rdy 38,254, pv_sch_out 24,625, the two age triangles 13,445 and
 pv_sch itself 11,991, of which about 4,500 are the flops of the view copy.
 
-The mapped pick rows include their three pv_sch_win instances (22,791 and
-20,985 cells). Mapping made the unit 1.27 times larger than its generic
-count rather than smaller. The unit is 48,228 generic cells over its budget,
-and was 122,918 mapped cells over it at the last mapping.
+Both pick rows include their three pv_sch_win instances (18,822 and
+10,461 mapped cells). Mapping made the unit 1.08 times larger than its
+generic count rather than smaller. The unit is 82,274 generic and 105,099
+mapped cells over its budget.
 
 We sized the other ways of taking the per-bank selects out of the picks from
 their structure, in generic cells:

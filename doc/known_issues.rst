@@ -228,7 +228,8 @@ units into a sender and a receiver share of the period less 250 ps of wire
   1,144 ps). The clock target now comes before the budget, so the late PRE
   bit is selected per candidate before the pick (13,210 more cells), and the
   per-tier age order takes 3,744 of them back. The unit maps to 305,099
-  cells (``make -C syn unit-pv_sch``).
+  cells (``make -C syn unit-pv_sch``) and is 282,274 generic cells
+  (``make -C syn generic-pv_sch``).
 - pv_sch misses its side of the interface split on its own after two
   attempts, by -374 ps of setup at SS (TNS -34,080 ps, ``make -C syn
   unit-pv_sch``, hold +35 ps at FF). The first attempt had -1,060 ps. The

@@ -119,7 +119,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 113 and 112 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,002,884 cells) has +83 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_bnk. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -374 ps, on the command bundle, and by -15 ps on the new-entry path into its readiness | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 305,099 mapped alone, 294,075 inside pv_top before the late PRE bit moved to the candidates, 248,428 generic cells before that change | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 305,099 mapped alone, 282,274 generic cells, 294,075 inside pv_top before the late PRE bit moved to the candidates | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist mapped before the last retiming of pv_pwr, pv_que, pv_act and pv_sch. Not run on the current netlist | `make gls` (check from unknown values) |
