@@ -375,6 +375,10 @@ module pv_sch (
   wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   wire [CANDS-1:0] st_lat_own;
   wire [CANDS-1:0] st_lat_capped;
+  wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
+  wire [CANDS-1:0] st_lat_valid_q;
+  wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
+  wire [CANDS-1:0] st_lat_own_q;
 
   pv_sch_st #(
       .RQ_DEPTH(RQ_DEPTH),
@@ -412,7 +416,11 @@ module pv_sch (
       .st_lat_valid  (st_lat_valid),
       .st_lat_mask   (st_lat_mask),
       .st_lat_own    (st_lat_own),
-      .st_lat_capped (st_lat_capped)
+      .st_lat_capped (st_lat_capped),
+      .st_open_mask_q(st_open_mask_q),
+      .st_lat_valid_q(st_lat_valid_q),
+      .st_lat_mask_q (st_lat_mask_q),
+      .st_lat_own_q  (st_lat_own_q)
   );
 
   // COLUMN EFFECT TABLES
@@ -605,6 +613,7 @@ module pv_sch (
   wire [CAND_W-1:0] pick_act_index;
   wire [PV_PHASE_W-1:0] pick_act_phase;
   wire [PV_BANK_W-1:0] pick_act_bank;
+  wire [PV_COST_W-1:0] pick_act_cost;
   wire pick_pre_valid;
   wire [CAND_W-1:0] pick_pre_index;
   wire [PV_BANK_W-1:0] pick_pre_bank;
@@ -893,6 +902,7 @@ module pv_sch (
       .pick_act_index   (pick_act_index),
       .pick_act_phase   (pick_act_phase),
       .pick_act_bank    (pick_act_bank),
+      .pick_act_cost    (pick_act_cost),
       .pick_pre_valid   (pick_pre_valid),
       .pick_pre_index   (pick_pre_index),
       .pick_pre_bank    (pick_pre_bank),
@@ -910,6 +920,7 @@ module pv_sch (
   // BUNDLE STAGE
   // The PRE of the bundle is the one in the pick register, and its capped bit marks the latch.
   assign out_pre_capped = prio_capped_q[pick_pre_index];
+  wire pick_act_capped = prio_capped_q[pick_act_index];
 
   pv_sch_out #(
       .RQ_DEPTH(RQ_DEPTH),
@@ -925,6 +936,8 @@ module pv_sch (
       .pick_act_index (pick_act_index),
       .pick_act_phase (pick_act_phase),
       .pick_act_bank  (pick_act_bank),
+      .pick_act_cost  (pick_act_cost),
+      .pick_act_capped(pick_act_capped),
       .pick_pre_valid (pick_pre_valid),
       .pick_pre_index (pick_pre_index),
       .pick_pre_bank  (pick_pre_bank),
@@ -936,10 +949,10 @@ module pv_sch (
       .cand_wide_q    (cand_wide_q),
       .rq_pred_q      (rq_pred_q),
       .rq_slot_q      (rq_slot_q),
-      .bnk_open       (bnk_open),
-      .bnk_open_mask  (bnk_open_mask),
-      .bnk_lat_valid  (bnk_lat_valid),
-      .bnk_lat_mask   (bnk_lat_mask),
+      .st_open_mask_q (st_open_mask_q),
+      .st_lat_valid_q (st_lat_valid_q),
+      .st_lat_mask_q  (st_lat_mask_q),
+      .st_lat_own_q   (st_lat_own_q),
       .bnk_col_now    (bnk_col_now),
       .bnk_act_now    (bnk_act_now),
       .bnk_pre_now    (bnk_pre_now),

@@ -10,6 +10,8 @@ module pv_sch_out (
     pick_act_index,
     pick_act_phase,
     pick_act_bank,
+    pick_act_cost,
+    pick_act_capped,
     pick_pre_valid,
     pick_pre_index,
     pick_pre_bank,
@@ -21,10 +23,10 @@ module pv_sch_out (
     cand_wide_q,
     rq_pred_q,
     rq_slot_q,
-    bnk_open,
-    bnk_open_mask,
-    bnk_lat_valid,
-    bnk_lat_mask,
+    st_open_mask_q,
+    st_lat_valid_q,
+    st_lat_mask_q,
+    st_lat_own_q,
     bnk_col_now,
     bnk_act_now,
     bnk_pre_now,
@@ -94,6 +96,8 @@ module pv_sch_out (
   input wire [CAND_W-1:0] pick_act_index;
   input wire [PV_PHASE_W-1:0] pick_act_phase;
   input wire [PV_BANK_W-1:0] pick_act_bank;
+  input wire [PV_COST_W-1:0] pick_act_cost;  // sectors of the winner's latch, minus one
+  input wire pick_act_capped;
   input wire pick_pre_valid;
   input wire [CAND_W-1:0] pick_pre_index;
   input wire [PV_BANK_W-1:0] pick_pre_bank;
@@ -107,10 +111,14 @@ module pv_sch_out (
   input wire [CANDS*PV_MASK_W-1:0] cand_wide_q;  // every word the request will move
   input wire [RQ_DEPTH*PV_MASK_W-1:0] rq_pred_q;  // predicted words of each read
   input wire [RQ_DEPTH*PV_SLOT_W-1:0] rq_slot_q;
-  input wire [PV_BANKS-1:0] bnk_open;
-  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_open_mask;
-  input wire [PV_BANKS-1:0] bnk_lat_valid;
-  input wire [PV_BANKS*PV_MASK_W-1:0] bnk_lat_mask;
+
+  // BANK STATUS OF EACH REQUEST, AFTER THE PREVIOUS BUNDLE
+  input wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
+  input wire [CANDS-1:0] st_lat_valid_q;
+  input wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
+  input wire [CANDS-1:0] st_lat_own_q;  // latched for the request's row
+
+  // CONFIGURATION
   input wire cfg_fullrow;
 
   // RULES OF THIS CYCLE
@@ -164,6 +172,39 @@ module pv_sch_out (
   output wire [PV_MASK_W-1:0] out_pre_mask;
   output wire [PV_ROW_W-1:0] out_pre_row;
 
+  // PHASE SELECTS
+  function automatic [PV_PHASES-1:0] first_hot;
+    input [PV_PHASES-1:0] free;
+    integer bit_idx;
+    begin
+      for (bit_idx = 0; bit_idx < PV_PHASES; bit_idx = bit_idx + 1) begin
+        first_hot[bit_idx] = free[bit_idx] && ((free & ((1 << bit_idx) - 1)) == {PV_PHASES{1'b0}});
+      end
+    end
+  endfunction
+
+  // Phases at or after the code's phase, none when the code is not legal
+  function automatic [PV_PHASES-1:0] code_from;
+    input [PV_CODE_W-1:0] code;
+    integer bit_idx;
+    begin
+      for (bit_idx = 0; bit_idx < PV_PHASES; bit_idx = bit_idx + 1) begin
+        code_from[bit_idx] = code[PV_CODE_OK] && (bit_idx[PV_PHASE_W-1:0] >= code[PV_PHASE_W-1:0]);
+      end
+    end
+  endfunction
+
+  function automatic [PV_PHASE_W-1:0] hot_phase;
+    input [PV_PHASES-1:0] hot;
+    integer bit_idx;
+    begin
+      hot_phase = {PV_PHASE_W{1'b0}};
+      for (bit_idx = 0; bit_idx < PV_PHASES; bit_idx = bit_idx + 1) begin
+        hot_phase = hot_phase | ({PV_PHASE_W{hot[bit_idx]}} & bit_idx[PV_PHASE_W-1:0]);
+      end
+    end
+  endfunction
+
   // COLUMN COMMAND
   wire col_from_wq = (pick_col_index >= WQ_FIRST_INDEX);
   // The read queue has a power-of-two depth, so the low bits name the write-queue entry.
@@ -181,6 +222,7 @@ module pv_sch_out (
   wire col_go = pick_col_valid && col_code[PV_CODE_OK] && issue_open &&
       rank_open[pick_col_bank[PV_BANK_W-1-:PV_RANK_W]] && !(col_read && phy_rd_pause) &&
       !(col_read && !col_from_wq && rdp_skip_rd);
+  wire [PV_PHASES-1:0] col_hot = {PV_PHASES{col_go}} & (4'b0001 << col_phase);
   wire [PV_KIND_W-1:0] col_kind = pick_col_write ? PV_KIND_WR :
       (col_from_wq ? PV_KIND_RMW : PV_KIND_RD);
   wire [PV_ROW_W-1:0] col_row = cand_row_q[pick_col_index*PV_ROW_W+:PV_ROW_W];
@@ -190,129 +232,126 @@ module pv_sch_out (
   // Words moved: the demand words and the predicted words that are open
   wire [PV_MASK_W-1:0] col_pred = (col_from_wq || pick_col_write) ? {PV_MASK_W{1'b0}} :
       rq_pred_q[pick_col_index[RQ_W-1:0]*PV_MASK_W+:PV_MASK_W];
-  wire [PV_MASK_W-1:0] col_mask = pick_col_mask |
-      (col_pred & bnk_open_mask[pick_col_bank*PV_MASK_W+:PV_MASK_W]);
+  wire [PV_MASK_W-1:0] col_open_mask = st_open_mask_q[pick_col_index*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] col_mask = pick_col_mask | (col_pred & col_open_mask);
 
-  // ACT SECTORS
-  wire [PV_MASK_W-1:0] act_mask = bnk_lat_valid[pick_act_bank] ?
-      bnk_lat_mask[pick_act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+  // LATCHES OF THE WINNERS
+  // Each winner reads the latch from its own entry's bank status, not from pv_bnk by bank.
+  // The pick leaves out the banks of the bundle in between, so the copy is the latch the
+  // device holds, and only a PRE of this bundle can change it before the ACT.
+  wire act_lat_valid = st_lat_valid_q[pick_act_index];
+  wire [PV_MASK_W-1:0] act_lat_mask = st_lat_mask_q[pick_act_index*PV_MASK_W+:PV_MASK_W];
+  wire [PV_MASK_W-1:0] act_mask = act_lat_valid ? act_lat_mask : {PV_MASK_W{1'b1}};
+  wire pre_lat_own = st_lat_valid_q[pick_pre_index] && st_lat_own_q[pick_pre_index];
+  wire [PV_MASK_W-1:0] pre_lat_mask = st_lat_mask_q[pick_pre_index*PV_MASK_W+:PV_MASK_W];
+
+  // ACT CODE
+  // The sector count comes with the pick, so the window code is selected by flops alone.
   wire [PV_ROW_W-1:0] act_row = cand_row_q[pick_act_index*PV_ROW_W+:PV_ROW_W];
-  reg [PV_COST_W:0] act_sectors;
-  integer bit_idx;
-
-  always @(*) begin
-    act_sectors = {(PV_COST_W + 1) {1'b0}};
-    for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
-      act_sectors = act_sectors + {{PV_COST_W{1'b0}}, act_mask[bit_idx]};
-    end
-  end
-
-  wire [PV_COST_W-1:0] act_cost = act_sectors[PV_COST_W-1:0] - 1'b1;
+  wire [PV_RANK_W-1:0] act_rank = pick_act_bank[PV_BANK_W-1-:PV_RANK_W];
+  wire [PV_MASK_W*PV_CODE_W-1:0] act_fit_rank =
+      act_fit_now[act_rank*PV_MASK_W*PV_CODE_W+:PV_MASK_W*PV_CODE_W];
   wire [PV_CODE_W-1:0] act_bank_code = code_join(
-      code_join({1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]),
+      code_join(
+          {1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]
+      ),
       act_rrd_now[pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]
   );
   wire [PV_CODE_W-1:0] act_code = code_join(
-      act_bank_code,
-      act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], act_cost}*PV_CODE_W+:PV_CODE_W]
+      act_bank_code, act_fit_rank[pick_act_cost*PV_CODE_W+:PV_CODE_W]
   );
+  wire [PV_PHASES-1:0] act_from = code_from(act_code);
 
-  // PRE AND ACT PAIR
-  // A widening PRE picked with an ACT to the same closed bank and row goes first, in an earlier
-  // phase, and the ACT opens the widened mask. Dropping the PRE instead would leave its request
-  // for a sector-miss PRE after tRAS. The widened cost is not known early enough, so the pair
-  // needs room for eight sectors in the window. A capped request of another row gains nothing
-  // from the pair, and its PRE is dropped as before.
-  wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed &&
-      !bnk_open[pick_pre_bank] && (pick_act_bank == pick_pre_bank) &&
-      (cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W] == act_row);
-  wire [PV_CODE_W-1:0] pair_act_code = code_join(
-      act_bank_code,
-      act_fit_now[{pick_act_bank[PV_BANK_W-1-:PV_RANK_W], {PV_COST_W{1'b1}}}*PV_CODE_W+:PV_CODE_W]
-  );
-
-  // A PRE to a closed bank has no timing of its own
-  wire [PV_CODE_W-1:0] pre_code = bnk_open[pick_pre_bank] ?
-      bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W] : {1'b1, {PV_PHASE_W{1'b0}}};
-
-  // ACT AND PRE AROUND THE COLUMN COMMAND
-  reg act_go;
-  reg [PV_PHASE_W-1:0] act_phase;
-  reg pre_go;
-  reg [PV_PHASE_W-1:0] pre_phase;
-  reg act_placed;
-  reg pre_placed;
-  reg pair_go;
-  reg pair_pre_placed;
-  reg [PV_PHASE_W-1:0] pair_pre_phase;
-  reg pair_act_placed;
-  reg [PV_PHASE_W-1:0] pair_act_phase;
-  integer ph;
+  // PRE ROW
+  // The row of the PRE feeds a compare in every candidate, so it is selected by a decoded
+  // index with one AND-OR per bit rather than by a tree on the index bits.
+  reg [CANDS-1:0] pre_index_hot;
+  reg [PV_ROW_W*CANDS-1:0] pre_row_bits;  // bit r*CANDS+c: row bit r of candidate c
+  reg [PV_ROW_W-1:0] pre_row;
+  integer index;
+  integer row_bit;
 
   always @(*) begin
-    act_placed = 1'b0;
-    act_phase  = act_code[PV_PHASE_W-1:0];
-    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
-      if ((ph[PV_PHASE_W-1:0] >= act_code[PV_PHASE_W-1:0]) &&
-          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
-        act_placed = 1'b1;
-        act_phase  = ph[PV_PHASE_W-1:0];
+    for (index = 0; index < CANDS; index = index + 1) begin
+      pre_index_hot[index] = (pick_pre_index == index[CAND_W-1:0]);
+      for (row_bit = 0; row_bit < PV_ROW_W; row_bit = row_bit + 1) begin
+        pre_row_bits[row_bit*CANDS+index] = pre_index_hot[index] &&
+            cand_row_q[index*PV_ROW_W+row_bit];
       end
     end
-    act_go = pick_act_valid && act_code[PV_CODE_OK] && act_placed && issue_open &&
-        rank_open[pick_act_bank[PV_BANK_W-1-:PV_RANK_W]] &&
-        !(col_go && (pick_act_bank == pick_col_bank));
-
-    pre_placed = 1'b0;
-    pre_phase = pre_code[PV_PHASE_W-1:0];
-    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
-      if ((ph[PV_PHASE_W-1:0] >= pre_code[PV_PHASE_W-1:0]) &&
-          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase)) &&
-          !(act_go && (ph[PV_PHASE_W-1:0] == act_phase))) begin
-        pre_placed = 1'b1;
-        pre_phase  = ph[PV_PHASE_W-1:0];
-      end
-    end
-    pre_go = pick_pre_valid && pre_code[PV_CODE_OK] && pre_placed && issue_open &&
-        rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]] &&
-        !(col_go && (pick_pre_bank == pick_col_bank)) &&
-        !(act_go && (pick_pre_bank == pick_act_bank));
-
-    // Pair, the PRE at the earliest free phase and the ACT after it
-    pair_pre_placed = 1'b0;
-    pair_pre_phase  = pre_code[PV_PHASE_W-1:0];
-    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
-      if ((ph[PV_PHASE_W-1:0] >= pre_code[PV_PHASE_W-1:0]) &&
-          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
-        pair_pre_placed = 1'b1;
-        pair_pre_phase  = ph[PV_PHASE_W-1:0];
-      end
-    end
-    pair_act_placed = 1'b0;
-    pair_act_phase  = pair_act_code[PV_PHASE_W-1:0];
-    for (ph = PV_PHASES - 1; ph >= 0; ph = ph - 1) begin
-      if ((ph[PV_PHASE_W-1:0] > pair_pre_phase) &&
-          (ph[PV_PHASE_W-1:0] >= pair_act_code[PV_PHASE_W-1:0]) &&
-          !(col_go && (ph[PV_PHASE_W-1:0] == col_phase))) begin
-        pair_act_placed = 1'b1;
-        pair_act_phase  = ph[PV_PHASE_W-1:0];
-      end
-    end
-    pair_go = pair_try && pair_pre_placed && pair_act_placed && pair_act_code[PV_CODE_OK] &&
-        issue_open && rank_open[pick_act_bank[PV_BANK_W-1-:PV_RANK_W]];
-    if (pair_go) begin
-      act_go    = 1'b1;
-      act_phase = pair_act_phase;
-      pre_go    = 1'b1;
-      pre_phase = pair_pre_phase;
+    for (row_bit = 0; row_bit < PV_ROW_W; row_bit = row_bit + 1) begin
+      pre_row[row_bit] = |pre_row_bits[row_bit*CANDS+:CANDS];
     end
   end
 
+  // PRE AND ACT PAIR
+  // A widening PRE picked with an ACT to the same closed bank and row goes first and the ACT
+  // opens the widened mask. The widened cost is not known early enough, so the pair needs room
+  // for eight sectors in the window.
+  wire act_pre_bank = (pick_pre_bank == pick_act_bank);
+  wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed && act_pre_bank &&
+      (pre_row == act_row);
+  wire [PV_CODE_W-1:0] pair_act_code = code_join(
+      act_bank_code, act_fit_rank[(PV_MASK_W-1)*PV_CODE_W+:PV_CODE_W]
+  );
+
+  // A PRE to a closed bank has no timing of its own
+  wire [PV_CODE_W-1:0] pre_code = pick_pre_closed ? {1'b1, {PV_PHASE_W{1'b0}}} :
+      bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W];
+  wire [PV_PHASES-1:0] pre_from = code_from(pre_code);
+
+  // PLACEMENT
+  // Every command is placed as a one-hot phase vector. A placement that depends on a later
+  // decision is formed for both outcomes and selected by that decision in the last gates.
+  wire act_open = pick_act_valid && issue_open && rank_open[act_rank] &&
+      !(col_go && (pick_act_bank == pick_col_bank));
+  wire pre_open = pick_pre_valid && issue_open &&
+      rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]] &&
+      !(col_go && (pick_pre_bank == pick_col_bank));
+
+  // ACT alone
+  wire [PV_PHASES-1:0] single_act_hot = first_hot(act_from & ~col_hot);
+  // A pair that does not fit sends the PRE alone, and the ACT waits for the widened latch. An
+  // age-capped ACT goes alone instead and its PRE is dropped.
+  wire act_waits = pair_try && !pick_act_capped;
+  wire single_act_go = act_open && (|single_act_hot) && !act_waits;
+
+  // PRE alone and beside the ACT
+  wire [PV_PHASES-1:0] pre_alone_hot = first_hot(pre_from & ~col_hot);
+  wire [PV_PHASES-1:0] pre_beside_hot = first_hot(pre_from & ~col_hot & ~single_act_hot);
+  wire pre_alone_go = pre_open && (|pre_alone_hot);
+  wire pre_beside_go = pre_open && (|pre_beside_hot) && !act_pre_bank;
+  wire single_pre_go = single_act_go ? pre_beside_go : pre_alone_go;
+
+  // Pair, the PRE at the first free phase and the ACT after it
+  reg [PV_PHASES-1:0] pair_after_pre;
+  integer phase;
+
+  always @(*) begin
+    for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+      pair_after_pre[phase] = |(pre_alone_hot & ((1 << phase) - 1));
+    end
+  end
+
+  wire [PV_PHASES-1:0] pair_act_hot = first_hot(
+      code_from(pair_act_code) & pair_after_pre & ~col_hot
+  );
+  wire pair_go = pair_try && pre_alone_go && act_open && (|pair_act_hot);
+
+  // Placed commands
+  wire act_go = pair_go || single_act_go;
+  wire pre_go = pair_go || single_pre_go;
+  wire [PV_PHASES-1:0] act_sel = pair_go ? pair_act_hot :
+      ({PV_PHASES{single_act_go}} & single_act_hot);
+  wire [PV_PHASES-1:0] pre_sel = pair_go ? pre_alone_hot :
+      ({PV_PHASES{single_pre_go}} & (single_act_go ? pre_beside_hot : pre_alone_hot));
+  wire [PV_PHASE_W-1:0] act_phase = hot_phase(act_sel);
+  wire [PV_PHASE_W-1:0] pre_phase = hot_phase(pre_sel);
+
   // PRE MASK
   // The mask covers every request to the bank and row that the previous cycle's view held,
-  // predicted words included, so the ACT opens all of them.
-  wire [PV_ROW_W-1:0] pre_row = cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W];
-  // Each mask bit is one wide OR, with the words of every request laid out per bit.
+  // predicted words included, so the ACT opens all of them. A PRE to a closed bank keeps the
+  // latched words only when they were latched for its own row.
   reg [CANDS-1:0] pre_same_row;
   reg [PV_MASK_W*CANDS-1:0] pre_words;  // bit w*CANDS+c: word w of request c
   reg [PV_MASK_W*RQ_DEPTH-1:0] pre_pred_words;
@@ -320,6 +359,7 @@ module pv_sch_out (
   reg [PV_MASK_W-1:0] pre_mask;
   integer cand;
   integer word;
+  integer ph;
 
   always @(*) begin
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
@@ -327,20 +367,18 @@ module pv_sch_out (
           (bank_q[cand*PV_BANK_W+:PV_BANK_W] == pick_pre_bank) &&
           (cand_row_q[cand*PV_ROW_W+:PV_ROW_W] == pre_row);
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
-        pre_words[word*CANDS+cand] = pre_same_row[cand] &&
-            cand_wide_q[cand*PV_MASK_W+word];
+        pre_words[word*CANDS+cand] = pre_same_row[cand] && cand_wide_q[cand*PV_MASK_W+word];
       end
     end
     for (cand = 0; cand < RQ_DEPTH; cand = cand + 1) begin
       for (word = 0; word < PV_MASK_W; word = word + 1) begin
-        pre_pred_words[word*RQ_DEPTH+cand] = pre_same_row[cand] &&
-            rq_pred_q[cand*PV_MASK_W+word];
+        pre_pred_words[word*RQ_DEPTH+cand] = pre_same_row[cand] && rq_pred_q[cand*PV_MASK_W+word];
       end
     end
     for (word = 0; word < PV_MASK_W; word = word + 1) begin
       pre_union[word] = (|pre_words[word*CANDS+:CANDS]) ||
           (|pre_pred_words[word*RQ_DEPTH+:RQ_DEPTH]) ||
-          (pick_pre_closed && bnk_lat_mask[pick_pre_bank*PV_MASK_W+word]);
+          (pick_pre_closed && pre_lat_own && pre_lat_mask[word]);
     end
     pre_mask = cfg_fullrow ? {PV_MASK_W{1'b1}} : pre_union;
   end
@@ -372,32 +410,23 @@ module pv_sch_out (
   end
 
   // BUNDLE
-  // A cycle with a pv_pwr command carries that command alone, on phase 0.
+  // A cycle with a pv_pwr command carries that command alone, on phase 0. issue_open is low in
+  // such a cycle, so no other command is placed and the selects are one-hot.
   always @(*) begin
-    sch_cmd_valid = {PV_PHASES{1'b0}};
-    sch_cmd_rank  = {(PV_PHASES * PV_RANK_W) {1'b0}};
-    sch_cmd_addr  = {(PV_PHASES * PV_DFI_ADDR_W) {1'b0}};
-    if (pwr_cmd_valid) begin
-      sch_cmd_valid[0] = 1'b1;
-      sch_cmd_rank[0+:PV_RANK_W] = pwr_cmd_rank;
-      sch_cmd_addr[0+:PV_DFI_ADDR_W] = pwr_cmd_addr;
-    end else begin
-      if (col_go) begin
-        sch_cmd_valid[col_phase] = 1'b1;
-        sch_cmd_rank[col_phase*PV_RANK_W+:PV_RANK_W] = pick_col_bank[PV_BANK_W-1-:PV_RANK_W];
-        sch_cmd_addr[col_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = col_addr;
-      end
-      if (act_go) begin
-        sch_cmd_valid[act_phase] = 1'b1;
-        sch_cmd_rank[act_phase*PV_RANK_W+:PV_RANK_W] = pick_act_bank[PV_BANK_W-1-:PV_RANK_W];
-        sch_cmd_addr[act_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = act_addr;
-      end
-      if (pre_go) begin
-        sch_cmd_valid[pre_phase] = 1'b1;
-        sch_cmd_rank[pre_phase*PV_RANK_W+:PV_RANK_W] = pick_pre_bank[PV_BANK_W-1-:PV_RANK_W];
-        sch_cmd_addr[pre_phase*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = pre_addr;
-      end
+    sch_cmd_valid = col_hot | act_sel | pre_sel;
+    sch_cmd_valid[0] = sch_cmd_valid[0] || pwr_cmd_valid;
+    for (ph = 0; ph < PV_PHASES; ph = ph + 1) begin
+      sch_cmd_rank[ph*PV_RANK_W+:PV_RANK_W] =
+          ({PV_RANK_W{col_hot[ph]}} & pick_col_bank[PV_BANK_W-1-:PV_RANK_W]) |
+          ({PV_RANK_W{act_sel[ph]}} & act_rank) |
+          ({PV_RANK_W{pre_sel[ph]}} & pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]);
+      sch_cmd_addr[ph*PV_DFI_ADDR_W+:PV_DFI_ADDR_W] = ({PV_DFI_ADDR_W{col_hot[ph]}} & col_addr) |
+          ({PV_DFI_ADDR_W{act_sel[ph]}} & act_addr) | ({PV_DFI_ADDR_W{pre_sel[ph]}} & pre_addr);
     end
+    sch_cmd_rank[0+:PV_RANK_W] = sch_cmd_rank[0+:PV_RANK_W] |
+        ({PV_RANK_W{pwr_cmd_valid}} & pwr_cmd_rank);
+    sch_cmd_addr[0+:PV_DFI_ADDR_W] = sch_cmd_addr[0+:PV_DFI_ADDR_W] |
+        ({PV_DFI_ADDR_W{pwr_cmd_valid}} & pwr_cmd_addr);
   end
 
   // COLUMN SIDE BAND

@@ -415,8 +415,12 @@ module pv_sch_rdy (
       hit = st_row_open[cand] && ((mask & ~open_mask) == {PV_MASK_W{1'b0}});
       row_conflict = st_open[cand] && !st_row_open[cand];
       sector_miss = st_row_open[cand] && !hit;
-      fits_latched = !st_lat_valid[cand] || ((mask & ~lat_mask) == {PV_MASK_W{1'b0}});
-      pred_fits = !st_lat_valid[cand] || ((pred & ~lat_mask) == {PV_MASK_W{1'b0}});
+      // A latch covers only requests of the row it was set for. Another row takes a PRE that
+      // replaces it, because the ACT would open the sectors chosen for the latched row.
+      fits_latched = !st_lat_valid[cand] ||
+          (st_lat_own[cand] && ((mask & ~lat_mask) == {PV_MASK_W{1'b0}}));
+      pred_fits = !st_lat_valid[cand] ||
+          (st_lat_own[cand] && ((pred & ~lat_mask) == {PV_MASK_W{1'b0}}));
 
       col_d[cand] = ready && hit && !(cand_write[cand] && write_hold_q[cand_rank]);
       act_d[cand] = ready && !st_open[cand] && fits_latched;

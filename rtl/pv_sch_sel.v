@@ -64,6 +64,7 @@ module pv_sch_sel (
     pick_act_index,
     pick_act_phase,
     pick_act_bank,
+    pick_act_cost,
     pick_pre_valid,
     pick_pre_index,
     pick_pre_bank,
@@ -172,6 +173,7 @@ module pv_sch_sel (
   output reg [CAND_W-1:0] pick_act_index;
   output reg [PV_PHASE_W-1:0] pick_act_phase;  // earliest legal phase
   output reg [PV_BANK_W-1:0] pick_act_bank;
+  output reg [PV_COST_W-1:0] pick_act_cost;  // minus one
   output reg pick_pre_valid;
   output reg [CAND_W-1:0] pick_pre_index;
   output reg [PV_BANK_W-1:0] pick_pre_bank;
@@ -342,7 +344,6 @@ module pv_sch_sel (
   // ACT is never picked early. The ACT itself keeps its earliest phase.
   // Both are formed from the pick register, at the start of the next pick, to keep the bank
   // and phase compares out of the end of the pick loop.
-  reg [PV_COST_W-1:0] pick_act_cost;  // minus one
   wire act_after_col = pick_col_valid && (pick_col_phase == pick_act_phase);
   wire act_pair_maybe = pick_pre_valid && pick_pre_closed && (pick_pre_bank == pick_act_bank);
   wire [PV_PHASE_W-1:0] act_placed = act_pair_maybe ? LAST_PHASE :

@@ -32,7 +32,11 @@ module pv_sch_st (
     st_lat_valid,
     st_lat_mask,
     st_lat_own,
-    st_lat_capped
+    st_lat_capped,
+    st_open_mask_q,
+    st_lat_valid_q,
+    st_lat_mask_q,
+    st_lat_own_q
 );
 
   `include "pv_cfg.vh"
@@ -96,6 +100,12 @@ module pv_sch_st (
   output wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   output wire [CANDS-1:0] st_lat_own;  // the latch was set for the request's row
   output wire [CANDS-1:0] st_lat_capped;  // set for a capped request, no column since
+
+  // STATUS BEFORE THIS CYCLE'S BUNDLE, FOR THE PICKED COMMANDS
+  output wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
+  output wire [CANDS-1:0] st_lat_valid_q;
+  output wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
+  output wire [CANDS-1:0] st_lat_own_q;
 
   // RANK COMMANDS
   wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
@@ -257,6 +267,10 @@ module pv_sch_st (
       assign st_lat_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_LAT_MASK+:PV_MASK_W];
       assign st_lat_own[ge] = status_d[ge][ST_LAT_OWN];
       assign st_lat_capped[ge] = status_d[ge][ST_LAT_CAPPED];
+      assign st_open_mask_q[ge*PV_MASK_W+:PV_MASK_W] = status_q[ge][ST_OPEN_MASK+:PV_MASK_W];
+      assign st_lat_valid_q[ge] = status_q[ge][ST_LAT_VALID];
+      assign st_lat_mask_q[ge*PV_MASK_W+:PV_MASK_W] = status_q[ge][ST_LAT_MASK+:PV_MASK_W];
+      assign st_lat_own_q[ge] = status_q[ge][ST_LAT_OWN];
     end
   endgenerate
 
