@@ -301,50 +301,84 @@ module pv_sch_out (
   wire [PV_PHASES-1:0] pre_from = code_from(pre_code);
 
   // PLACEMENT
-  // Every command is placed as a one-hot phase vector. A placement that depends on a later
-  // decision is formed for both outcomes and selected by that decision in the last gates.
-  wire act_open = pick_act_valid && issue_open && rank_open[act_rank] &&
-      !(col_go && (pick_act_bank == pick_col_bank));
-  wire pre_open = pick_pre_valid && issue_open &&
-      rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]] &&
-      !(col_go && (pick_pre_bank == pick_col_bank));
-
-  // ACT alone
-  wire [PV_PHASES-1:0] single_act_hot = first_hot(act_from & ~col_hot);
+  // Every command is placed as a one-hot phase vector. The column command's code arrives last,
+  // so the ACT and PRE are placed for each phase the column command can take, and for none,
+  // and its one-hot outcome selects the placement in the last gates.
+  localparam OUTCOMES = PV_PHASES + 1;  // column command at phase 0 to 3, or none
+  wire col_act_bank = (pick_act_bank == pick_col_bank);
+  wire col_pre_bank = (pick_pre_bank == pick_col_bank);
+  wire act_open = pick_act_valid && issue_open && rank_open[act_rank];
+  wire pre_open = pick_pre_valid && issue_open && rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]];
+  wire [PV_PHASES-1:0] pair_from = code_from(pair_act_code);
   // A pair that does not fit sends the PRE alone, and the ACT waits for the widened latch. An
   // age-capped ACT goes alone instead and its PRE is dropped.
   wire act_waits = pair_try && !pick_act_capped;
-  wire single_act_go = act_open && (|single_act_hot) && !act_waits;
+  wire [OUTCOMES-1:0] col_outcome = {!col_go, col_hot};
+  wire [OUTCOMES*PV_PHASES-1:0] act_sel_by;  // by column outcome
+  wire [OUTCOMES*PV_PHASES-1:0] pre_sel_by;
+  wire [OUTCOMES-1:0] pair_go_by;
 
-  // PRE alone and beside the ACT
-  wire [PV_PHASES-1:0] pre_alone_hot = first_hot(pre_from & ~col_hot);
-  wire [PV_PHASES-1:0] pre_beside_hot = first_hot(pre_from & ~col_hot & ~single_act_hot);
-  wire pre_alone_go = pre_open && (|pre_alone_hot);
-  wire pre_beside_go = pre_open && (|pre_beside_hot) && !act_pre_bank;
-  wire single_pre_go = single_act_go ? pre_beside_go : pre_alone_go;
+  genvar go;
+  generate
+    for (go = 0; go < OUTCOMES; go = go + 1) begin : g_outcome
+      localparam [PV_PHASES-1:0] TAKEN = (go < PV_PHASES) ? (1 << go) : 0;
+      localparam SHARED = (go < PV_PHASES);  // a column command goes
+      wire act_free = act_open && !(SHARED && col_act_bank);
+      wire pre_free = pre_open && !(SHARED && col_pre_bank);
 
-  // Pair, the PRE at the first free phase and the ACT after it
-  reg [PV_PHASES-1:0] pair_after_pre;
-  integer phase;
+      // ACT alone
+      wire [PV_PHASES-1:0] single_act_hot = first_hot(act_from & ~TAKEN);
+      wire single_act_go = act_free && (|single_act_hot) && !act_waits;
+
+      // PRE alone and beside the ACT
+      wire [PV_PHASES-1:0] pre_alone_hot = first_hot(pre_from & ~TAKEN);
+      wire [PV_PHASES-1:0] pre_beside_hot = first_hot(pre_from & ~TAKEN & ~single_act_hot);
+      wire pre_alone_go = pre_free && (|pre_alone_hot);
+      wire pre_beside_go = pre_free && (|pre_beside_hot) && !act_pre_bank;
+      wire single_pre_go = single_act_go ? pre_beside_go : pre_alone_go;
+
+      // Pair, the PRE at the first free phase and the ACT after it
+      reg [PV_PHASES-1:0] after_pre;
+      integer phase;
+
+      always @(*) begin
+        for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
+          after_pre[phase] = |(pre_alone_hot & ((1 << phase) - 1));
+        end
+      end
+
+      wire [PV_PHASES-1:0] pair_act_hot = first_hot(pair_from & after_pre & ~TAKEN);
+      wire pair_go = pair_try && pre_alone_go && act_free && (|pair_act_hot);
+
+      assign pair_go_by[go] = pair_go;
+      assign act_sel_by[go*PV_PHASES+:PV_PHASES] = pair_go ? pair_act_hot :
+          ({PV_PHASES{single_act_go}} & single_act_hot);
+      assign pre_sel_by[go*PV_PHASES+:PV_PHASES] = pair_go ? pre_alone_hot :
+          ({PV_PHASES{single_pre_go}} & (single_act_go ? pre_beside_hot : pre_alone_hot));
+    end
+  endgenerate
+
+  // Placed commands
+  reg [PV_PHASES-1:0] act_sel;
+  reg [PV_PHASES-1:0] pre_sel;
+  reg pair_go;
+  integer outcome;
 
   always @(*) begin
-    for (phase = 0; phase < PV_PHASES; phase = phase + 1) begin
-      pair_after_pre[phase] = |(pre_alone_hot & ((1 << phase) - 1));
+    act_sel = {PV_PHASES{1'b0}};
+    pre_sel = {PV_PHASES{1'b0}};
+    pair_go = 1'b0;
+    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin
+      act_sel = act_sel |
+          ({PV_PHASES{col_outcome[outcome]}} & act_sel_by[outcome*PV_PHASES+:PV_PHASES]);
+      pre_sel = pre_sel |
+          ({PV_PHASES{col_outcome[outcome]}} & pre_sel_by[outcome*PV_PHASES+:PV_PHASES]);
+      pair_go = pair_go || (col_outcome[outcome] && pair_go_by[outcome]);
     end
   end
 
-  wire [PV_PHASES-1:0] pair_act_hot = first_hot(
-      code_from(pair_act_code) & pair_after_pre & ~col_hot
-  );
-  wire pair_go = pair_try && pre_alone_go && act_open && (|pair_act_hot);
-
-  // Placed commands
-  wire act_go = pair_go || single_act_go;
-  wire pre_go = pair_go || single_pre_go;
-  wire [PV_PHASES-1:0] act_sel = pair_go ? pair_act_hot :
-      ({PV_PHASES{single_act_go}} & single_act_hot);
-  wire [PV_PHASES-1:0] pre_sel = pair_go ? pre_alone_hot :
-      ({PV_PHASES{single_pre_go}} & (single_act_go ? pre_beside_hot : pre_alone_hot));
+  wire act_go = |act_sel;
+  wire pre_go = |pre_sel;
   wire [PV_PHASE_W-1:0] act_phase = hot_phase(act_sel);
   wire [PV_PHASE_W-1:0] pre_phase = hot_phase(pre_sel);
 

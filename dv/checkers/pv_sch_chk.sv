@@ -55,8 +55,15 @@ module pv_sch_chk (
     pick_col_write,
     pick_act_valid,
     pick_act_index,
+    pick_act_bank,
+    pick_act_cost,
     pick_pre_valid,
     pick_pre_index,
+    pick_pre_bank,
+    cand_row_q,
+    st_lat_valid_q,
+    st_lat_mask_q,
+    bnk_lat_row,
     table_fill,
     rdy_mask,
     rdy_write_q,
@@ -142,8 +149,15 @@ module pv_sch_chk (
   input logic pick_col_write;
   input logic pick_act_valid;
   input logic [CAND_W-1:0] pick_act_index;
+  input logic [PV_BANK_W-1:0] pick_act_bank;
+  input logic [PV_COST_W-1:0] pick_act_cost;
   input logic pick_pre_valid;
   input logic [CAND_W-1:0] pick_pre_index;
+  input logic [PV_BANK_W-1:0] pick_pre_bank;
+  input logic [CANDS*PV_ROW_W-1:0] cand_row_q;  // rows of the view the pick was made from
+  input logic [CANDS-1:0] st_lat_valid_q;  // each request's latch as the bundle stage reads it
+  input logic [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
+  input logic [PV_BANKS*PV_ROW_W-1:0] bnk_lat_row;
   input logic table_fill;
   input logic [CANDS*PV_MASK_W-1:0] rdy_mask;  // mask of the readiness
   input logic [CANDS-1:0] rdy_write_q;  // kind of the readiness
@@ -247,9 +261,11 @@ module pv_sch_chk (
   assert property (col_on && act_on |-> col_bank != act_bank);
   a_banks_col_pre :
   assert property (col_on && pre_on |-> col_bank != pre_bank);
-  // A widening PRE may share the ACT's bank when it goes out first
+  // A widening PRE may share the ACT's bank and row when it goes out first
   a_banks_act_pre :
-  assert property (act_on && pre_on |-> (act_bank != pre_bank) || (pre_phase < act_phase));
+  assert property (act_on && pre_on && (act_bank == pre_bank) |-> sch_pre_row == act_row);
+  a_pair_pre_first :
+  assert property (act_on && pre_on && (act_bank == pre_bank) |-> pre_phase < act_phase);
 
   // The bundle of a pv_pwr cycle is that command alone, on phase 0
   a_pwr_alone :
@@ -280,6 +296,30 @@ module pv_sch_chk (
       sch_act_mask == ((pre_on && (pre_bank == act_bank)) ? pre_mask :
                        bnk_lat_valid[act_bank] ?
                        bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}}));
+
+  // LATCH OF THE ACT
+  // The bundle stage takes the ACT winner's latch from its own entry and the sector count from
+  // the pick. Outside a pair both must be the latch pv_bnk applies, and that latch must have been
+  // set for the ACT's row.
+  logic pair_on;
+  logic [PV_MASK_W-1:0] act_taken;
+  logic [PV_MASK_W-1:0] act_applied;
+  logic [PV_COST_W:0] act_taken_sectors;
+
+  assign pair_on = act_on && pre_on && (pre_bank == act_bank);
+  assign act_taken = st_lat_valid_q[pick_act_index] ?
+      st_lat_mask_q[pick_act_index*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+  assign act_applied = bnk_lat_valid[act_bank] ?
+      bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+  assign act_taken_sectors = ($bits(act_taken_sectors))'($countones(act_taken));
+
+  a_act_latch_taken :
+  assert property (act_on |-> pair_on ? (sch_act_mask == pre_mask) : (act_taken == act_applied));
+  a_act_cost_taken :
+  assert property (act_on && !pair_on |-> pick_act_cost == PV_COST_W'(act_taken_sectors - 1'b1));
+  a_act_latch_row :
+  assert property (act_on && !pair_on && bnk_lat_valid[act_bank] |->
+      bnk_lat_row[act_bank*PV_ROW_W+:PV_ROW_W] == act_row);
 
   // QUEUE ENTRIES
   // The column command carries the entry and its payload, ACT and PRE only a bank and a row,
@@ -494,18 +534,41 @@ module pv_sch_chk (
     act_drop_limit_on = $value$plusargs("SCH_ACT_DROP_LIMIT_PCT=%d", act_drop_limit_pct);
   end
 
+  // A widening pair is an ACT and a PRE picked for the same bank and row. When the pair does not
+  // fit, the PRE goes alone and the ACT waits for the widened latch, which is counted apart from
+  // the drops. +SCH_PAIR_REPORT prints the pair counts.
+  longint act_waits = 0;
+  longint pairs_picked = 0;
+  longint pairs_split = 0;
+  bit pair_report;
+  logic pair_picked;
+  logic pick_pre_issued;
+
+  initial pair_report = $test$plusargs("SCH_PAIR_REPORT");
+
+  assign pair_picked = pick_act_valid && pick_pre_valid && (pick_act_bank == pick_pre_bank) &&
+      (cand_row_q[pick_act_index*PV_ROW_W+:PV_ROW_W] == cand_row_q[pick_pre_index*PV_ROW_W+:PV_ROW_W]);
+  assign pick_pre_issued = pre_on && (pre_bank == pick_pre_bank);
+
   always @(posedge clk) begin
     if (rst_n && reset_seen) begin
       if (pick_col_valid) col_picks++;
       if (pick_col_valid && !sch_col_valid) col_drops++;
       if (pick_act_valid) act_picks++;
-      if (pick_act_valid && !sch_act_valid) act_drops++;
+      if (pick_act_valid && !sch_act_valid) begin
+        if (pair_picked && pick_pre_issued) act_waits++;
+        else act_drops++;
+      end
+      if (pair_picked) pairs_picked++;
+      if (pair_picked && (sch_act_valid != pick_pre_issued)) pairs_split++;
     end
   end
 
   final begin
-    $display("pv_sch picks: %0d column, %0d dropped; %0d ACT, %0d dropped", col_picks, col_drops,
-             act_picks, act_drops);
+    $display("pv_sch picks: %0d column, %0d dropped; %0d ACT, %0d dropped, %0d waited behind their PRE",
+             col_picks, col_drops, act_picks, act_drops, act_waits);
+    if (pair_report)
+      $display("MEASURE pv_sch widening pairs: %0d picked, %0d did not fit", pairs_picked, pairs_split);
     if (drop_limit_on && (col_drops * 100 > longint'(drop_limit_pct) * col_picks))
       $error("pv_sch dropped %0d of %0d column picks, above %0d%%", col_drops, col_picks,
              drop_limit_pct);
@@ -575,8 +638,15 @@ bind pv_sch pv_sch_chk #(
     .pick_col_write (pick_col_write),
     .pick_act_valid (pick_act_valid),
     .pick_act_index (pick_act_index),
+    .pick_act_bank  (pick_act_bank),
+    .pick_act_cost  (pick_act_cost),
     .pick_pre_valid (pick_pre_valid),
     .pick_pre_index (pick_pre_index),
+    .pick_pre_bank  (pick_pre_bank),
+    .cand_row_q     (cand_row_q),
+    .st_lat_valid_q (st_lat_valid_q),
+    .st_lat_mask_q  (st_lat_mask_q),
+    .bnk_lat_row    (bnk_lat_row),
     .table_fill     (table_fill),
     .rdy_mask       (rdy_mask),
     .rdy_write_q    (rdy_write_q),
