@@ -368,7 +368,8 @@ Pick rules
 - A closed bank's latch belongs to the row it was set for. A request to
   another row sends a PRE to it only when no request in the current mode is to
   the latched row, or at the age cap, so two rows never trade PREs on one
-  bank.
+  bank. Such a request is never ready for an ACT, even when the latched mask
+  covers its words, and its PRE latches the words of its own row alone.
 - An age-capped request does not replace a latch set for another age-capped
   request, nor close the row opened from it before a column command has gone
   to the bank, while a request in the current mode wants that row. Capped
@@ -446,7 +447,8 @@ widening PRE picked for the ACT's closed bank can form a pair with it, which
 moves the ACT behind the PRE and opens the widened mask. The pair is decided
 only in the bundle stage, so with such a PRE the next pick takes the last
 phase and a cost of eight sectors. The next ACT may then wait longer than it
-needs to, but it is never early. Both are formed from the pick register at
+needs to, but it is never early. The same holds when the pair does not fit and
+its ACT waits for a later cycle. Both are formed from the pick register at
 the start of the next pick, so the phase and bank compares stay out of the
 end of the pick.
 
@@ -530,9 +532,24 @@ rank_open, issue_open              pwr_rank_block, pwr_cmd_valid and reg_upd_sto
 rdp_skip_rd                        the pick used rdp_skip_next, so this check only repeats it
 phy_rd_pause                       rises without notice (see above)
 pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cycle
-bnk_open, bnk_open_mask,           predicted words that are open, the ACT mask and whether
-bnk_lat_valid, bnk_lat_mask        a PRE goes to a closed bank, all flops of pv_bnk
 =================================  =========================================================
+
+The bank state of the picked commands comes from pv_sch itself. The ACT
+winner's latch, its valid bit and whether it was set for the PRE winner's row
+are read from the winners' own entries in pv_sch_st, by the pick register
+index, and the column winner's open sectors likewise. The ACT's sector count
+is registered with the readiness and carried in the pick register, so the
+window code is selected by flops alone, and whether the PRE goes to a closed
+bank is the PRE winner's registered status. No 64-way select of pv_bnk's
+state is left in the bundle stage.
+
+These copies are exact. The pick leaves out the banks of the commands in the
+pick register, and pv_pwr claims a rank before its first command, so between
+the readiness snapshot and the bundle only a PRE of the same bundle changes
+the latch of a winner's bank. That is the widening pair, whose ACT is charged
+the PRE's mask. pv_sch_chk asserts in every bundle that the ACT's copy of the
+latch equals pv_bnk's, outside a pair, and that its sector count in the pick
+register matches.
 
 Tables of the timing registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2063,10 +2080,13 @@ bank's ACT code is not legal, so a prediction never delays an ACT that could
 issue.
 
 When the picked PRE widens the latched mask for the bank and row that the
-picked ACT opens, the PRE goes out in an earlier phase of the same bundle and
-the ACT opens the widened mask. The widened cost is known too late to look up,
-so the pair needs room for eight sectors in the activation window, and
-otherwise the PRE is dropped.
+picked ACT opens, the PRE takes the first phase the column command leaves
+free, the ACT the first legal phase after it, and the ACT opens the widened
+mask. The widened cost is known too late to look up, so the ACT is checked
+against the window and fed back at eight sectors, while pv_act is charged the
+PRE's mask. A pair that does not fit sends the PRE alone, and the ACT waits
+for the widened latch. An ACT whose request has reached the age cap goes alone
+instead, and the PRE is dropped.
 
 pv_bnk applies the four phases of a bundle in parallel. A bundle holds at most
 one ACT, one PRE and one column command, or one pv_pwr command, so every bank
@@ -2119,7 +2139,10 @@ when no column command issues in between, like the bank codes.
 
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of
-writes would otherwise keep pushing its write-to-read turnaround out.
+writes would otherwise keep pushing its write-to-read turnaround out. An
+age-capped write is exempt. Under the row ownership of latches, a stream of
+capped reads that hit in turn held a capped write for 6,000 cycles in
+``unit_sch_open_sector_random`` (seed 1) until it was.
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -552,6 +552,19 @@ rank. Two rows that wait on one closed bank therefore never trade PREs.
 Starting from row C open, with reads to rows A and B queued before the first
 PRE, the bank sees one PRE for A and, once A has been served, one for B.
 
+The controller activates a closed bank only with no mask latched or with the
+mask latched for the row it opens. A request to another row gets a PRE that
+replaces the latch first, also when the latched mask already covers its words,
+and that PRE carries the words of its own row alone. A PRE that widens the
+latch of its own row carries the latched words as well.
+
+A widening PRE and the ACT of the same row can share a controller cycle. The
+PRE then takes an earlier phase than the ACT, and the ACT opens the mask that
+the PRE latched. When the pair does not fit in the cycle, the PRE goes alone
+and the ACT follows in a later cycle. If the ACT's request has reached the age
+cap, the ACT goes alone instead, with the mask already latched, and the PRE is
+dropped.
+
 A request is a row hit when its bank is open in its row and its mask is a
 subset of the open sectors. Otherwise the bank is precharged with a mask
 covering the request and activated again. A read of sectors 0 and 7 to a row

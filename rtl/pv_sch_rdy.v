@@ -356,7 +356,8 @@ module pv_sch_rdy (
   // WRITES HELD FOR A WAITING READ
   // Back-to-back writes reload the write-to-read turnaround of their rank before it runs
   // out, so an urgent read that hits could wait forever. Its rank takes no new write column
-  // commands until the read has issued.
+  // commands until the read has issued. An age-capped write is exempt, because a stream of
+  // urgent reads that hit in turn would otherwise hold it forever.
   reg [CANDS-1:0] urgent_q;
   reg [PV_RANKS-1:0] write_hold_q;
   reg [PV_RANKS-1:0] write_hold_d;
@@ -422,7 +423,8 @@ module pv_sch_rdy (
       pred_fits = !st_lat_valid[cand] ||
           (st_lat_own[cand] && ((pred & ~lat_mask) == {PV_MASK_W{1'b0}}));
 
-      col_d[cand] = ready && hit && !(cand_write[cand] && write_hold_q[cand_rank]);
+      col_d[cand] = ready && hit &&
+          !(cand_write[cand] && write_hold_q[cand_rank] && !cand_capped[cand]);
       act_d[cand] = ready && !st_open[cand] && fits_latched;
 
       // A PRE to a closed bank widens the latch. A request of another row may replace the
