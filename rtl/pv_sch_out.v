@@ -205,6 +205,29 @@ module pv_sch_out (
     end
   endfunction
 
+  // The codes of the other units arrive late, so each is selected by a one-hot decode of flops,
+  // with one AND and one wide OR per bit, and turned into phases before it is joined.
+  function automatic [PV_CODE_W-1:0] code_select;
+    input [PV_BANKS*PV_CODE_W-1:0] codes;
+    input [PV_BANKS-1:0] hot;
+    reg [PV_BANKS-1:0] terms;
+    integer bit_idx;
+    integer entry;
+    begin
+      for (bit_idx = 0; bit_idx < PV_CODE_W; bit_idx = bit_idx + 1) begin
+        for (entry = 0; entry < PV_BANKS; entry = entry + 1) begin
+          terms[entry] = hot[entry] && codes[entry*PV_CODE_W+bit_idx];
+        end
+        code_select[bit_idx] = |terms;
+      end
+    end
+  endfunction
+
+  localparam [PV_BANKS-1:0] FIRST_HOT = {{(PV_BANKS - 1) {1'b0}}, 1'b1};
+  localparam CLASS_PAD = (PV_BANKS - PV_COL_CLASSES) * PV_CODE_W;
+  localparam GROUP_PAD = (PV_BANKS - PV_RRD_GROUPS) * PV_CODE_W;
+  localparam FIT_PAD = (PV_BANKS - PV_RANKS * PV_MASK_W) * PV_CODE_W;
+
   // COLUMN COMMAND
   wire col_from_wq = (pick_col_index >= WQ_FIRST_INDEX);
   // The read queue has a power-of-two depth, so the low bits name the write-queue entry.
@@ -212,17 +235,22 @@ module pv_sch_out (
   wire col_read = !pick_col_write;
   // The pick saw the rank and bus rules without the previous bundle, so every command is
   // checked against this cycle's timers and dropped if it does not fit.
-  wire [PV_CODE_W-1:0] col_code = code_join(
-      code_join(
-          {1'b1, pick_col_phase}, bnk_col_now[pick_col_bank*PV_CODE_W+:PV_CODE_W]
-      ),
-      bst_col_now[{pick_col_write, pick_col_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]}*PV_CODE_W+:PV_CODE_W]
+  wire [PV_BANKS-1:0] col_bank_hot = FIRST_HOT << pick_col_bank;
+  wire [PV_BANKS-1:0] col_class_hot =
+      FIRST_HOT << {pick_col_write, pick_col_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]};
+  wire [PV_CODE_W-1:0] col_bank_code = code_select(bnk_col_now, col_bank_hot);
+  wire [PV_CODE_W-1:0] col_class_code = code_select(
+      {{CLASS_PAD{1'b0}}, bst_col_now}, col_class_hot
   );
-  wire [PV_PHASE_W-1:0] col_phase = col_code[PV_PHASE_W-1:0];
-  wire col_go = pick_col_valid && col_code[PV_CODE_OK] && issue_open &&
+  wire [PV_PHASES-1:0] col_from = code_from({1'b1, pick_col_phase}) & code_from(col_bank_code) &
+      code_from(col_class_code);
+  wire [PV_PHASES-1:0] col_first = col_from & ~{col_from[PV_PHASES-2:0], 1'b0};
+  wire [PV_PHASE_W-1:0] col_phase = hot_phase(col_first);
+  wire col_open = pick_col_valid && issue_open &&
       rank_open[pick_col_bank[PV_BANK_W-1-:PV_RANK_W]] && !(col_read && phy_rd_pause) &&
       !(col_read && !col_from_wq && rdp_skip_rd);
-  wire [PV_PHASES-1:0] col_hot = {PV_PHASES{col_go}} & (4'b0001 << col_phase);
+  wire col_go = col_open && col_from[PV_PHASES-1];
+  wire [PV_PHASES-1:0] col_hot = {PV_PHASES{col_open}} & col_first;
   wire [PV_KIND_W-1:0] col_kind = pick_col_write ? PV_KIND_WR :
       (col_from_wq ? PV_KIND_RMW : PV_KIND_RD);
   wire [PV_ROW_W-1:0] col_row = cand_row_q[pick_col_index*PV_ROW_W+:PV_ROW_W];
@@ -249,18 +277,15 @@ module pv_sch_out (
   // The sector count comes with the pick, so the window code is selected by flops alone.
   wire [PV_ROW_W-1:0] act_row = cand_row_q[pick_act_index*PV_ROW_W+:PV_ROW_W];
   wire [PV_RANK_W-1:0] act_rank = pick_act_bank[PV_BANK_W-1-:PV_RANK_W];
-  wire [PV_MASK_W*PV_CODE_W-1:0] act_fit_rank =
-      act_fit_now[act_rank*PV_MASK_W*PV_CODE_W+:PV_MASK_W*PV_CODE_W];
-  wire [PV_CODE_W-1:0] act_bank_code = code_join(
-      code_join(
-          {1'b1, pick_act_phase}, bnk_act_now[pick_act_bank*PV_CODE_W+:PV_CODE_W]
-      ),
-      act_rrd_now[pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W]*PV_CODE_W+:PV_CODE_W]
-  );
-  wire [PV_CODE_W-1:0] act_code = code_join(
-      act_bank_code, act_fit_rank[pick_act_cost*PV_CODE_W+:PV_CODE_W]
-  );
-  wire [PV_PHASES-1:0] act_from = code_from(act_code);
+  wire [PV_BANKS-1:0] act_bank_hot = FIRST_HOT << pick_act_bank;
+  wire [PV_BANKS-1:0] act_group_hot = FIRST_HOT << pick_act_bank[PV_BANK_W-1-:PV_RANK_W+PV_BG_W];
+  wire [PV_BANKS-1:0] act_fit_hot = FIRST_HOT << {act_rank, pick_act_cost};
+  wire [PV_BANKS-1:0] pair_fit_hot = FIRST_HOT << {act_rank, {PV_COST_W{1'b1}}};
+  wire [PV_PHASES-1:0] act_bank_from = code_from({1'b1, pick_act_phase}) &
+      code_from(code_select(bnk_act_now, act_bank_hot)) &
+      code_from(code_select({{GROUP_PAD{1'b0}}, act_rrd_now}, act_group_hot));
+  wire [PV_PHASES-1:0] act_from = act_bank_from &
+      code_from(code_select({{FIT_PAD{1'b0}}, act_fit_now}, act_fit_hot));
 
   // PRE ROW
   // The row of the PRE feeds a compare in every candidate, so it is selected by a decoded
@@ -291,14 +316,13 @@ module pv_sch_out (
   wire act_pre_bank = (pick_pre_bank == pick_act_bank);
   wire pair_try = pick_act_valid && pick_pre_valid && pick_pre_closed && act_pre_bank &&
       (pre_row == act_row);
-  wire [PV_CODE_W-1:0] pair_act_code = code_join(
-      act_bank_code, act_fit_rank[(PV_MASK_W-1)*PV_CODE_W+:PV_CODE_W]
-  );
+  wire [PV_PHASES-1:0] pair_from = act_bank_from &
+      code_from(code_select({{FIT_PAD{1'b0}}, act_fit_now}, pair_fit_hot));
 
   // A PRE to a closed bank has no timing of its own
-  wire [PV_CODE_W-1:0] pre_code = pick_pre_closed ? {1'b1, {PV_PHASE_W{1'b0}}} :
-      bnk_pre_now[pick_pre_bank*PV_CODE_W+:PV_CODE_W];
-  wire [PV_PHASES-1:0] pre_from = code_from(pre_code);
+  wire [PV_BANKS-1:0] pre_bank_hot = FIRST_HOT << pick_pre_bank;
+  wire [PV_PHASES-1:0] pre_from = pick_pre_closed ? {PV_PHASES{1'b1}} :
+      code_from(code_select(bnk_pre_now, pre_bank_hot));
 
   // PLACEMENT
   // Every command is placed as a one-hot phase vector. The column command's code arrives last,
@@ -309,7 +333,6 @@ module pv_sch_out (
   wire col_pre_bank = (pick_pre_bank == pick_col_bank);
   wire act_open = pick_act_valid && issue_open && rank_open[act_rank];
   wire pre_open = pick_pre_valid && issue_open && rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]];
-  wire [PV_PHASES-1:0] pair_from = code_from(pair_act_code);
   // A pair that does not fit sends the PRE alone, and the ACT waits for the widened latch. An
   // age-capped ACT goes alone instead and its PRE is dropped.
   wire act_waits = pair_try && !pick_act_capped;
@@ -317,6 +340,8 @@ module pv_sch_out (
   wire [OUTCOMES*PV_PHASES-1:0] act_sel_by;  // by column outcome
   wire [OUTCOMES*PV_PHASES-1:0] pre_sel_by;
   wire [OUTCOMES-1:0] pair_go_by;
+  wire [OUTCOMES-1:0] act_go_by;
+  wire [OUTCOMES-1:0] pre_go_by;
 
   genvar go;
   generate
@@ -351,6 +376,8 @@ module pv_sch_out (
       wire pair_go = pair_try && pre_alone_go && act_free && (|pair_act_hot);
 
       assign pair_go_by[go] = pair_go;
+      assign act_go_by[go] = pair_go || single_act_go;
+      assign pre_go_by[go] = pair_go || single_pre_go;
       assign act_sel_by[go*PV_PHASES+:PV_PHASES] = pair_go ? pair_act_hot :
           ({PV_PHASES{single_act_go}} & single_act_hot);
       assign pre_sel_by[go*PV_PHASES+:PV_PHASES] = pair_go ? pre_alone_hot :
@@ -377,8 +404,8 @@ module pv_sch_out (
     end
   end
 
-  wire act_go = |act_sel;
-  wire pre_go = |pre_sel;
+  wire act_go = |(col_outcome & act_go_by);
+  wire pre_go = |(col_outcome & pre_go_by);
   wire [PV_PHASE_W-1:0] act_phase = hot_phase(act_sel);
   wire [PV_PHASE_W-1:0] pre_phase = hot_phase(pre_sel);
 
