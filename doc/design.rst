@@ -486,7 +486,10 @@ can still be dropped there:
 - reg_upd_stop rises on an APB write, and the bundle of that cycle is dropped.
   This happens once per update.
 
-pv_sch_chk counts picks and drops.
+pv_sch_chk counts picks and drops. An ACT that waits because its pair did
+not fit is counted apart from the dropped ACT picks, so
+``+SCH_ACT_DROP_LIMIT_PCT`` does not see it, and ``+SCH_PAIR_REPORT`` prints
+the pairs picked and those of which only one command issued.
 
 Queue fields of the bundle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,22 +537,24 @@ phy_rd_pause                       rises without notice (see above)
 pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cycle
 =================================  =========================================================
 
-The bank state of the picked commands comes from pv_sch itself. The ACT
-winner's latch, its valid bit and whether it was set for the PRE winner's row
-are read from the winners' own entries in pv_sch_st, by the pick register
-index, and the column winner's open sectors likewise. The ACT's sector count
+The bank state of the picked commands comes from pv_sch itself. The latches
+of the ACT and PRE winners, each with its valid bit and whether it was set for
+the winner's row, are read from the winners' own entries in pv_sch_st by the
+pick register index, and the column winner's open sectors likewise. The ACT's sector count
 is registered with the readiness and carried in the pick register, so the
 window code is selected by flops alone, and whether the PRE goes to a closed
 bank is the PRE winner's registered status. No 64-way select of pv_bnk's
 state is left in the bundle stage.
 
-These copies are exact. The pick leaves out the banks of the commands in the
-pick register, and pv_pwr claims a rank before its first command, so between
-the readiness snapshot and the bundle only a PRE of the same bundle changes
-the latch of a winner's bank. That is the widening pair, whose ACT is charged
-the PRE's mask. pv_sch_chk asserts in every bundle that the ACT's copy of the
-latch equals pv_bnk's, outside a pair, and that its sector count in the pick
-register matches.
+The entries' status already holds the previous bundle, so the latches read
+this way are those of the bundle cycle. The sector count and the closed bit
+were registered with the readiness, a bundle earlier, and still hold because
+the pick leaves out the banks of the commands in the pick register and pv_pwr
+claims a rank before its first command. Between the readiness and the bundle
+only a PRE of the same bundle can then change a winner's latch, which is the
+widening pair, whose ACT is charged the PRE's mask. pv_sch_chk asserts at
+every ACT outside a pair that the latch read and the sector count match
+pv_bnk's latch, and that this latch was set for the ACT's row.
 
 Tables of the timing registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -665,8 +670,8 @@ pv_msk    40,752   5,588       151         0           31          ``rdp_free_va
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    295,633  32,118      -372        -34,212     35          ``bnk_lat_valid`` through the bundle to
-                                                                   ``sch_cmd_addr``
+pv_sch    313,437  33,864      -224        -3,302      35          ``que_wq_rmw`` through the pick to
+                                                                   ``pick_pre_valid``
 pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
@@ -683,10 +688,15 @@ that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
-on the bundle and at the end of the pick (see "Interface timing split").
+at the end of the pick and on the paths through the bundle stage (see
+"Interface timing split"). Its row is of the bundle stage that reads the
+winners' latches from pv_sch_st. The bundle stage before it mapped to
+295,633 cells with -372 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
-cells, 294,075 of them in pv_sch. Its clk group has +83 ps of setup
+cells, 294,075 of them in pv_sch. That mapping is of the bundle stage before
+it took the winners' latches from pv_sch_st, and pv_top has not been mapped
+again since. Its clk group has +83 ps of setup
 slack at SS and -1.7 ps of hold at FF. These are the five worst paths that
 leave one unit and end in another:
 
@@ -775,8 +785,10 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 248,228
-cells, 15,036 of them flops, and took 78 s.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 251,993
+cells, 15,012 of them flops, and took 102 s on a loaded machine. It gave
+248,228 cells before the bundle stage read the winners' latches from
+pv_sch_st.
 Each row below counts a module's own cells, without its submodules, and a
 pick's row includes its three pv_sch_win instances. Before the per-queue pick
 the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
@@ -788,14 +800,14 @@ pv_sch submodule     generic cells  flops
 ===================  =============  =======
 pv_sch_pick, reads   63,698         0
 pv_sch_pick, writes  49,360         0
-pv_sch_sel           1,691          122
+pv_sch_sel           1,891          98
 pv_sch_eff           6,411          676
 pv_sch_age, reads    6,048          2,016
 pv_sch_age, writes   3,384          1,128
-pv_sch_rdy           52,610         3,188
+pv_sch_rdy           53,058         3,188
 pv_sch_st            30,589         2,416
-pv_sch_out           20,437         0
-pv_sch itself        14,000         5,490
+pv_sch_out           23,442         0
+pv_sch itself        14,112         5,490
 ===================  =============  =======
 
 Each pick row splits into its three age picks (3 x 9,086 and 3 x 5,278) and its
@@ -1000,24 +1012,39 @@ leave pv_que 362, 378, 147 and 249 ps after its own flops, and 232, 224, 34
 and 77 ps after the word flags arrive, so their shares are set by that
 straight path from ``wdp_word_*``.
 
-The command bundle does not close under the split. pv_act took 1,408 ps from
+The command bundle still misses the split, by less. pv_act took 1,408 ps from
 ``sch_cmd_addr`` to its tRRD timers, and with the late select it takes
-986 ps, so the largest receiver figure of ``sch_cmd_*`` is now 999 ps
-(pv_bnk). pv_sch forms ``sch_cmd_addr`` 1,375 ps after the clock of its pick
-register, and up to 1,622 ps after a late gate such as ``bnk_lat_valid``
-enters. A one-hot placement of the bundle stage brought the first figure to
-1,144 ps but added 5,585 cells to pv_sch, whose count must not grow, so it
-was not kept. ``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps,
-which leaves every receiver its figure, and pv_sch misses its side.
+986 ps, so the largest receiver figure of ``sch_cmd_*`` is 999 ps (pv_bnk).
+``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps, which leaves every
+receiver its figure. We left the shares as they were.
 
-Under this split pv_sch on its own has -372 ps of setup slack at SS
-(TNS -34,212 ps), on the path from ``bnk_lat_valid`` through the bundle
-stage to ``sch_cmd_addr``, and -209 ps inside the clk group, on the path from
-``que_wq_rmw`` to ``pick_pre_valid``, where the late PRE bit is looked up by
-the PRE winner's bank. Before the changes above it had -1,060 ps (TNS
--149,159 ps) and pv_que -857 ps. Hold at FF is +35 ps. Every other unit meets
-its split. Inside pv_top, where the paths between units have their real
-lengths and no wire, see Synthesis above.
+pv_sch formed ``sch_cmd_addr`` 1,375 ps after its pick register and up to
+1,622 ps after ``bnk_lat_valid`` entered, through a 64-way select of pv_bnk's
+latch by the ACT's bank, a popcount and the window-fit lookup. The bundle
+stage now reads the winners' latches and the ACT's sector count from pv_sch's
+own flops (see "Queue fields of the bundle"), places every command as a
+one-hot phase vector, places the ACT and PRE for each of the five outcomes of
+the column command, and selects the late codes of pv_bnk, pv_bst and pv_act
+by one-hot decodes of the pick register, each turned into a vector of legal
+phases before the codes are joined. Its worst output from the pick register
+is now ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass
+straight through, from a ``_now`` code to the bundle, which must fit in
+580 to 600 ps by the shares of the two nets. The worst take 646 ps from ``bnk_act_now`` through the ACT's
+placement to ``sch_cmd_addr`` (-46 ps) and 632 ps from ``bnk_col_now``
+through the column command's outcome and the pair's select to
+``sch_act_mask`` (-52 ps).
+
+Under this split pv_sch on its own has -224 ps of setup slack at SS
+(TNS -3,302 ps, ``make -C syn unit-pv_sch``), inside the clk group on the
+path from ``que_wq_rmw`` to ``pick_pre_valid``, where the late PRE bit is
+looked up by the PRE winner's bank, then -72 ps to ``pick_pre_bank`` on the
+same kind of path and -68 ps from ``que_rq_new`` through the lookup port of
+pv_sch_st to the registered cost of a new entry. The bundle misses by 52 ps.
+Hold at FF is +35 ps. The mapping before, with the bundle stage that read
+pv_bnk's state, had -372 ps (TNS -34,212 ps) and the first -1,060 ps
+(TNS -149,159 ps), when pv_que had -857 ps. Every other unit meets its split.
+Inside pv_top, where the paths between units have their real lengths and no
+wire, see Synthesis above.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
@@ -1039,20 +1066,20 @@ pv_sch_pick, reads   36,000    63,698   82,322   three age picks of 64 x 64 AND-
 pv_sch_pick, writes  25,000    49,360   63,644   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,691    2,051    two-way choices, turn bits, guard, pick register,
+pv_sch_sel           6,000     1,891    2,051    two-way choices, turn bits, guard, pick register,
                                                  window-fit shift per rank and the phase checks
 pv_sch_eff           4,000     6,411    6,161    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    52,610   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    53,058   37,025   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
 pv_sch_st            31,000    30,589   40,930   unchanged
-pv_sch_out           21,000    20,437   26,516   unchanged
-pv_sch itself        7,500     14,000   7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   248,228  322,918
+pv_sch_out           21,000    23,442   26,516   one-hot placement for every column outcome
+pv_sch itself        7,500     14,112   7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   251,993  322,918
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the

@@ -216,31 +216,30 @@ units into a sender and a receiver share of the period less 250 ps of wire
   inside pv_top. The second, with the read class and the tRRD phase joined
   into per-bank codes, gave 295,766 inside pv_top. With the queue view from
   the entry flops the unit mapped to 294,214 cells on its own and 294,496
-  inside pv_top, its best figure. After the pick loop was shortened it maps
+  inside pv_top, its best figure. After the pick loop was shortened it mapped
   to 295,633 cells on its own (``make -C syn unit-pv_sch``, submodules kept)
-  under the current shares, against 295,636 for the RTL before that change
-  mapped the same way, and to 294,075 inside pv_top (``make -C syn
-  synth-top``). It is 248,428 generic cells (``make -C syn generic-pv_sch``).
-  Most of the picks' cells are the selects of the per-bank codes by each
-  candidate's bank, and the ways left to shrink them lengthen the pick loop.
-  Two timing changes were tried and left out because they grow the unit: a
-  one-hot placement in the bundle stage (5,585 more cells, ``sch_cmd_addr``
-  from 1,375 to 1,144 ps) and a select of the late PRE bit per candidate
-  before the pick (13,210 more cells, the worst pick input from 1,824 to
-  1,629 ps).
-- pv_sch misses its side of the interface split on its own after two
-  attempts, by -372 ps of setup at SS (TNS -34,212 ps, ``make -C syn
-  unit-pv_sch``, hold +35 ps at FF). The first attempt had -1,060 ps. The
-  worst paths are the command bundle, which pv_sch forms 1,375 ps after its
-  pick register and up to 1,622 ps after a late gate such as
-  ``bnk_lat_mask`` enters it, against the 1,250 ps share that pv_act and
-  pv_bnk need for their receiver figures of 986 and 999 ps, and the pick,
-  which misses by 209 ps at ``pick_pre_valid``, where the late PRE bit is
-  looked up by the PRE winner's bank at the end of the loop. The pick needs
-  1,823 and 1,824 ps from ``pwr_block_next`` and ``pwr_rank_block``, 1,779 ps
-  from ``que_wq_rmw`` and 1,845 ps from ``act_fit_ahead``. Every other unit
-  meets its split on its own, pv_bnk by 1 ps and pv_que by 3 ps
-  (``design.rst``, Synthesis).
+  and to 294,075 inside pv_top (``make -C syn synth-top``). The bundle stage
+  that reads the winners' latches from pv_sch_st and places the commands
+  one-hot for every outcome of the column command takes it to 313,437 cells
+  on its own (``make -C syn unit-pv_sch``), 17,804 more, which the bundle's
+  timing needed. pv_top has not been mapped with it. Most of the picks' cells
+  are the selects of the per-bank codes by each candidate's bank, and the ways
+  left to shrink them lengthen the pick loop. A select of the late PRE bit per
+  candidate before the pick was tried and left out because it grows the unit
+  (13,210 more cells, the worst pick input from 1,824 to 1,629 ps).
+- pv_sch misses its side of the interface split on its own after three
+  attempts, by -224 ps of setup at SS (TNS -3,302 ps, ``make -C syn
+  unit-pv_sch``, hold +35 ps at FF). The second attempt had -372 ps and the
+  first -1,060 ps. The worst path is the pick, which misses by 224 ps at
+  ``pick_pre_valid``, where the late PRE bit is looked up by the PRE winner's
+  bank at the end of the loop, then by 72 ps at ``pick_pre_bank`` and by
+  68 ps from ``que_rq_new`` through the lookup port of pv_sch_st to the
+  registered cost of a new entry. The command bundle leaves the pick register
+  1,097 ps after its clock, within its 1,230 ps share, but the paths that pass
+  straight through from pv_bnk's ``_now`` codes miss by up to 52 ps
+  (``bnk_col_now`` to ``sch_act_mask``) and 46 ps (``bnk_act_now`` to
+  ``sch_cmd_addr``). Every other unit meets its split on its own, pv_bnk by
+  1 ps and pv_que by 3 ps (``design.rst``, Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window

@@ -118,8 +118,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 113 and 112 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,002,884 cells) has +83 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_bnk. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -372 ps, on the command bundle, and by -209 ps at the end of the pick | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 295,633 mapped alone, 294,075 inside pv_top, 248,428 generic cells | `make -C syn synth-top`, `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,002,884 cells) has +83 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_bnk. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -224 ps at the end of the pick, and by -52 ps on the paths from pv_bnk's codes through the command bundle. pv_top has not been mapped again since the bundle stage changed | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 313,437 mapped alone, 251,993 generic cells. Inside pv_top it was 294,075 before the bundle stage changed | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch`, `make -C syn synth-top` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist mapped before the last retiming of pv_pwr, pv_que, pv_act and pv_sch. Not run on the current netlist | `make gls` (check from unknown values) |
@@ -164,7 +164,7 @@ Their last results, from 2026-12-21 and 2026-12-22 (formal, model and synth on t
 | `make formal` | all 10 proofs pass on the current RTL, 88 s of solver time with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the tree before the queue view moved to the entry flops, passes from a clean clone: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 1,369 s with four jobs on a loaded machine (`doc/known_issues.rst`, Coverage). Not run since that change |
 | `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 110 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
-| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 295,633 cells against its budget of 200,000, with -372 ps on the command bundle and -209 ps at the end of the pick (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,002,884 cells, 294,075 of them in pv_sch, with +83 ps at SS and -1.7 ps of hold at FF before placement |
+| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 313,437 cells against its budget of 200,000, with -224 ps at the end of the pick and -52 ps on the paths from pv_bnk's codes through the command bundle (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) was 1,002,884 cells, 294,075 of them in pv_sch, with +83 ps at SS and -1.7 ps of hold at FF before placement, on the bundle stage before it changed |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk, pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
 | `make gls` | run on the netlist of pv_top mapped before the last retiming, not on the current one: the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 116 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
