@@ -540,10 +540,10 @@ pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cyc
 The bank state of the picked commands comes from pv_sch itself. The latches
 of the ACT and PRE winners, each with its valid bit and whether it was set for
 the winner's row, are read from the winners' own entries in pv_sch_st by the
-pick register index, and the column winner's open sectors likewise. The ACT's sector count
-is registered with the readiness and carried in the pick register, so the
-window code is selected by flops alone, and whether the PRE goes to a closed
-bank is the PRE winner's registered status. No 64-way select of pv_bnk's
+pick register index, and the column winner's open sectors likewise. The ACT's
+sector count is registered with the readiness and carried in the pick
+register, so the window code is selected by flops alone, and whether the PRE
+goes to a closed bank is the PRE winner's registered status. No 64-way select of pv_bnk's
 state is left in the bundle stage.
 
 The entries' status already holds the previous bundle, so the latches read
@@ -690,8 +690,8 @@ on the path from the column command to its registered word flags, pv_que
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
 at the end of the pick and on the paths through the bundle stage (see
 "Interface timing split"). Its row is of the bundle stage that reads the
-winners' latches from pv_sch_st. The bundle stage before it mapped to
-295,633 cells with -372 ps.
+winners' latches from pv_sch_st. With the bundle stage before it, pv_sch
+mapped to 295,633 cells with -372 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
 cells, 294,075 of them in pv_sch. That mapping is of the bundle stage before
@@ -1029,10 +1029,10 @@ by one-hot decodes of the pick register, each turned into a vector of legal
 phases before the codes are joined. Its worst output from the pick register
 is now ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass
 straight through, from a ``_now`` code to the bundle, which must fit in
-580 to 600 ps by the shares of the two nets. The worst take 646 ps from ``bnk_act_now`` through the ACT's
-placement to ``sch_cmd_addr`` (-46 ps) and 632 ps from ``bnk_col_now``
-through the column command's outcome and the pair's select to
-``sch_act_mask`` (-52 ps).
+580 to 600 ps by the shares of the two nets. The worst take 646 ps from
+``bnk_act_now`` through the ACT's placement to ``sch_cmd_addr`` (-46 ps) and
+632 ps from ``bnk_col_now`` through the column command's outcome and the
+pair's select to ``sch_act_mask`` (-52 ps).
 
 Under this split pv_sch on its own has -224 ps of setup slack at SS
 (TNS -3,302 ps, ``make -C syn unit-pv_sch``), inside the clk group on the
@@ -2167,9 +2167,9 @@ when no column command issues in between, like the bank codes.
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of
 writes would otherwise keep pushing its write-to-read turnaround out. An
-age-capped write is exempt. Under the row ownership of latches, a stream of
-capped reads that hit in turn held a capped write for 6,000 cycles in
-``unit_sch_open_sector_random`` (seed 1) until it was.
+age-capped write is exempt, because under the row ownership of latches a
+stream of capped reads that hit in turn held one past the 6,000-cycle bound of
+``unit_sch_open_sector_random`` (seed 1).
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
