@@ -1180,6 +1180,11 @@ pv_que    16 read and 12 write entries  18,821            71,349
 pv_sch    8 read and 6 write entries    55,114            248,428
 ========  ============================  ================  ================
 
+With the bundle stage that reads the winners' latches from pv_sch_st, pv_sch
+is 53,749 generic cells at its layout depths and 251,993 at the product's
+(``make -C syn generic-pv_sch``, with ``PNR_DEPTHS=1`` for the first). It has
+not been mapped at its layout depths since.
+
 At 32 lines each port may hold 8 lines, a quarter of the buffer as at 128,
 and the line RAMs map to ``fakeregfile_64x64`` with the top address bit tied
 low. At the default depths the generic netlist of pv_que and pv_rdp is the
