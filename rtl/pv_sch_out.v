@@ -264,9 +264,9 @@ module pv_sch_out (
   wire [PV_MASK_W-1:0] col_mask = pick_col_mask | (col_pred & col_open_mask);
 
   // LATCHES OF THE WINNERS
-  // Each winner reads the latch from its own entry's bank status, not from pv_bnk by bank.
-  // The pick leaves out the banks of the bundle in between, so the copy is the latch the
-  // device holds, and only a PRE of this bundle can change it before the ACT.
+  // Each winner reads the latch from its own entry's bank status, which already holds the
+  // previous bundle, so pv_bnk's state is not selected by bank here. Only a PRE of this bundle
+  // can change the ACT's latch, which is the pair.
   wire act_lat_valid = st_lat_valid_q[pick_act_index];
   wire [PV_MASK_W-1:0] act_lat_mask = st_lat_mask_q[pick_act_index*PV_MASK_W+:PV_MASK_W];
   wire [PV_MASK_W-1:0] act_mask = act_lat_valid ? act_lat_mask : {PV_MASK_W{1'b1}};
