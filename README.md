@@ -256,3 +256,13 @@ faults of rows 36 and 37 were moved onto the reworked lines of the issue gate
 and the rank-switch gap, and the line numbers of rows 36, 46, 47 and 50
 follow their moved lines. No fault in the table was redrawn or rewritten to
 lose a survivor.
+
+Rows 90 to 93 fault the bundle stage of pv_sch: the ACT winner's latch read
+from its entry, the PRE-first order of a widening pair, the pair's fallback
+when it does not fit, and the row test of the PRE mask's latched words. Rows
+91 to 93 name the top-level tests ``latch_pair_phase``, ``latch_pair_fit``
+and ``latch_own``, which are written apart from that RTL. When the bundle
+stage was rewritten, rows 12, 30 and 48 moved their faults onto the lines
+that now place the PRE, place the ACT and open the PRE, and rows 12, 30, 48,
+51 and 90 were run (``scripts/mutants.py run --rows 12,30,48,51,90``) and
+killed.
