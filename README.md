@@ -261,7 +261,9 @@ Rows 90 to 93 fault the bundle stage of pv_sch: the ACT winner's latch read
 from its entry, the PRE-first order of a widening pair, the pair's fallback
 when it does not fit, and the row test of the PRE mask's latched words. Rows
 91 to 93 name the top-level tests ``latch_pair_phase``, ``latch_pair_fit``
-and ``latch_own``, which are written apart from that RTL. When the bundle
+and ``latch_own``, which are written apart from that RTL. Run against
+``unit_sch_timing_random`` and ``unit_sch_open_sector_random`` instead, row 91
+is killed by the first and rows 92 and 93 survive both. When the bundle
 stage was rewritten, rows 12, 30 and 48 moved their faults onto the lines
 that now place the PRE, place the ACT and open the PRE, and rows 12, 30, 48,
 51 and 90 were run (``scripts/mutants.py run --rows 12,30,48,51,90``) and
