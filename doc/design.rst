@@ -376,7 +376,8 @@ Pick rules
 - A closed bank's latch belongs to the row it was set for. A request to
   another row sends a PRE to it only when no request in the current mode is to
   the latched row, or at the age cap, so two rows never trade PREs on one
-  bank.
+  bank. Such a request is never ready for an ACT, even when the latched mask
+  covers its words, and its PRE latches the words of its own row alone.
 - An age-capped request does not replace a latch set for another age-capped
   request, nor close the row opened from it before a column command has gone
   to the bank, while a request in the current mode wants that row. Capped
@@ -454,7 +455,8 @@ widening PRE picked for the ACT's closed bank can form a pair with it, which
 moves the ACT behind the PRE and opens the widened mask. The pair is decided
 only in the bundle stage, so with such a PRE the next pick takes the last
 phase and a cost of eight sectors. The next ACT may then wait longer than it
-needs to, but it is never early. Both are formed from the pick register at
+needs to, but it is never early. The same holds when the pair does not fit and
+its ACT waits for a later cycle. Both are formed from the pick register at
 the start of the next pick, so the phase and bank compares stay out of the
 end of the pick.
 
@@ -497,7 +499,10 @@ can still be dropped there:
 - reg_upd_stop rises on an APB write, and the bundle of that cycle is dropped.
   This happens once per update.
 
-pv_sch_chk counts picks and drops.
+pv_sch_chk counts picks and drops. An ACT that waits because its pair did
+not fit is counted apart from the dropped ACT picks, so
+``+SCH_ACT_DROP_LIMIT_PCT`` does not see it, and ``+SCH_PAIR_REPORT`` prints
+the pairs picked and those of which only one command issued.
 
 Queue fields of the bundle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,9 +548,26 @@ rank_open, issue_open              pwr_rank_block, pwr_cmd_valid and reg_upd_sto
 rdp_skip_rd                        the pick used rdp_skip_next, so this check only repeats it
 phy_rd_pause                       rises without notice (see above)
 pwr_cmd_valid, _rank, _addr        the pv_pwr command owns the bundle of its cycle
-bnk_open, bnk_open_mask,           predicted words that are open, the ACT mask and whether
-bnk_lat_valid, bnk_lat_mask        a PRE goes to a closed bank, all flops of pv_bnk
 =================================  =========================================================
+
+The bank state of the picked commands comes from pv_sch itself. The latches
+of the ACT and PRE winners, each with its valid bit and whether it was set for
+the winner's row, are read from the winners' own entries in pv_sch_st by the
+pick register index, and the column winner's open sectors likewise. The ACT's
+sector count is registered with the readiness and carried in the pick
+register, so the window code is selected by flops alone, and whether the PRE
+goes to a closed bank is the PRE winner's registered status. No 64-way select of pv_bnk's
+state is left in the bundle stage.
+
+The entries' status already holds the previous bundle, so the latches read
+this way are those of the bundle cycle. The sector count and the closed bit
+were registered with the readiness, a bundle earlier, and still hold because
+the pick leaves out the banks of the commands in the pick register and pv_pwr
+claims a rank before its first command. Between the readiness and the bundle
+only a PRE of the same bundle can then change a winner's latch, which is the
+widening pair, whose ACT is charged the PRE's mask. pv_sch_chk asserts at
+every ACT outside a pair that the latch read and the sector count match
+pv_bnk's latch, and that this latch was set for the ACT's row.
 
 Tables of the timing registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,8 +683,8 @@ pv_msk    40,752   5,588       151         0           31          ``rdp_free_va
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    305,099  33,443      -374        -34,080     35          ``bnk_lat_valid`` through the bundle to
-                                                                   ``sch_cmd_addr``
+pv_sch    313,437  33,864      -224        -3,302      35          ``que_wq_rmw`` through the pick to
+                                                                   ``pick_pre_valid``
 pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
@@ -679,12 +701,15 @@ that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
-on the bundle and on the new-entry port (see "Interface timing split"). Its
-row is from ``make -C syn unit-pv_sch`` on the current RTL.
+at the end of the pick and on the paths through the bundle stage (see
+"Interface timing split"). Its row is of the bundle stage that reads the
+winners' latches from pv_sch_st. With the bundle stage before it, pv_sch
+mapped to 295,633 cells with -372 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
-cells, 294,075 of them in pv_sch, on the RTL before the late PRE bit per
-candidate and the per-tier age order. Its clk group has +83 ps of setup
+cells, 294,075 of them in pv_sch. That mapping is of the bundle stage before
+it took the winners' latches from pv_sch_st, and pv_top has not been mapped
+again since. Its clk group has +83 ps of setup
 slack at SS and -1.7 ps of hold at FF. These are the five worst paths that
 leave one unit and end in another:
 
@@ -773,8 +798,10 @@ read-buffer macros directly, and is left to hold repair after clock tree
 synthesis. The pv_phy row predates its read hand-off shrinking to two bursts.
 
 ``make -C syn generic-<unit>`` counts the Yosys generic gates of a unit per
-submodule before mapping (``synth -noabc``). For pv_sch it gives 248,228
-cells, 15,036 of them flops, and took 78 s.
+submodule before mapping (``synth -noabc``). For pv_sch it gives 251,993
+cells, 15,012 of them flops, and took 102 s on a loaded machine. It gave
+248,228 cells before the bundle stage read the winners' latches from
+pv_sch_st.
 Each row below counts a module's own cells, without its submodules, and a
 pick's row includes its three pv_sch_win instances. Before the per-queue pick
 the unit had 487,745 cells, 269,385 of them in a pick over all 112 candidates
@@ -786,14 +813,14 @@ pv_sch submodule     generic cells  flops
 ===================  =============  =======
 pv_sch_pick, reads   63,698         0
 pv_sch_pick, writes  49,360         0
-pv_sch_sel           1,691          122
+pv_sch_sel           1,891          98
 pv_sch_eff           6,411          676
 pv_sch_age, reads    6,048          2,016
 pv_sch_age, writes   3,384          1,128
-pv_sch_rdy           52,610         3,188
+pv_sch_rdy           53,058         3,188
 pv_sch_st            30,589         2,416
-pv_sch_out           20,437         0
-pv_sch itself        14,000         5,490
+pv_sch_out           23,442         0
+pv_sch itself        14,112         5,490
 ===================  =============  =======
 
 Each pick row splits into its three age picks (3 x 9,086 and 3 x 5,278) and its
@@ -1007,15 +1034,27 @@ leave pv_que 362, 378, 147 and 249 ps after its own flops, and 232, 224, 34
 and 77 ps after the word flags arrive, so their shares are set by that
 straight path from ``wdp_word_*``.
 
-The command bundle does not close under the split. pv_act took 1,408 ps from
+The command bundle still misses the split, by less. pv_act took 1,408 ps from
 ``sch_cmd_addr`` to its tRRD timers, and with the late select it takes
-986 ps, so the largest receiver figure of ``sch_cmd_*`` is now 999 ps
-(pv_bnk). pv_sch forms ``sch_cmd_addr`` 1,375 ps after the clock of its pick
-register, and up to 1,622 ps after a late gate such as ``bnk_lat_valid``
-enters. A one-hot placement of the bundle stage brought the first figure to
-1,144 ps but added 5,585 cells to pv_sch, whose count must not grow, so it
-was not kept. ``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps,
-which leaves every receiver its figure, and pv_sch misses its side.
+986 ps, so the largest receiver figure of ``sch_cmd_*`` is 999 ps (pv_bnk).
+``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps, which leaves every
+receiver its figure. We left the shares as they were.
+
+pv_sch formed ``sch_cmd_addr`` 1,375 ps after its pick register and up to
+1,622 ps after ``bnk_lat_valid`` entered, through a 64-way select of pv_bnk's
+latch by the ACT's bank, a popcount and the window-fit lookup. The bundle
+stage now reads the winners' latches and the ACT's sector count from pv_sch's
+own flops (see "Queue fields of the bundle"), places every command as a
+one-hot phase vector, places the ACT and PRE for each of the five outcomes of
+the column command, and selects the late codes of pv_bnk, pv_bst and pv_act
+by one-hot decodes of the pick register, each turned into a vector of legal
+phases before the codes are joined. Its worst output from the pick register
+is now ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass
+straight through, from a ``_now`` code to the bundle, which must fit in
+580 to 600 ps by the shares of the two nets. The worst take 646 ps from
+``bnk_act_now`` through the ACT's placement to ``sch_cmd_addr`` (-46 ps) and
+632 ps from ``bnk_col_now`` through the column command's outcome and the
+pair's select to ``sch_act_mask`` (-52 ps).
 
 Under this split pv_sch on its own has -374 ps of setup slack at SS
 (TNS -34,080 ps, ``make -C syn unit-pv_sch``), on the path from
@@ -1052,20 +1091,20 @@ pv_sch_pick, reads   36,000    84,829   92,577   three age picks of 64 x 64 AND-
 pv_sch_pick, writes  25,000    62,139   73,738   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,827    1,693    two-way choices, turn bits, guard, pick register,
+pv_sch_sel           6,000     1,891    2,051    two-way choices, turn bits, guard, pick register,
                                                  window-fit shift per rank and the phase checks
 pv_sch_eff           4,000     6,411    6,126    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    52,610   38,038   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    53,058   37,025   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
-pv_sch_st            31,000    30,589   39,408   unchanged
-pv_sch_out           21,000    20,437   24,566   unchanged
-pv_sch itself        7,500     14,000   15,508   candidate muxes, mode, class and the gate inputs
-total                200,000   282,274  305,099
+pv_sch_st            31,000    30,589   40,930   unchanged
+pv_sch_out           21,000    23,442   26,516   one-hot placement for every column outcome
+pv_sch itself        7,500     14,112   7,048    candidate muxes, mode, class and the gate inputs
+total                200,000   251,993  322,918
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
@@ -1165,6 +1204,11 @@ pv_rdp    32 read-buffer lines          36,703            67,757
 pv_que    16 read and 12 write entries  18,821            71,349
 pv_sch    8 read and 6 write entries    55,114            248,428
 ========  ============================  ================  ================
+
+With the bundle stage that reads the winners' latches from pv_sch_st, pv_sch
+is 53,749 generic cells at its layout depths and 251,993 at the product's
+(``make -C syn generic-pv_sch``, with ``PNR_DEPTHS=1`` for the first). It has
+not been mapped at its layout depths since.
 
 At 32 lines each port may hold 8 lines, a quarter of the buffer as at 128,
 and the line RAMs map to ``fakeregfile_64x64`` with the top address bit tied
@@ -2093,10 +2137,13 @@ bank's ACT code is not legal, so a prediction never delays an ACT that could
 issue.
 
 When the picked PRE widens the latched mask for the bank and row that the
-picked ACT opens, the PRE goes out in an earlier phase of the same bundle and
-the ACT opens the widened mask. The widened cost is known too late to look up,
-so the pair needs room for eight sectors in the activation window, and
-otherwise the PRE is dropped.
+picked ACT opens, the PRE takes the first phase the column command leaves
+free, the ACT the first legal phase after it, and the ACT opens the widened
+mask. The widened cost is known too late to look up, so the ACT is checked
+against the window and fed back at eight sectors, while pv_act is charged the
+PRE's mask. A pair that does not fit sends the PRE alone, and the ACT waits
+for the widened latch. An ACT whose request has reached the age cap goes alone
+instead, and the PRE is dropped.
 
 pv_bnk applies the four phases of a bundle in parallel. A bundle holds at most
 one ACT, one PRE and one column command, or one pv_pwr command, so every bank
@@ -2149,7 +2196,10 @@ when no column command issues in between, like the bank codes.
 
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of
-writes would otherwise keep pushing its write-to-read turnaround out.
+writes would otherwise keep pushing its write-to-read turnaround out. An
+age-capped write is exempt, because under the row ownership of latches a
+stream of capped reads that hit in turn held one past the 6,000-cycle bound of
+``unit_sch_open_sector_random`` (seed 1).
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
