@@ -1291,26 +1291,27 @@ unit, one after another on a machine that also ran simulation and CI. Setup
 and hold are from ``syn/pnr_report.sh`` on the extracted parasitics. The size
 is full, or the layout depths above.
 
-========  =====  =======  ========  ========  =====  ======  ========  =======  =======  =====  =========  ======  ============
-unit      try    size     die       core      util   macros  setup SS  TNS SS   hold FF  DRC    run time   peak    last stage
-                          (um2)     (um2)                    (ps)      (ps)     (ps)            (min)      (GB)
-========  =====  =======  ========  ========  =====  ======  ========  =======  =======  =====  =========  ======  ============
-pv_pwr    1      full     1,424     1,272     0.46   0       -1        -1       -12      0      6          2.9     routed
-pv_pwr    2      full     1,424     1,272     0.45   0       -20       -83      28       0      7          2.9     routed
-pv_pwr    3      full     1,450     1,293     0.44   0       62        0        30       0      6          2.9     routed
-pv_bst    1      full     5,025     4,722     0.42   0       144       0        -22      0      13         6.2     routed
-pv_bst    2      full     5,025     4,722     0.42   0       -10       -28      45       0      14         6.2     routed
-pv_bst    3      full     5,025     4,722     0.47   0       36        0        43       0      14         7.0     routed
-pv_reg    1      full     3,105     2,870     0.50   0       -53       -9,595   14       0      16         4.6     routed
-pv_reg    2      full     3,105     2,870     0.45   0       54        0        29       0      11         4.4     routed
-pv_msk    1      full     14,447    13,941    0.43   0       27        0        30              14         13.6    global route
-pv_msk    2      full     14,447    13,941    0.43   0       61        0        28       0      35         15.1    routed
-pv_phy    3      full     23,514    22,878    0.33   9       -13       -13      22              35         14.0    global route
-pv_que    1      16, 12   9,310     8,900     0.48   0       -97       -10,474  5        0      32         11.6    routed
-pv_que    2      16, 12   8,634     8,245     0.47   0       17        0        6        0      51         10.3    routed
-pv_act    2      full     14,183    13,681    0.43   0       -34       -2,426   14       0      75         14.2    routed
-pv_rdp    1      32       22,837    22,173    0.43   8       28        0        23       0      104        20.2    routed
-========  =====  =======  ========  ========  =====  ======  ========  =======  =======  =====  =========  ======  ============
+========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
+unit      try    size     die       core      util   macros  setup SS  TNS SS    hold FF  DRC    run time   peak    last stage
+                          (um2)     (um2)                    (ps)      (ps)      (ps)            (min)      (GB)
+========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
+pv_pwr    1      full     1,424     1,272     0.46   0       -1        -1        -12      0      6          2.9     routed
+pv_pwr    2      full     1,424     1,272     0.45   0       -20       -83       28       0      7          2.9     routed
+pv_pwr    3      full     1,450     1,293     0.44   0       62        0         30       0      6          2.9     routed
+pv_bst    1      full     5,025     4,722     0.42   0       144       0         -22      0      13         6.2     routed
+pv_bst    2      full     5,025     4,722     0.42   0       -10       -28       45       0      14         6.2     routed
+pv_bst    3      full     5,025     4,722     0.47   0       36        0         43       0      14         7.0     routed
+pv_reg    1      full     3,105     2,870     0.50   0       -53       -9,595    14       0      16         4.6     routed
+pv_reg    2      full     3,105     2,870     0.45   0       54        0         29       0      11         4.4     routed
+pv_msk    1      full     14,447    13,941    0.43   0       27        0         30              14         13.6    global route
+pv_msk    2      full     14,447    13,941    0.43   0       61        0         28       0      35         15.1    routed
+pv_phy    3      full     23,514    22,878    0.33   9       -13       -13       22              35         14.0    global route
+pv_que    1      16, 12   9,310     8,900     0.48   0       -97       -10,474   5        0      32         11.6    routed
+pv_que    2      16, 12   8,634     8,245     0.47   0       17        0         6        0      51         10.3    routed
+pv_act    2      full     14,183    13,681    0.43   0       -34       -2,426    14       0      75         14.2    routed
+pv_rdp    1      32       22,837    22,173    0.43   8       28        0         23       0      104        20.2    routed
+pv_bnk    1      full     15,069    14,533    0.41   0       -258      -311,941                  65         13.6    detailed route
+========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
 
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
 no repair margin, the second their own latency and the margin, and the third
@@ -1429,7 +1430,18 @@ and +23 ps of hold, at 20.2 GB. pv_act, on its RTL with the registered
 setup at SS by 34 ps from ``sch_cmd_addr`` into the ``act_fit_now`` and
 ``act_fit_ahead`` flops. Its outputs meet with about 105 ps.
 
-pv_bnk, pv_port, pv_wdp and pv_sch at 8 and 6 entries have not been laid out
+pv_bnk's first try at 34% missed setup at SS after global routing by
+258 ps (TNS -311,941 ps, the flow's own figure), on the paths from
+``sch_cmd_addr`` into the PRE timers (``pre_t_q``). Its receiver share of the
+bundle leaves it 1,000 ps, it used 999 ps at synthesis, and the port buffers
+and wires of the layout take more. Timing repair after clock tree synthesis
+ran for 19 minutes and ended at -179 ps. Detailed routing was stopped in its
+first pass (5,074 violations at 80%) to give the machine to ``make gls``, so
+it has no DRC count and no figure from ``syn/pnr_report.sh``. A second try
+needs a larger receiver share for pv_bnk, which the faster bundle stage of
+pv_sch may give.
+
+pv_port, pv_wdp and pv_sch at 8 and 6 entries have not been laid out
 under the split, pv_phy's fourth try with the floorplan settings above has not
 run, and pv_que, pv_rdp and pv_sch have not been placed at full size (see
 ``known_issues.rst``, Layout). A survey of the flat mappings at SS found no

@@ -293,8 +293,11 @@ units into a sender and a receiver share of the period less 250 ps of wire
   ``act_fit_ahead`` flops. Its earlier layout met on older RTL, so this is
   its second attempt. pv_phy reached global routing at its third try, and
   its fourth, with the floorplan settings in ``syn/Makefile``, has not run.
-  pv_bnk, pv_port and pv_wdp have not been laid out under the split, for
-  lack of machine time. They map to 38,828 to 58,788 cells, and pv_rdp,
+  pv_bnk's first try missed setup by 258 ps after global routing, on the
+  paths from ``sch_cmd_addr`` into its PRE timers, and its detailed routing
+  was stopped to give the machine to ``make gls``.
+  pv_port and pv_wdp have not been laid out under the split, for
+  lack of machine time. They map to 58,788 and 58,648 cells, and pv_rdp,
   at 32 lines, took 104 minutes on six cores. pv_sch at 8 and 6 entries has not been laid
   out. Its paths from ``bnk_lat_valid`` to ``sch_cmd_addr`` miss the split
   by up to 660 ps already at synthesis, so its layout cannot meet the
