@@ -356,16 +356,23 @@ module pv_sch_rdy (
   // WRITES HELD FOR A WAITING READ
   // Back-to-back writes reload the write-to-read turnaround of their rank before it runs
   // out, so an urgent read that hits could wait forever. Its rank takes no new write column
-  // commands until the read has issued. An age-capped write is exempt, because a stream of
-  // urgent reads that hit in turn would otherwise hold it forever.
+  // commands until the read has issued. An age-capped write passes the hold once a read has
+  // been the rank's last column command, because a stream of urgent reads that hit in turn
+  // would otherwise hold it forever, and letting it pass always starves the read instead.
   reg [CANDS-1:0] urgent_q;
   reg [PV_RANKS-1:0] write_hold_q;
   reg [PV_RANKS-1:0] write_hold_d;
+  reg [PV_RANKS-1:0] read_last_q;  // the rank's last column command was a read
+  reg [PV_RANKS-1:0] read_last_d;
   integer rank;
 
   always @(*) begin
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       write_hold_d[rank] = |(urgent_q & rank_hot[rank*CANDS+:CANDS]);
+      read_last_d[rank] = read_last_q[rank];
+      if (out_col_valid && (out_col_bank[PV_BANK_W-1-:PV_RANK_W] == rank[PV_RANK_W-1:0])) begin
+        read_last_d[rank] = !out_col_write;
+      end
     end
   end
 
@@ -424,7 +431,8 @@ module pv_sch_rdy (
           (st_lat_own[cand] && ((pred & ~lat_mask) == {PV_MASK_W{1'b0}}));
 
       col_d[cand] = ready && hit &&
-          !(cand_write[cand] && write_hold_q[cand_rank] && !cand_capped[cand]);
+          !(cand_write[cand] && write_hold_q[cand_rank] &&
+            !(cand_capped[cand] && read_last_q[cand_rank]));
       act_d[cand] = ready && !st_open[cand] && fits_latched;
 
       // A PRE to a closed bank widens the latch. A request of another row may replace the
@@ -480,6 +488,7 @@ module pv_sch_rdy (
       wanted_q          <= {CANDS{1'b0}};
       urgent_q          <= {CANDS{1'b0}};
       write_hold_q      <= {PV_RANKS{1'b0}};
+      read_last_q       <= {PV_RANKS{1'b0}};
     end else begin
       rdy_col           <= col_d;
       rdy_act           <= act_d;
@@ -500,6 +509,7 @@ module pv_sch_rdy (
       wanted_q          <= wanted_d;
       urgent_q          <= urgent_d;
       write_hold_q      <= write_hold_d;
+      read_last_q       <= read_last_d;
     end
   end
 
