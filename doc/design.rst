@@ -2209,9 +2209,12 @@ when no column command issues in between, like the bank codes.
 While an age-capped or both-mode read hits its open row, no write column
 command goes to its rank until the read has issued, because a stream of
 writes would otherwise keep pushing its write-to-read turnaround out. An
-age-capped write is exempt, because under the row ownership of latches a
-stream of capped reads that hit in turn held one past the 6,000-cycle bound of
-``unit_sch_open_sector_random`` (seed 1).
+age-capped write passes this hold once a read has been its rank's last column
+command. Under the row ownership of latches a stream of capped reads that hit
+in turn held a capped write past the 6,000-cycle bound of
+``unit_sch_open_sector_random`` (seed 1), and letting every capped write pass
+starved the capped read of ``top_pick_capped_turns`` instead. With the rule
+the two alternate on the rank.
 
 Power, refresh and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

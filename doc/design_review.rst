@@ -471,8 +471,9 @@ of the queue view.
        window is charged the PRE's mask. A pair that does not fit sends the
        PRE alone and the ACT waits for the widened latch. When the ACT's
        request is age-capped, the ACT goes alone and the PRE is dropped.
-     - ``top_latch_pair_fit_s1`` (31 sectors in the window, fails on this
-       tree) and ``_s2`` (24, where the pair fits and leaves in one cycle)
+     - ``top_latch_pair_fit_s1`` (31 sectors in the window) and ``_s2``
+       (24, where the pair fits and leaves in one cycle), and
+       ``unit_sch_pair_window_full`` and ``unit_sch_pair_capped_alone``
    * - 31
      - A column command to another bank takes the phase that the pair's PRE
        would use. If the PRE is placed after the ACT, the ACT opens the old
@@ -481,7 +482,8 @@ of the queue view.
      - high
      - The PRE of a pair always reaches the DFI in an earlier phase of the
        same cycle than its ACT, and the bank state opens the PRE's mask.
-     - ``top_latch_pair_phase_s1``, with a RD to another bank at each of
+     - ``top_latch_pair_phase_s1`` and ``unit_sch_pair_phase_order``, with
+       a RD to another bank at each of
        phases 0 to 3 of the pair's cycle and the bank status compared after
        every ACT
    * - 32
@@ -505,6 +507,6 @@ of the queue view.
        row's latch carries only the new row's words, an ACT applies a latch
        only for the row it was set for, and a request of another row that the
        old latch covers gets a replacing PRE.
-     - ``top_latch_own_s1`` (fails on this tree), with the read below the
-       age cap, capped, and capped with the rank's window full. The capped
-       cases run again with the write queue's high watermark at 1.
+     - ``top_latch_own_s1`` and ``unit_sch_latch_other_row``, with the read
+       below the age cap, capped, and capped with the rank's window full. The
+       capped cases run again with the write queue's high watermark at 1.

@@ -9,30 +9,7 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-- ``unit_sch_pair_window_full`` and ``depth_sch_pair_window_full``: with rank
-  0's window at 31 sectors, a widening pair on bank 1 (0x01 latched for the
-  row and a read of word 3 waiting) drops its PRE and sends the ACT alone with
-  0x01, so the read of word 3 takes a second PRE and ACT. The test expects
-  the PRE of 0x09 alone and the ACT held until the window has room for both
-  sectors. The round at 24 sectors passes.
-- ``unit_sch_latch_other_row`` and ``depth_sch_latch_other_row``: a bank
-  holds 0xF0 latched for a queued write of row 0x20, and a read of row 0x30
-  arrives in read mode. For word 0 the read's PRE carries 0xF1 and its ACT
-  opens five sectors. For word 5, which the old latch covers, the read gets no
-  PRE and its ACT opens 0xF0. The capped read fails the same way. The test
-  expects a PRE of the read's own word and a one-sector ACT, because a latch
-  belongs to the row it was latched for (``interface.rst``, "Sector state").
-- ``top_latch_pair_fit_s1``: with 31 sectors in rank 0's window, and the
-  word-3 read queued at the time that forms a pair when the window has room,
-  the ACT goes out alone with {0}. The PRE for word 3 follows after tRAS and
-  the row is opened a second time. The rule that sends the PRE alone and
-  makes the ACT wait for the widened latch (design review item 30) is not in
-  this tree's pv_sch.
-- ``top_latch_own_s1``: a read of another row turns a write's {4..7} latch
-  into {0,4..7} and opens five sectors for word 0, and a read of word 5 is
-  opened with the write's latch and four sectors. This happens below the age
-  cap, with the read capped, and with the rank's window full (design review
-  item 33). The reads that wait for the write open one sector.
+No test is known to fail.
 
 Surviving mutants
 -----------------
