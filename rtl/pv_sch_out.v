@@ -334,8 +334,11 @@ module pv_sch_out (
   wire act_open = pick_act_valid && issue_open && rank_open[act_rank];
   wire pre_open = pick_pre_valid && issue_open && rank_open[pick_pre_bank[PV_BANK_W-1-:PV_RANK_W]];
   // A pair that does not fit sends the PRE alone, and the ACT waits for the widened latch. An
-  // age-capped ACT goes alone instead and its PRE is dropped.
-  wire act_waits = pair_try && !pick_act_capped;
+  // age-capped ACT goes alone instead and its PRE is dropped, but only when the window or its
+  // timers leave the pair no phase at all. The charged mask then depends on neither the column
+  // command nor the placement, which arrive last.
+  wire pair_room = |pair_from[PV_PHASES-1:1];
+  wire act_waits = pair_try && (!pick_act_capped || pair_room);
   wire [OUTCOMES-1:0] col_outcome = {!col_go, col_hot};
   wire [OUTCOMES*PV_PHASES-1:0] act_sel_by;  // by column outcome
   wire [OUTCOMES*PV_PHASES-1:0] pre_sel_by;
@@ -507,7 +510,7 @@ module pv_sch_out (
     pick_col_bank[PV_BA_W+:PV_BG_W]
   };
   assign sch_act_valid = act_go;
-  assign sch_act_mask = pair_go ? pre_mask : act_mask;
+  assign sch_act_mask = act_waits ? pre_mask : act_mask;
   assign sch_pre_row = pre_row;
 
   assign out_col_valid = col_go;
