@@ -2155,7 +2155,11 @@ mask. The widened cost is known too late to look up, so the ACT is checked
 against the window and fed back at eight sectors, while pv_act is charged the
 PRE's mask. A pair that does not fit sends the PRE alone, and the ACT waits
 for the widened latch. An ACT whose request has reached the age cap goes alone
-instead, and the PRE is dropped.
+instead, and the PRE is dropped, but only when no phase after the first one
+has room for eight sectors and the ACT's timing. That choice reads the
+``_now`` codes of the ACT alone and not the column command's outcome, so the
+mask charged to pv_act (``sch_act_mask``) is selected before the placement is
+known.
 
 pv_bnk applies the four phases of a bundle in parallel. A bundle holds at most
 one ACT, one PRE and one column command, or one pv_pwr command, so every bank

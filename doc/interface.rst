@@ -562,8 +562,9 @@ A widening PRE and the ACT of the same row can share a controller cycle. The
 PRE then takes an earlier phase than the ACT, and the ACT opens the mask that
 the PRE latched. When the pair does not fit in the cycle, the PRE goes alone
 and the ACT follows in a later cycle. If the ACT's request has reached the age
-cap, the ACT goes alone instead, with the mask already latched, and the PRE is
-dropped.
+cap and the activation window or the ACT's timing leaves no phase for an ACT
+of 8 sectors after a PRE, the ACT goes alone instead, with the mask already
+latched, and the PRE is dropped.
 
 A request is a row hit when its bank is open in its row and its mask is a
 subset of the open sectors. Otherwise the bank is precharged with a mask
