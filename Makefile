@@ -11,7 +11,7 @@ TOP_F  := rtl/pv_top.f
 RESULTS := $(BUILD)/results
 SUMMARY  = scripts/summary.sh $(RESULTS) doc/known_issues.rst
 
-.PHONY: all ci lint test elab formal model mutants mutants-ci synth pnr gls clean summary
+.PHONY: all ci lint test elab formal model mutants mutants-ci synth pnr gls gls-flat clean summary
 
 all: lint test elab
 
@@ -134,29 +134,54 @@ NETLIST     ?=
 GLS_UNIT    ?= pv_top
 GLS_BUILD   ?= $(BUILD)/gls
 GLS_TIMEOUT ?= 7200
-GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_PLATFORM = $(FLOW_HOME)/platforms/asap7
+GLS_CELL_DIR = $(GLS_PLATFORM)/verilog/stdcell
 GLS_CELLS    = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*RVT*.v)
-GLS_CELLS_VL = $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS)) $(GLS_CELL_DIR)/dff.v dv/gls/pv_gls_flops.v
+GLS_FLOPS    = $(GLS_CELL_DIR)/dff.v dv/gls/pv_gls_flops.v
+GLS_PARTS    = $(GLS_BUILD)/parts
+GLS_FLAT     = $(GLS_BUILD)/netlist_flat.v
 GLS_HARNESS  = pv_gls_xcheck_$(GLS_UNIT:pv_%=%)
 GLS_RTL      = $(if $(filter pv_top,$(GLS_UNIT)),,$(filter-out rtl/$(GLS_UNIT).v rtl/$(GLS_UNIT)_%.v,$(TB_RTL)))
 GLS_NEEDS    = { test -f "$(NETLIST)" || { echo "no netlist at NETLIST=$(NETLIST)"; exit 1; }; \
                test -n "$(firstword $(GLS_CELLS))" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }; }
 gls_step     = ( $(GLS_NEEDS) && $(2) ) > $(RESULTS)/$(1).log 2>&1 && echo PASS >> $(RESULTS)/$(1).log \
                || echo FAIL >> $(RESULTS)/$(1).log
+gls_timed    = command time -o $(GLS_BUILD)/$(1).time -f "$(1) %e s wall, %U s user, %S s system, %M KB peak"
 
-# The bound checkers and pv_top_checker look inside RTL modules that a netlist does not keep
+# Units that pv_top's netlist keeps once, under a name with its instance path. They take their RTL
+# names back, so that their checkers bind, as these two connect to the unit's ports only. Every
+# other checker looks inside a unit, and pv_top_checker reads nets that the netlist splits into bits.
+GLS_NAMED    = pv_bnk pv_bst
+GLS_CHK_ALL  = $(filter %.sv,$(shell cat $(TB_CHK_F)))
+GLS_CHK      = $(if $(filter pv_top,$(GLS_UNIT)),$(addprefix dv/checkers/,$(addsuffix _chk.sv,$(GLS_NAMED))), \
+               $(filter-out dv/checkers/$(GLS_UNIT)_chk.sv,$(GLS_CHK_ALL)) dv/tb/pv_top_checker.sv)
+
 gls:
-	mkdir -p $(GLS_BUILD) $(RESULTS) && rm -f $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log
-	$(call gls_step,gls_xcheck,iverilog -g2012 -o $(GLS_BUILD)/xcheck.vvp -s $(GLS_HARNESS) dv/gls/$(GLS_HARNESS).sv \
-	  dv/gls/pv_gls_regfile.v $(GLS_CELLS) $(NETLIST) && timeout $(GLS_TIMEOUT) vvp -n $(GLS_BUILD)/xcheck.vvp | tee $(GLS_BUILD)/xcheck.out \
-	  && grep -qx PASS $(GLS_BUILD)/xcheck.out)
-	$(call gls_step,gls_smoke,{ $(VERILATOR) $(TB_FLAGS) -Mdir $(GLS_BUILD)/obj -DPV_GLS -DPV_ASAP7_MACROS \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD +incdir+rtl/include $(GLS_RTL) dv/gls/pv_gls_regfile.v $(GLS_CELLS_VL) $(NETLIST) \
+	mkdir -p $(GLS_BUILD) $(RESULTS) && rm -f $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log $(GLS_BUILD)/*.time $(GLS_BUILD)/*.out
+	$(call gls_step,gls_xcheck,$(call gls_timed,xcheck_compile) iverilog -g2012 -o $(GLS_BUILD)/xcheck.vvp \
+	  -s $(GLS_HARNESS) dv/gls/$(GLS_HARNESS).sv dv/gls/pv_gls_regfile.v $(GLS_CELLS) $(NETLIST) \
+	  && $(call gls_timed,xcheck_run) timeout $(GLS_TIMEOUT) vvp -n $(GLS_BUILD)/xcheck.vvp > $(GLS_BUILD)/xcheck.out; \
+	  cat $(GLS_BUILD)/xcheck.out; grep -qx PASS $(GLS_BUILD)/xcheck.out)
+	$(call gls_step,gls_smoke,{ $(call gls_timed,flatten) $(MAKE) --no-print-directory gls-flat > $(GLS_BUILD)/flatten.log 2>&1 \
+	  || { echo "netlist did not flatten (see $(GLS_BUILD)/flatten.log)"; exit 1; }; } \
+	  && { $(call gls_timed,smoke_build) $(VERILATOR) $(TB_FLAGS) -Mdir $(GLS_BUILD)/obj -DPV_GLS -DPV_ASAP7_MACROS \
+	  +incdir+rtl/include +incdir+dv/checkers $(GLS_RTL) dv/gls/pv_gls_regfile.v $(GLS_FLAT) $(GLS_CHK) \
 	  $(filter-out dv/tb/pv_top_checker.sv,$(TB_SRC)) > $(GLS_BUILD)/build.log 2>&1 \
 	  || { echo "bench did not build (see $(GLS_BUILD)/build.log)"; exit 1; }; } \
-	  && timeout $(GLS_TIMEOUT) $(GLS_BUILD)/obj/Vtb_top +TEST=smoke +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
-	  | tee $(GLS_BUILD)/smoke.out && grep -q '^PASS' $(GLS_BUILD)/smoke.out)
+	  && $(call gls_timed,smoke_run) timeout $(GLS_TIMEOUT) $(GLS_BUILD)/obj/Vtb_top +TEST=smoke +SEED=1 \
+	  +verilator+seed+1 +verilator+rand+reset+2 > $(GLS_BUILD)/smoke.out; \
+	  cat $(GLS_BUILD)/smoke.out; grep -q '^PASS' $(GLS_BUILD)/smoke.out)
+	cat $(GLS_BUILD)/*.time
 	! tail -q -n 1 $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log | grep -x FAIL
+
+# The smoke test builds the netlist as plain gates and flops, which Verilator takes far faster than a
+# million cell instances. Each module of the netlist is rewritten on its own to bound Yosys' memory.
+gls-flat:
+	rm -rf $(GLS_PARTS) && mkdir -p $(GLS_PARTS)
+	awk -v dir=$(GLS_PARTS) '{ print > (dir "/" part+0 ".v") } /^endmodule/ { close(dir "/" part+0 ".v"); part++ }' $(NETLIST)
+	ls $(GLS_PARTS)/*.v | xargs -P $(JOBS) -I {} env PLATFORM_DIR=$(GLS_PLATFORM) GLS_FLOPS="$(GLS_FLOPS)" \
+	  GLS_PART={} GLS_OUT={}.flat $(YOSYS) -q -l {}.log -c dv/gls/pv_gls_flat.tcl
+	cat $(GLS_PARTS)/*.flat | sed -E 's/\\($(subst $(eval) ,|,$(GLS_NAMED)))\$$[^ ]+ /\1 /g' > $(GLS_FLAT)
 
 clean:
 	rm -rf $(BUILD)
