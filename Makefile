@@ -179,7 +179,9 @@ gls:
 gls-flat:
 	rm -rf $(GLS_PARTS) && mkdir -p $(GLS_PARTS)
 	awk -v dir=$(GLS_PARTS) '{ print > (dir "/" part+0 ".v") } /^endmodule/ { close(dir "/" part+0 ".v"); part++ }' $(NETLIST)
-	ls $(GLS_PARTS)/*.v | xargs -P $(JOBS) -I {} env PLATFORM_DIR=$(GLS_PLATFORM) GLS_FLOPS="$(GLS_FLOPS)" \
+	PLATFORM_DIR=$(GLS_PLATFORM) GLS_FLOPS="$(GLS_FLOPS)" GLS_CELL_LIB=$(GLS_PARTS)/cells.il \
+	  $(YOSYS) -q -l $(GLS_PARTS)/cells.log -c dv/gls/pv_gls_flat.tcl
+	ls $(GLS_PARTS)/*.v | xargs -P $(JOBS) -I {} env PLATFORM_DIR=$(GLS_PLATFORM) GLS_CELL_LIB=$(GLS_PARTS)/cells.il \
 	  GLS_PART={} GLS_OUT={}.flat $(YOSYS) -q -l {}.log -c dv/gls/pv_gls_flat.tcl
 	cat $(GLS_PARTS)/*.flat | sed -E 's/\\($(subst $(eval) ,|,$(GLS_NAMED)))\$$[^ ]+ /\1 /g' > $(GLS_FLAT)
 

@@ -1367,60 +1367,104 @@ about 41 cell levels to ``sch_cmd_addr``, so its layout cannot meet the split
 before these paths or their shares change.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
-normally the flow's ``1_2_yosys.v``, with the ASAP7 cell models in
-``FLOW_HOME`` and our models of the two register-file macros in ``dv/gls``.
-The check from unknown values runs in Icarus, where every flop and macro word
-starts at X. It holds both resets for eight cycles with every input known,
-then reads the ID register, starts the init sequence and answers
-``dfi_init_start``. From four cycles after the release it requires for 600
-cycles that every AXI valid and ready, ``apb_pready``, ``apb_pslverr``,
-``pwr_sr_ack``, ``irq`` and every DFI output but ``dfi_wrdata`` are 0 or 1.
-No AXI traffic is driven, and ``axi_rdata``, ``dfi_wrdata``, ``apb_prdata``
-and the ID, response, RLAST and RUSER outputs are not checked. The second
-check is the smoke test of the top-level bench with the netlist in place of the
-RTL. The bench does not compile in Icarus, and Verilator evaluates the library
-flops' UDP tables so that a flop sees the new state of the flop ahead of it on
-the same edge (the register file then read the ID as zero). The smoke test
-therefore runs in Verilator with the flow's ``dff.v`` and
-``dv/gls/pv_gls_flops.v`` in place of the library flops. The bound checkers and
-``pv_top_checker`` look inside RTL modules and are left out. ``PV_GLS`` removes
-the bench's one read of a DUT signal, so the bench never applies a timing
-update, and only its own checks at the pins run. Both runs are zero-delay and
-check no timing. Each leaves a log in ``build/results`` that ends in PASS or
-FAIL, and a missing netlist or cell library fails both.
+normally the flow's ``1_2_yosys.v``, with our models of the two register-file
+macros in ``dv/gls``. Both runs are zero-delay and check no timing. Each leaves
+a log in ``build/results`` that ends in PASS or FAIL, and a missing netlist or
+cell library fails both. Every step also writes its wall time, processor time
+and peak memory to a ``.time`` file in ``build/gls``.
+
+The check from unknown values runs in Icarus on the netlist as it is, with the
+ASAP7 cell models in ``FLOW_HOME``, and every flop and macro word starts at X.
+It holds both resets for eight cycles with every input known, then reads the
+ID register, starts the init sequence and answers ``dfi_init_start``. From
+four cycles after the release it requires for 600 cycles that every AXI valid
+and ready, ``apb_pready``, ``apb_pslverr``, ``pwr_sr_ack``, ``irq`` and every
+DFI output but ``dfi_wrdata`` are 0 or 1. No AXI traffic is driven, and
+``axi_rdata``, ``dfi_wrdata``, ``apb_prdata`` and the ID, response, RLAST and
+RUSER outputs are not checked.
+
+The second check is the smoke test of the top-level bench with the netlist in
+place of the RTL: random reads and writes from all four ports, with every word
+checked by the scoreboard. The bench does not compile in Icarus, so it runs in
+Verilator, which cannot take a million cell instances in reasonable time or
+memory. ``make gls-flat`` therefore rewrites the netlist first, with
+``dv/gls/pv_gls_flat.tcl``:
+
+- Every logic cell is built from the function in its Liberty file (the RVT SS
+  files that the flow maps with), and ABC maps each cell on its own to the
+  fewest simple gates. A cell changes its form, never its function, and the
+  netlist keeps every cell and net.
+- The flops are the flow's ``dff.v`` and ``dv/gls/pv_gls_flops.v``. The
+  sequential Liberty file does not load in Yosys, and Verilator evaluates the
+  library flops' UDP tables so that a flop sees the new state of the flop
+  ahead of it on the same edge (the register file then read the ID as zero).
+- Each module of the netlist is read on its own, its cells are flattened into
+  gates and flops, and it is written back. The modules keep their instances of
+  each other, and the macros remain black boxes for our models. Yosys took
+  8.8 GB to read the netlist of pv_top whole.
+
+pv_top's netlist keeps most units as modules named after their instance
+(``pv_bnk$pv_top.u_bnk``). pv_bnk and pv_bst get their RTL names back, so that
+``pv_bnk_chk`` and ``pv_bst_chk`` bind to them, because these two connect to
+the unit's ports only. ``pv_bst_beat_chk`` would bind to pv_phy, which the
+netlist does not keep. Every other bound checker reads signals inside its unit,
+and ``pv_top_checker`` reads nets of pv_top that the netlist splits into
+single bits, so they are left out. ``PV_GLS`` removes the bench's one read of
+a DUT signal, so the bench never applies a timing update.
 
 ``GLS_UNIT=<unit>`` takes the netlist of one unit instead. The X check then
 uses the harness ``dv/gls/pv_gls_xcheck_<unit>.sv`` (only pv_reg has one), and
 the smoke test replaces that unit's RTL by the netlist and keeps the RTL of
 the others, built with ``PV_ASAP7_MACROS`` so that the macro models run there
-too. On pv_top, ``make gls`` has run on the netlist of ``make -C syn
-synth-top`` from before the last retiming (968,856 cells), not on the current
-one. The times below are from the shared machine, the pv_reg Verilator build
-with two jobs and the pv_top build with six.
+too. Every bound checker but the unit's own runs, and so does
+``pv_top_checker``.
 
-==============================================  ======  ==============================  ===========
-run                                             result  wall time                       peak memory
-==============================================  ======  ==============================  ===========
-X check, pv_reg netlist (8,396 cells)           pass    3 s compile, 14 s run           135 MB
-smoke, pv_reg netlist with the RTL of the rest  pass    15 min build, 2 s run           1.7 GB
-X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run        580 MB
-X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run         1.6 GB
-X check, pv_top netlist (968,856 cells)         pass    about 7 min in all              see below
-==============================================  ======  ==============================  ===========
+We chose the form on the netlist of pv_bnk (38,828 cells, from ``make -C syn
+unit-pv_bnk``), built by hand with the bench's Verilator options and two jobs
+under a small top, not by a make target. The machine was shared and loaded,
+so the times are rough. The flattening by Yosys is not in the build times.
 
-The Icarus compile of the pv_top netlist was seen at 6.9 GB and its run at
-4.1 GB, but their peaks were not recorded. The third row checked the pv_top
-harness itself and is not part of ``make gls``. The fourth measured how Icarus scales. Compile memory and
-simulation time grew linearly with the copies, by about 12 KB of compile
-memory, 5 KB of simulation memory and 1 ms of processor time for the 600
-cycles per cell. For the million cells of pv_top this gives about 12 GB and 2
-minutes to compile and about 5 GB and 17 minutes of processor time to run, if
-the netlist is as quiet as pv_reg's. Built by Verilator with the flop models
-of the smoke test, the same 16 copies took 1.5 GB and 101 s to verilate and
-416 s of processor time to compile, 12 times the figures of one copy. Scaled
-to pv_top, the smoke test needs about 11 GB and 13 minutes to verilate and
-about an hour of processor time to compile, so either check of pv_top needs
-about half of the machine's memory and cannot run beside a layout.
+========================================  ===========  ==============  ===========  ===========
+form of the pv_bnk netlist                build        processor time  peak memory  Yosys
+========================================  ===========  ==============  ===========  ===========
+cell models and netlist (the old form)    118 s        156 s           1.34 GB      none
+the same with ``-fno-inline``             149 s        189 s           0.98 GB      none
+Liberty gates, flattened                  96 s         128 s           0.93 GB      12 s
+the same without the cell pin names       110 s        123 s           0.59 GB      10 s
+each cell mapped to the fewest gates      62 s         87 s            0.46 GB      18 s
+========================================  ===========  ==============  ===========  ===========
+
+The last row is the form of ``make gls``. Verilator's own memory grew exactly
+with the netlist: four copies of the flattened pv_bnk took 2.34 GB to verilate
+against 0.59 GB for one. pv_top maps to 26 times the gates of pv_bnk, which
+gives about 19 GB for the old form and about 10 GB for the form of
+``make gls``. The old form's two builds of pv_top were stopped after 52 and
+116 minutes of processor time, still elaborating at up to 9.2 GB.
+
+The runs below are from the shared machine, the Verilator builds with two
+jobs. The times are those of the ``.time`` files of ``make gls``, except the
+third and fourth rows, which were run before it wrote them.
+
+==============================================  ======  ==================================  ===========
+run                                             result  wall time                           peak memory
+==============================================  ======  ==================================  ===========
+X check, pv_reg netlist (8,396 cells)           pass    1 s compile, 2 s run                135 MB
+smoke, pv_reg netlist with the RTL of the rest  pass    10 s rewrite, 5 min build, 1 s run  1.3 GB
+X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run            580 MB
+X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run             1.6 GB
+==============================================  ======  ==================================  ===========
+
+In the fourth row, compile memory and simulation time grew linearly with the
+copies, by about 12 KB of compile memory, 5 KB of simulation memory and 1 ms
+of processor time for the 600 cycles per cell. For the million cells of pv_top
+this gives about 12 GB and 2 minutes to compile and about 5 GB and 17 minutes
+of processor time to run, if the netlist is as quiet as pv_reg's. The third
+row checked the pv_top harness itself and is not part of ``make gls``.
+
+We proved with Yosys, by hand and not by a make target, that each of the 169
+RVT logic cells has the same function in its Liberty file, after ABC and in
+its Verilog model (SAT on a miter per cell). The smoke test of pv_reg passed
+in the old form and passes in the new one.
 
 Clocks and resets
 -----------------
