@@ -1463,8 +1463,10 @@ row checked the pv_top harness itself and is not part of ``make gls``.
 
 We proved with Yosys, by hand and not by a make target, that each of the 169
 RVT logic cells has the same function in its Liberty file, after ABC and in
-its Verilog model (SAT on a miter per cell). The smoke test of pv_reg passed
-in the old form and passes in the new one.
+its Verilog model (SAT on a miter per cell). Also by hand, Icarus ran the
+pv_bnk netlist in both forms side by side for 20,000 cycles of random inputs,
+with a reset every 2,000 cycles, and every output bit agreed in every cycle.
+The smoke test of pv_reg passed in the old form and passes in the new one.
 
 Clocks and resets
 -----------------

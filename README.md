@@ -78,7 +78,7 @@ The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
 SymbiYosys with the Yices and Bitwuzla solvers. `make model` needs rumur,
 which it installs through apt when it is missing. `make synth` and `make pnr`
 run the OpenROAD flow scripts found through `FLOW_HOME`, and `make gls` needs
-Icarus Verilog and the ASAP7 cell models of that flow.
+Icarus Verilog and the ASAP7 cell models and Liberty files of that flow.
 
 Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
 of the top-level bench and the number of top-level tests run at once. The unit
@@ -100,7 +100,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
-| `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
+| `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI. For the smoke test `make gls-flat` first rewrites the netlist as plain gates and flops |
 
 ## Measured results
 
