@@ -1468,6 +1468,13 @@ pv_bnk netlist in both forms side by side for 20,000 cycles of random inputs,
 with a reset every 2,000 cycles, and every output bit agreed in every cycle.
 The smoke test of pv_reg passed in the old form and passes in the new one.
 
+On the netlist of pv_top from tree 1edf78d (1,002,649 cells, ``make -C syn
+synth-top``), ``make gls-flat`` took 102 s with two jobs and at most 0.6 GB,
+and wrote 1.39 million gates and 104,233 flops in 88 modules. Neither check
+of ``make gls`` has run on it yet (``known_issues.rst``, Verification not
+closed). The X check passed on the mapping before the last retiming (968,856
+cells), about 7 minutes in all, with its compile seen at 6.9 GB.
+
 Clocks and resets
 -----------------
 

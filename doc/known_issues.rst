@@ -286,17 +286,22 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` has not run on the netlist of the current pv_top. It ran on
-  the netlist of the mapping before the last retiming (968,856 cells), with
-  no layout beside it. The check from unknown values passed in Icarus, with
-  614 cycles after reset and no unknown control output. The smoke test has
-  no result after two attempts. Its Verilator build (six jobs) was stopped
-  after 116 minutes of processor time and two hours of wall time, still
-  elaborating the netlist at 9.2 GB, because it could not finish in the
-  time left. The first attempt was stopped after 52 minutes of processor
-  time, still elaborating, so that a layout run could have the memory. The
-  X check drives no AXI traffic, and the smoke test runs our flop models in
-  place of the library's UDP flops (Layout section of ``design.rst``).
+- ``make gls`` has not run on the netlist of the current pv_top, mapped by
+  ``make -C syn synth-top`` from tree 1edf78d (1,002,649 cells in its
+  ``synth_stat.txt``). ``make gls-flat`` rewrote that netlist in 102 s at
+  0.6 GB, and each of its 88 modules passed a Verilator lint run by hand
+  against port stubs of the others. Neither check started, because a layout
+  of pv_bnk ran on the machine until the time ran out. From pv_bnk we expect
+  the smoke build to need about 10 GB to verilate pv_top (Layout section of
+  ``design.rst``).
+- On the mapping before the last retiming (968,856 cells) the check from
+  unknown values passed in Icarus, with 614 cycles after reset and no unknown
+  control output. The smoke test of that netlist, still built from the cell
+  models, was stopped twice while elaborating, after 52 and 116 minutes of
+  processor time and at up to 9.2 GB.
+- The X check drives no AXI traffic. The smoke test runs our flop models in
+  place of the library's UDP flops, and of the bound checkers only those of
+  pv_bnk and pv_bst bind to pv_top's netlist.
 - ``top_pwrgate_upd_stop`` first allowed pv_pwr a command only in the first
   cycle of an update stop. pv_pwr now decides a command two cycles before it
   issues, so a command decided in the cycle before the stop issues in the
