@@ -156,7 +156,9 @@ GLS_CHK_ALL  = $(filter %.sv,$(shell cat $(TB_CHK_F)))
 GLS_CHK      = $(if $(filter pv_top,$(GLS_UNIT)),$(addprefix dv/checkers/,$(addsuffix _chk.sv,$(GLS_NAMED))), \
                $(filter-out dv/checkers/$(GLS_UNIT)_chk.sv,$(GLS_CHK_ALL)) dv/tb/pv_top_checker.sv)
 
-# The netlist leaves unused outputs of its modules unconnected, which the smoke build waives (PINMISSING)
+# The netlist leaves unused outputs of its modules unconnected, which the smoke build waives (PINMISSING).
+# Verilator runs apart from the C++ compile, because with --build it keeps its memory (9 GB for pv_top)
+# through the compile.
 gls:
 	mkdir -p $(GLS_BUILD) $(RESULTS) && rm -f $(RESULTS)/gls_xcheck.log $(RESULTS)/gls_smoke.log $(GLS_BUILD)/*.time $(GLS_BUILD)/*.out
 	$(call gls_step,gls_xcheck,$(call gls_timed,xcheck_compile) iverilog -g2012 -o $(GLS_BUILD)/xcheck.vvp \
@@ -165,9 +167,11 @@ gls:
 	  cat $(GLS_BUILD)/xcheck.out; grep -qx PASS $(GLS_BUILD)/xcheck.out)
 	$(call gls_step,gls_smoke,{ $(call gls_timed,flatten) $(MAKE) --no-print-directory gls-flat > $(GLS_BUILD)/flatten.log 2>&1 \
 	  || { echo "netlist did not flatten (see $(GLS_BUILD)/flatten.log)"; exit 1; }; } \
-	  && { $(call gls_timed,smoke_build) $(VERILATOR) $(TB_FLAGS) -Mdir $(GLS_BUILD)/obj -DPV_GLS -DPV_ASAP7_MACROS \
-	  -Wno-PINMISSING +incdir+rtl/include +incdir+dv/checkers $(GLS_RTL) dv/gls/pv_gls_regfile.v $(GLS_FLAT) $(GLS_CHK) \
-	  $(filter-out dv/tb/pv_top_checker.sv,$(TB_SRC)) > $(GLS_BUILD)/build.log 2>&1 \
+	  && { $(call gls_timed,smoke_verilate) $(VERILATOR) $(filter-out --binary,$(TB_FLAGS)) --cc --exe --main \
+	  -Mdir $(GLS_BUILD)/obj -DPV_GLS -DPV_ASAP7_MACROS -Wno-PINMISSING +incdir+rtl/include +incdir+dv/checkers \
+	  $(GLS_RTL) dv/gls/pv_gls_regfile.v $(GLS_FLAT) $(GLS_CHK) $(filter-out dv/tb/pv_top_checker.sv,$(TB_SRC)) \
+	  > $(GLS_BUILD)/build.log 2>&1 && $(call gls_timed,smoke_compile) $(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk \
+	  -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=$(TB_OPT_FAST) >> $(GLS_BUILD)/build.log 2>&1 \
 	  || { echo "bench did not build (see $(GLS_BUILD)/build.log)"; exit 1; }; } \
 	  && $(call gls_timed,smoke_run) timeout $(GLS_TIMEOUT) $(GLS_BUILD)/obj/Vtb_top +TEST=smoke +SEED=1 \
 	  +verilator+seed+1 +verilator+rand+reset+2 > $(GLS_BUILD)/smoke.out; \

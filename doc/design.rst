@@ -1441,18 +1441,23 @@ gives about 19 GB for the old form and about 10 GB for the form of
 ``make gls``. The old form's two builds of pv_top were stopped after 52 and
 116 minutes of processor time, still elaborating at up to 9.2 GB.
 
-The runs below are from the shared machine, the Verilator builds with two
-jobs. The times are those of the ``.time`` files of ``make gls``, except the
-third and fourth rows, which were run before it wrote them.
+The runs below are from the shared machine, the Verilator builds of pv_reg
+with two jobs and of pv_top with four. The times are those of the ``.time``
+files of ``make gls``, except the third and fourth rows, which were run before
+it wrote them, and the compile of pv_top, which was timed by hand. The
+verilation time of pv_top is read from Verilator's process time, as its
+``.time`` file also holds the first minutes of the stopped compile.
 
-==============================================  ======  ==================================  ===========
-run                                             result  wall time                           peak memory
-==============================================  ======  ==================================  ===========
-X check, pv_reg netlist (8,396 cells)           pass    1 s compile, 2 s run                135 MB
-smoke, pv_reg netlist with the RTL of the rest  pass    10 s rewrite, 5 min build, 1 s run  1.3 GB
-X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run            580 MB
-X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run             1.6 GB
-==============================================  ======  ==================================  ===========
+==============================================  ======  ============================================================  ================
+run                                             result  wall time                                                     peak memory
+==============================================  ======  ============================================================  ================
+X check, pv_reg netlist (8,396 cells)           pass    1 s compile, 2 s run                                          135 MB
+smoke, pv_reg netlist with the RTL of the rest  pass    10 s rewrite, 5 min build, 1 s run                            1.3 GB
+X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run                                      580 MB
+X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run                                       1.6 GB
+X check, pv_top netlist (1,002,649 cells)       pass    92 s compile, 7 min run                                       11.4 GB, 4.2 GB
+smoke, pv_top netlist                           pass    92 s rewrite, 13 min to verilate, 11 min to compile, 3 s run  0.6, 9.1, 3.2 GB
+==============================================  ======  ============================================================  ================
 
 In the fourth row, compile memory and simulation time grew linearly with the
 copies, by about 12 KB of compile memory, 5 KB of simulation memory and 1 ms
@@ -1469,11 +1474,18 @@ with a reset every 2,000 cycles, and every output bit agreed in every cycle.
 The smoke test of pv_reg passed in the old form and passes in the new one.
 
 On the netlist of pv_top from tree 1edf78d (1,002,649 cells, ``make -C syn
-synth-top``), ``make gls-flat`` took 102 s with two jobs and at most 0.6 GB,
-and wrote 1.39 million gates and 104,233 flops in 88 modules. Neither check
-of ``make gls`` has run on it yet (``known_issues.rst``, Verification not
-closed). The X check passed on the mapping before the last retiming (968,856
-cells), about 7 minutes in all, with its compile seen at 6.9 GB.
+synth-top``), ``make gls-flat`` wrote 1.39 million gates and 104,233 flops in
+88 modules. Both checks pass on it, with no layout beside them. The X check
+found no unknown control output in 614 cycles after reset, and the smoke test
+moved 37 reads and 27 writes with 4,333 bytes checked, the same figures as with
+the pv_reg netlist among the RTL. ``pv_bnk_chk`` and ``pv_bst_chk`` ran in it.
+
+The run of ``make gls`` (four jobs) verilated the bench at 9.1 GB, but Verilator
+with ``--build`` kept that memory through the C++ compile, so the run was
+stopped at the start of the compile, which we finished by hand with the
+generated makefile and three jobs. ``make gls`` now verilates and compiles in
+two steps, as in the table. The compile runs eight large units, about 3 GB
+each.
 
 Clocks and resets
 -----------------

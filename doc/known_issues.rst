@@ -286,19 +286,17 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` has not run on the netlist of the current pv_top, mapped by
+- ``make gls`` passes on the netlist of the current pv_top, mapped by
   ``make -C syn synth-top`` from tree 1edf78d (1,002,649 cells in its
-  ``synth_stat.txt``). ``make gls-flat`` rewrote that netlist in 102 s at
-  0.6 GB, and each of its 88 modules passed a Verilator lint run by hand
-  against port stubs of the others. Neither check started, because a layout
-  of pv_bnk ran on the machine until the time ran out. From pv_bnk we expect
-  the smoke build to need about 10 GB to verilate pv_top (Layout section of
-  ``design.rst``).
-- On the mapping before the last retiming (968,856 cells) the check from
-  unknown values passed in Icarus, with 614 cycles after reset and no unknown
-  control output. The smoke test of that netlist, still built from the cell
-  models, was stopped twice while elaborating, after 52 and 116 minutes of
-  processor time and at up to 9.2 GB.
+  ``synth_stat.txt``), but its smoke build was finished by hand. Verilator
+  with ``--build`` kept its 9.1 GB through the C++ compile, so the run was
+  stopped at the start of the compile and the generated makefile was run with
+  three jobs. ``make gls`` now verilates and compiles in two steps, which has
+  run on pv_reg but not yet on pv_top. The check from unknown values found no
+  unknown control output in 614 cycles after reset, and the smoke test passed
+  (Layout section of ``design.rst``).
+- The X check compile of pv_top peaked at 11.4 GB and the smoke verilation at
+  9.1 GB, so ``make gls`` cannot run beside a layout.
 - The X check drives no AXI traffic. The smoke test runs our flop models in
   place of the library's UDP flops, and of the bound checkers only those of
   pv_bnk and pv_bst bind to pv_top's netlist.
