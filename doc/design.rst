@@ -1452,7 +1452,7 @@ verilation time of pv_top is read from Verilator's process time, as its
 run                                             result  wall time                                                     peak memory
 ==============================================  ======  ============================================================  ================
 X check, pv_reg netlist (8,396 cells)           pass    1 s compile, 2 s run                                          135 MB
-smoke, pv_reg netlist with the RTL of the rest  pass    10 s rewrite, 5 min build, 1 s run                            1.3 GB
+smoke, pv_reg netlist with the RTL of the rest  pass    7 s rewrite, 72 s to verilate, 148 s to compile, 1 s run     0.6, 1.3 GB
 X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run                                      580 MB
 X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run                                       1.6 GB
 X check, pv_top netlist (1,002,649 cells)       pass    92 s compile, 7 min run                                       11.4 GB, 4.2 GB
@@ -2200,7 +2200,7 @@ pwr_block_next             4         pwr_rank_block of the next cycle (a flop)
 pwr_init_done              1         the scheduler may issue
 pwr_quiet                  1         pv_pwr has no command left while reg_upd_stop is high
 pwr_cke, _dram_rst_n,      .         levels for dfi_cke, dfi_reset_n and dfi_init_start
-_init_start                          
+_init_start
 bnk_rank_closed            4         every bank of the rank is closed and tRP has run out
 bnk_rank_prea_ok           4         PREA to the rank is legal at phase 0 of this cycle
 bst_rank_quiet             4         no burst of the rank is pending or on the data bus
