@@ -288,17 +288,20 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` has not run on the netlist of the current pv_top. It ran on
-  the netlist of the mapping before the last retiming (968,856 cells), with
-  no layout beside it. The check from unknown values passed in Icarus, with
-  614 cycles after reset and no unknown control output. The smoke test has
-  no result after two attempts. Its Verilator build (six jobs) was stopped
-  after 116 minutes of processor time and two hours of wall time, still
-  elaborating the netlist at 9.2 GB, because it could not finish in the
-  time left. The first attempt was stopped after 52 minutes of processor
-  time, still elaborating, so that a layout run could have the memory. The
-  X check drives no AXI traffic, and the smoke test runs our flop models in
-  place of the library's UDP flops (Layout section of ``design.rst``).
+- ``make gls`` passes on the netlist of the current pv_top, mapped by
+  ``make -C syn synth-top`` from tree 1edf78d (1,002,649 cells in its
+  ``synth_stat.txt``), but its smoke build was finished by hand. Verilator
+  with ``--build`` kept its 9.1 GB through the C++ compile, so the run was
+  stopped at the start of the compile and the generated makefile was run with
+  three jobs. ``make gls`` now verilates and compiles in two steps, which has
+  run on pv_reg but not yet on pv_top. The check from unknown values found no
+  unknown control output in 614 cycles after reset, and the smoke test passed
+  (Layout section of ``design.rst``).
+- The X check compile of pv_top peaked at 11.4 GB and the smoke verilation at
+  9.1 GB, so ``make gls`` cannot run beside a layout.
+- The X check drives no AXI traffic. The smoke test runs our flop models in
+  place of the library's UDP flops, and of the bound checkers only those of
+  pv_bnk and pv_bst bind to pv_top's netlist.
 - ``top_pwrgate_upd_stop`` first allowed pv_pwr a command only in the first
   cycle of an update stop. pv_pwr now decides a command two cycles before it
   issues, so a command decided in the cycle before the stop issues in the

@@ -67,9 +67,9 @@ synth-top`, +83 ps). The release does not meet three of the requirements'
 release criteria, and `doc/known_issues.rst` gives each with its best
 figure: pv_sch is over its cell budget, `make pnr` has not taken every unit
 to a routed layout with no DRC violation and no negative slack, and the
-mapped pv_top has passed the check from unknown values but not yet a
-top-level test. pv_sch also misses its side of the interface split on its
-own.
+mapped pv_top has passed the check from unknown values and the smoke test,
+the second with its C++ compile finished by hand. pv_sch also misses its
+side of the interface split on its own.
 
 ## Running
 
@@ -78,7 +78,7 @@ The tests and checks need Verilator 5.052, slang and Yosys with read_slang.
 SymbiYosys with the Yices and Bitwuzla solvers. `make model` needs rumur,
 which it installs through apt when it is missing. `make synth` and `make pnr`
 run the OpenROAD flow scripts found through `FLOW_HOME`, and `make gls` needs
-Icarus Verilog and the ASAP7 cell models of that flow.
+Icarus Verilog and the ASAP7 cell models and Liberty files of that flow.
 
 Every target builds in `build/`. `JOBS` (4 by default) sets the compile jobs
 of the top-level bench and the number of top-level tests run at once. The unit
@@ -100,7 +100,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
-| `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI |
+| `make gls NETLIST=<file>` | the check from unknown values in Icarus and the smoke test in Verilator on a mapped netlist of pv_top, outside CI. For the smoke test `make gls-flat` first rewrites the netlist as plain gates and flops |
 
 ## Measured results
 
@@ -122,8 +122,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | mapped cells of pv_sch | at most 200,000 (its budget) | 313,437 mapped alone, 251,993 generic cells. Inside pv_top it was 294,075 before the bundle stage changed | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch`, `make -C syn synth-top` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
-| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist mapped before the last retiming of pv_pwr, pv_que, pv_act and pv_sch. Not run on the current netlist | `make gls` (check from unknown values) |
-| one top-level test on the mapped pv_top | passes | no result after two attempts. The Verilator build of the netlist mapped before the last retiming was stopped after 116 minutes of processor time, still elaborating at 9.2 GB (`doc/known_issues.rst`) | `make gls` (smoke test) |
+| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of tree 1edf78d (1,002,649 cells) | `make gls` (check from unknown values) |
+| one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of tree 1edf78d (1,002,649 cells): 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst. Its C++ compile was finished by hand (`doc/known_issues.rst`) | `make gls` (smoke test) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk, pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
 
 ## Continuous integration
@@ -166,7 +166,7 @@ Their last results, from 2026-12-21 and 2026-12-22 (synth on the current tree):
 | `make model` | on the tree of commit 1edf78d, `pv_order.m` passes (3,091,672 states, 85 s) and `pv_insert.m` passes (482,906 states, 161 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 313,437 cells against its budget of 200,000, with -224 ps at the end of the pick and -52 ps on the paths from pv_bnk's codes through the command bundle (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) was 1,002,884 cells, 294,075 of them in pv_sch, with +83 ps at SS and -1.7 ps of hold at FF before placement, on the bundle stage before it changed |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk, pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
-| `make gls` | run on the netlist of pv_top mapped before the last retiming, not on the current one: the check from unknown values passed (614 cycles after reset, no unknown control output), and the smoke test's Verilator build was stopped after 116 minutes of processor time, still elaborating. Both pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make gls` | on the pv_top netlist of tree 1edf78d (1,002,649 cells): the check from unknown values passes (614 cycles after reset, no unknown control output, 92 s compile at 11.4 GB, 7 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (13 min to verilate at 9.1 GB, 11 min to compile, finished by hand, 3 s run). Both checks pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
