@@ -115,7 +115,7 @@ lappend shares {bnk_*_ahead 440} {bnk_*_now 400} {bnk_rank_* 190} {bnk_* 220}
 lappend shares {act_rrd_now 310} {act_* 190}
 
 # pv_bst to pv_sch and pv_pwr
-lappend shares {bst_col_now 250} {bst_col_* 410} {bst_rank_quiet 190}
+lappend shares {bst_col_now 300} {bst_col_* 410} {bst_rank_quiet 190}
 
 # pv_pwr to pv_sch, pv_phy and pv_reg
 lappend shares {pwr_block_next 200} {pwr_cmd_next 250} {pwr_rank_block 190} {pwr_cmd_* 320}
