@@ -683,11 +683,11 @@ pv_msk    40,752   5,588       151         0           31          ``rdp_free_va
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    313,437  33,864      -224        -3,302      35          ``que_wq_rmw`` through the pick to
-                                                                   ``pick_pre_valid``
+pv_sch    322,763  35,278      -68         -2,612      35          ``que_rq_new`` through the new entry's
+                                                                   status to the ACT cost
 pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
-pv_bst    17,658   1,898       101         0           41          ``bst_rank_quiet`` flop to its port
+pv_bst    17,658   1,898       8           0           41          class timer flop to ``bst_col_now``
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
 pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port
 pv_reg    8,396    1,154       103         0           31          ``sched_q`` to ``reg_cfg``
@@ -701,10 +701,13 @@ that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
 from the bundle. pv_port is instantiated four times. pv_sch misses its split
-at the end of the pick and on the paths through the bundle stage (see
-"Interface timing split"). Its row is of the bundle stage that reads the
-winners' latches from pv_sch_st. With the bundle stage before it, pv_sch
-mapped to 295,633 cells with -372 ps.
+on the new-entry path into its readiness and on the paths from pv_bnk's
+``_now`` codes through the bundle stage (see "Interface timing split"). Its
+row is of the current RTL, with the late PRE bit per candidate, the per-tier
+age order and the bundle stage that reads the winners' latches from
+pv_sch_st. With the bundle stage before it, pv_sch mapped to 295,633 cells
+with -372 ps. The pv_bst row is the same netlist timed again after the share
+of ``bst_col_now`` fell from 410 to 300 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
 cells, 294,075 of them in pv_sch. That mapping is of the bundle stage before
@@ -980,6 +983,7 @@ signals                                 from      to                        S (p
 ``bnk_*``                               pv_bnk    pv_sch                    220     2,030   115     -
 ``act_rrd_now``                         pv_act    pv_sch                    310     1,940   207     -
 ``act_*``                               pv_act    pv_sch                    190     2,060   89      -
+``bst_col_now``                         pv_bst    pv_sch                    300     1,950   292     -
 ``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
 ``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      565
 ``pwr_block_next``                      pv_pwr    pv_sch                    200     2,050   94      1,280
@@ -1049,28 +1053,37 @@ one-hot phase vector, places the ACT and PRE for each of the five outcomes of
 the column command, and selects the late codes of pv_bnk, pv_bst and pv_act
 by one-hot decodes of the pick register, each turned into a vector of legal
 phases before the codes are joined. Its worst output from the pick register
-is now ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass
-straight through, from a ``_now`` code to the bundle, which must fit in
-580 to 600 ps by the shares of the two nets. The worst take 646 ps from
-``bnk_act_now`` through the ACT's placement to ``sch_cmd_addr`` (-46 ps) and
-632 ps from ``bnk_col_now`` through the column command's outcome and the
-pair's select to ``sch_act_mask`` (-52 ps).
+is ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass straight
+through, from a ``_now`` code to the bundle. The mask charged to pv_act used
+to wait for the column command's outcome, 694 ps from ``bst_col_now``
+(-124 ps). It is now selected by whether the ACT waits for its pair, which
+reads the ACT's own codes only. ``bst_col_now`` leaves a compare of pv_bst's
+timer flops at 292 ps, so its share fell from 410 to 300 ps, and pv_bst keeps
+8 ps.
 
-Under this split pv_sch on its own has -374 ps of setup slack at SS
-(TNS -34,080 ps, ``make -C syn unit-pv_sch``), on the path from
-``bnk_lat_valid`` through the bundle stage to ``sch_cmd_addr``. Inside the
-clk group it has -15 ps, from ``que_rq_new`` through the new entry's bank
-status to the ACT cost of the readiness, which is the new-entry miss above.
-The pick had -209 ps in the clk group while the late PRE bit was looked up
-by the PRE winner's bank, and -8 ps from ``que_wq_rmw`` to ``guard_valid``
-with the bit per candidate alone. It now meets its share. The unit maps to
-305,099 cells, against 295,633 before both changes. The late PRE bit added
-13,210 cells, and the per-tier age order took 3,744 of them back, because
-the six age picks shrank by more than the two orders cost. Before the
-changes above it had -1,060 ps (TNS
--149,159 ps) and pv_que -857 ps. Hold at FF is +35 ps. Every other unit meets
-its split. Inside pv_top, where the paths between units have their real
-lengths and no wire, see Synthesis above.
+Under this split pv_sch on its own has -68 ps of setup slack at SS
+(TNS -2,612 ps, ``make -C syn unit-pv_sch``, 322,763 cells). The two paths
+left are:
+
+- ``que_rq_new`` (1,580 ps at the port) through the new entry's bank status
+  in pv_sch_st to the ACT cost in the readiness registers, -68 ps. The cost is
+  a popcount of the looked-up latch, which ABC maps to a chain whether it is
+  written as a sum or a tree. Moving the select of the new entry behind the
+  popcount would close it.
+- ``bnk_act_now`` (650 ps at the port) through the ACT's placement to
+  ``sch_cmd_rank`` and ``sch_cmd_addr``, -64 ps. pv_bnk forms its ``_now``
+  codes from its timers in logic and meets its own share by 1 ps, so the share
+  cannot move. Registering these codes in pv_bnk would close it.
+
+The pick meets its share. It had -209 ps in the clk group while the late PRE
+bit was looked up by the PRE winner's bank, and -8 ps from ``que_wq_rmw`` to
+``guard_valid`` with the bit per candidate alone. The late PRE bit added
+13,210 cells, and the per-tier age order took 3,744 of them back, because the
+six age picks shrank by more than the two orders cost. The bundle stage took
+17,804 more. The attempts before had -372 ps (TNS -34,212 ps) and -1,060 ps
+(TNS -149,159 ps). Hold at FF is +35 ps. Every other unit meets its split.
+Inside pv_top, where the paths between units have their real lengths and no
+wire, see Synthesis above.
 
 Scheduler budget
 ~~~~~~~~~~~~~~~~
@@ -1079,32 +1092,32 @@ pv_sch has a budget of 200,000 mapped cells. We split it over the submodules
 of the per-queue pick from their structure, counting a 2:1 multiplexer, a
 two-input gate and a flop as one cell each. The generic and mapped counts of
 each row are from ``make -C syn generic-pv_sch`` and ``make -C syn
-unit-pv_sch`` on the current RTL, with the late PRE bit per candidate and the
-per-tier age order.
+unit-pv_sch`` on the current RTL, with the late PRE bit per candidate, the
+per-tier age order and the bundle stage that reads the winners' status.
 
 ===================  ========  =======  =======  ==================================================
 submodule            budget    generic  mapped   estimate from
 ===================  ========  =======  =======  ==================================================
-pv_sch_pick, reads   36,000    84,829   92,577   three age picks of 64 x 64 AND-OR (24,600),
+pv_sch_pick, reads   36,000    84,829   93,071   three age picks of 64 x 64 AND-OR (24,600),
                                                  per-candidate tRRD and window-fit selects and
                                                  feedback compares (9,000), winner fields (2,400)
-pv_sch_pick, writes  25,000    62,139   73,738   three age picks of 48 x 48 (13,800),
+pv_sch_pick, writes  25,000    62,139   73,910   three age picks of 48 x 48 (13,800),
                                                  per-candidate logic (6,800), winner fields and
                                                  the class select of RMW reads (4,400)
-pv_sch_sel           6,000     1,891    2,051    two-way choices, turn bits, guard, pick register,
+pv_sch_sel           6,000     1,827    1,670    two-way choices, turn bits, guard, pick register,
                                                  window-fit shift per rank and the phase checks
 pv_sch_eff           4,000     6,411    6,126    168 table entries in flops, filled in sequence,
                                                  eight relation selects for each of two users
 pv_sch_age, two      9,500     9,432    13,445   2,016 and 1,128 age flops with their set and clear
-pv_sch_rdy           60,000    53,058   37,025   per-entry bank code, PRE and guard selects
+pv_sch_rdy           60,000    53,519   38,068   per-entry bank code, PRE and guard selects
                                                  (35,000), bank decode and the shared bank summary
                                                  (23,000 before sharing with the lookups),
                                                  per-entry classification, the read class joined
                                                  per bank (900)
-pv_sch_st            31,000    30,589   40,930   unchanged
-pv_sch_out           21,000    23,442   26,516   one-hot placement for every column outcome
-pv_sch itself        7,500     14,112   7,048    candidate muxes, mode, class and the gate inputs
-total                200,000   251,993  322,918
+pv_sch_st            31,000    30,589   43,164   unchanged
+pv_sch_out           21,000    23,436   37,641   one-hot placement for every column outcome
+pv_sch itself        7,500     14,112   15,668   candidate muxes, mode, class and the gate inputs
+total                200,000   286,294  322,763
 ===================  ========  =======  =======  ==================================================
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the

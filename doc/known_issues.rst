@@ -218,28 +218,27 @@ units into a sender and a receiver share of the period less 250 ps of wire
   the entry flops the unit mapped to 294,214 cells on its own and 294,496
   inside pv_top, its best figure. After the pick loop was shortened it mapped
   to 295,633 cells on its own (``make -C syn unit-pv_sch``, submodules kept)
-  and to 294,075 inside pv_top (``make -C syn synth-top``). The bundle stage
-  that reads the winners' latches from pv_sch_st and places the commands
-  one-hot for every outcome of the column command takes it to 313,437 cells
-  on its own (``make -C syn unit-pv_sch``), 17,804 more, which the bundle's
-  timing needed. pv_top has not been mapped with it. Most of the picks' cells
-  are the selects of the per-bank codes by each candidate's bank, and the ways
-  left to shrink them lengthen the pick loop. A select of the late PRE bit per
-  candidate before the pick was tried and left out because it grows the unit
-  (13,210 more cells, the worst pick input from 1,824 to 1,629 ps).
-- pv_sch misses its side of the interface split on its own after three
-  attempts, by -224 ps of setup at SS (TNS -3,302 ps, ``make -C syn
-  unit-pv_sch``, hold +35 ps at FF). The second attempt had -372 ps and the
-  first -1,060 ps. The worst path is the pick, which misses by 224 ps at
-  ``pick_pre_valid``, where the late PRE bit is looked up by the PRE winner's
-  bank at the end of the loop, then by 72 ps at ``pick_pre_bank`` and by
-  68 ps from ``que_rq_new`` through the lookup port of pv_sch_st to the
-  registered cost of a new entry. The command bundle leaves the pick register
-  1,097 ps after its clock, within its 1,230 ps share, but the paths that pass
-  straight through from pv_bnk's ``_now`` codes miss by up to 52 ps
-  (``bnk_col_now`` to ``sch_act_mask``) and 46 ps (``bnk_act_now`` to
-  ``sch_cmd_addr``). Every other unit meets its split on its own, pv_bnk by
-  1 ps and pv_que by 3 ps (``design.rst``, Synthesis).
+  and to 294,075 inside pv_top (``make -C syn synth-top``). The clock target
+  comes before the budget, so the timing work on pv_sch's split took the cells
+  it needed: the late PRE bit per candidate (13,210 more), the per-tier age
+  order (3,744 fewer) and the bundle stage that reads the winners' status and
+  places every command one-hot (17,804 more). The unit now maps to 322,763
+  cells on its own (``make -C syn unit-pv_sch``) and is 286,294 generic cells
+  (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
+  of the per-bank codes by each candidate's bank, and the ways left to shrink
+  them lengthen the pick loop.
+- pv_sch misses its side of the interface split on its own after two
+  attempts at the bundle stage, by -68 ps of setup at SS (TNS -2,612 ps,
+  ``make -C syn unit-pv_sch``, hold +35 ps at FF). The attempts before had
+  -372 ps and -1,060 ps. The first attempt of this round, with the new bundle
+  stage and the late PRE bit per candidate, had -124 ps, on the mask charged
+  to pv_act, which waited for the column command's outcome. Two paths miss:
+  ``que_rq_new`` through the new entry's bank status to the ACT cost of the
+  readiness (-68 ps), and ``bnk_act_now`` through the ACT's placement to
+  ``sch_cmd_rank`` and ``sch_cmd_addr`` (-64 ps). The pick and every other
+  output of the bundle meet their shares. Every other unit meets its split on
+  its own, pv_bst by 8 ps, pv_bnk by 1 ps and pv_que by 3 ps (``design.rst``,
+  Interface timing split).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
