@@ -709,35 +709,32 @@ pv_sch_st. With the bundle stage before it, pv_sch mapped to 295,633 cells
 with -372 ps. The pv_bst row is the same netlist timed again after the share
 of ``bst_col_now`` fell from 410 to 300 ps.
 
-``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,002,884
-cells, 294,075 of them in pv_sch. That mapping is of the bundle stage before
-it took the winners' latches from pv_sch_st, and pv_top has not been mapped
-again since. Its clk group has +83 ps of setup
-slack at SS and -1.7 ps of hold at FF. These are the five worst paths that
-leave one unit and end in another:
+``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,028,661
+cells, 318,220 of them in pv_sch. Its clk group has +363 ps of setup slack at
+SS and -1.7 ps of hold at FF. These are the five worst paths that leave one
+unit and end in another:
 
 =====  ===============================  ======================================
 slack  from                             to
 (ps)
 =====  ===============================  ======================================
-+83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[326]``
-+83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[497]``
-+83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``bnk_pre_now[42]``
-+83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[494]``
-+83    pv_sch, ``pick_act_bank[1]``     pv_bnk, ``pre_t_q[324]``
++363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[17]``
++363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[41]``
++363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[65]``
++367   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[14]``
++367   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[38]``
 =====  ===============================  ======================================
 
 All five run from the pick register of pv_sch through the bundle stage into
-the PRE timers of pv_bnk, and they are also the worst paths of the clk group.
-The worst hold path at FF (-1.7 ps) runs from the write stage of pv_rdp into
-a read-buffer macro and is left to hold repair after clock tree synthesis.
-The first mapping of this RTL had a flop without reset in pv_que, whose D
-input the unbuffered reset net reached through logic, so that path fell into
-the clk group with -257,847 ps. The flop now resets (``known_issues.rst``).
-An OpenSTA run over that mapping that left out the paths from the reset
-synchronizer gave +83 ps with the bundle stage as it is, and +172 ps on a
-second mapping with the one-hot placement of "Interface timing split"
-(302,131 cells of pv_sch on its own). The run above is of the fixed RTL.
+the window-fit flops of pv_act, and they are also the worst paths of the clk
+group. The worst hold path at FF (-1.7 ps) runs from the write stage of pv_rdp
+into a read-buffer macro and is left to hold repair after clock tree
+synthesis. The mapping before the bundle stage read the winners' own status
+had 1,002,884 cells, 294,075 in pv_sch, and +83 ps, on the paths from the
+same pick register through the bundle into the PRE timers of pv_bnk. The
+first mapping of that RTL had a flop without reset in pv_que, whose D input
+the unbuffered reset net reached through logic, so that path fell into the
+clk group with -257,847 ps. The flop now resets (``known_issues.rst``).
 
 The mapping before had -311 ps, on paths from the refresh rank register of
 pv_pwr through ``pwr_block_next`` into the candidate sets of the pick, and

@@ -134,10 +134,11 @@ Plan review
        group was withdrawn in the rework below. The loop starts from
        registers, and the column winner carries the code it leaves each
        column relation of the next pick.
-     - open, with its reason in ``known_issues.rst``. ``make -C syn
-       synth-top`` maps pv_top whole with -716 ps at the slow corner, on the
-       path from pv_que's insertion stage through the queue view into the
-       pick, so the loop does not yet meet 2.5 ns.
+     - ``make -C syn synth-top``, which maps pv_top whole with +363 ps at
+       the slow corner, so the loop meets 2.5 ns inside pv_top. On its own
+       under the interface split (``make -C syn unit-pv_sch``) the pick meets
+       its share, and pv_sch misses by 68 ps on the new-entry path into its
+       readiness, listed in ``known_issues.rst``.
    * - 14
      - A write buffer in flops is 27,648 bits with two 48:1 read muxes of 512
        bits, 50,000 to 80,000 cells in one unit.
