@@ -316,9 +316,8 @@ Verification not closed
   edge, and no test saw a difference. They now reset. A check that every new control flop has a reset was made on
   that netlist by comparing its unreset flops with those of the previous
   netlist, and found no other.
-- ``make formal`` passes all ten tasks on the tree of commit 1edf78d (45 s of
-  wall time and 87 s of processor time with two jobs on a loaded machine),
-  but stays outside CI. No harness covers pv_sch.
+- ``make formal`` passes all ten tasks on the tree that lands (37 s of wall
+  time on a loaded machine), but stays outside CI. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -346,9 +345,10 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make model`` passes both models on the tree of commit 1edf78d:
-  ``pv_order.m`` with 3,091,672 states in 85 s and ``pv_insert.m`` with
-  482,906 states in 161 s. ``pv_insert.m`` models the out bits, the readiness compare and the
+- ``make model`` passes both models on the tree that lands:
+  ``pv_order.m`` with 3,091,672 states in 83 s and ``pv_insert.m`` with
+  482,906 states in 120 s. Neither models the widening pair or the row of a
+  latch. ``pv_insert.m`` models the out bits, the readiness compare and the
   rest rule, but not sectors, nor a write that waits a cycle while its entry
   is in the pick register. At two reads a run it never reaches a read that is
   turned away from a resting join target. That case is reached at three
@@ -358,13 +358,10 @@ Verification not closed
 Coverage
 --------
 
-``make coverage JOBS=2`` passed on the tree of commit c4c2184, in 816 s of
-wall time and 1,083 s of processor time. Its benches had been built by a run
-on the tree of commit 1edf78d, with the same RTL and tests, which took 1,252 s
-of wall time and 1,890 s of processor time from a clone with no build. Both
-ran on a machine that was also running layouts, gate-level builds and other
-benches. Every unit test (83) and every top-level test of the list (289)
-passed and left data.
+``make coverage JOBS=2`` passed on the tree that lands, from a clone with no
+build, in 1,001 s of wall time on a machine that was also running CI, a
+mapping of pv_top and the gate-level checks. Every unit test (87) and every
+top-level test of the list (293) passed and left data.
 
 =======  =======================  =======================
 unit     lines                    branches
@@ -374,7 +371,7 @@ pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
 pv_que   354 of 354 (100.0%)      109 of 109 (100.0%)
 pv_wdp   140 of 140 (100.0%)      55 of 55 (100.0%)
 pv_rdp   275 of 275 (100.0%)      117 of 117 (100.0%)
-pv_sch   648 of 648 (100.0%)      226 of 226 (100.0%)
+pv_sch   649 of 649 (100.0%)      212 of 212 (100.0%)
 pv_bnk   210 of 210 (100.0%)      29 of 29 (100.0%)
 pv_act   170 of 170 (100.0%)      36 of 36 (100.0%)
 pv_bst   177 of 177 (100.0%)      17 of 17 (100.0%)
@@ -382,7 +379,7 @@ pv_phy   218 of 218 (100.0%)      56 of 56 (100.0%)
 pv_pwr   404 of 404 (100.0%)      190 of 190 (100.0%)
 pv_reg   224 of 224 (100.0%)      88 of 88 (100.0%)
 common   41 of 41 (100.0%)        27 of 27 (100.0%)
-all      3,415 of 3,415 (100.0%)  1,202 of 1,202 (100.0%)
+all      3,416 of 3,416 (100.0%)  1,188 of 1,188 (100.0%)
 =======  =======================  =======================
 
 The counts leave out the lines waived in ``dv/coverage_waivers.txt``, each
@@ -390,20 +387,20 @@ with its reason there: wiring-only files, the saturation of a 32-bit event
 counter (more than 500 million cycles away) and the owed scrub-drop count of
 ``pv_que_wins.v`` saturating at seven, which cannot exceed one.
 
-In the run on 1edf78d the waiver of the scrub-drop count still named line
-235, where the count was at the coverage run before, so its branch at line
-257 showed as uncovered (pv_que 354 of 355 lines and 110 of 111 branches).
-The target passed all the same, because it holds a unit only to 95% of its
+An earlier run, on the tree before the bundle stage changed, found the
+waiver of the scrub-drop count still naming line 235, where the count was at
+the coverage run before, so its branch at line 257 showed as uncovered. The
+target passed all the same, because it holds a unit only to 95% of its
 lines. The waiver now names line 257, and ``scripts/coverage.py`` fails a
 line waiver that covers no unhit coverage point, so a waiver that an edit
-has moved off its line is found. No other line or branch was uncovered, so
-no test or waiver was added.
+has moved off its line is found. No line or branch is uncovered, so no test
+or waiver was added.
 
 The run hit 361 of the 364 cover bins, and the other three are waived: the
 two INCR crosses of more than 128 beats of 32 bytes, which cross 4 KB, and
 ``cg_pred`` train and decay in one cycle, which the history cannot produce
 because a read either finds its line and trains or enters as a new line and
-decays the oldest. The run counts 4,347 debt-forced and 853 gap-forced REFs
+decays the oldest. The run counts 4,287 debt-forced and 863 gap-forced REFs
 in ``cg_ref``.
 
 Weaknesses

@@ -55,8 +55,8 @@ Release 1.0 is the tree of 2026-12-22. It contains:
 - the specification (`doc/interface.rst`), the microarchitecture
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
-- the top-level testbench with 289 tests in `dv/tests/top.list`, six unit
-  benches with 83 tests, the bound checkers of every unit, the proofs of
+- the top-level testbench with 293 tests in `dv/tests/top.list`, six unit
+  benches with 87 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
@@ -94,9 +94,9 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make test-depths` | pv_que, pv_rdp and pv_sch at the layout depths of their `PNR_PARAMS_<unit>` lines in `syn/Makefile`: Verilator `-Wall` and slang lint of each unit as the top, then its unit bench rebuilt in `build/unit_depths` and run, with logs named `depth_*` in `build/results`. Three sch tests that need the product's read queue are left out, and `dv/unit/unit.mk` gives the reason for each |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
-| `make coverage` | every unit and top-level test rebuilt with Verilator line, branch and covergroup coverage in `build/cov`, then line and branch figures per unit, the uncovered lines and every cover bin, outside CI |
-| `make formal` | SymbiYosys proofs of unit properties from the harnesses in `dv/formal`, outside CI |
-| `make model` | Murphi models of the ordering rules, outside CI |
+| `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
@@ -121,7 +121,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,028,661 cells) has +363 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_act. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -68 ps, from `que_rq_new` into the ACT cost of its readiness, and by -64 ps from `bnk_act_now` through the bundle (TNS -2,612 ps, was -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 322,763 mapped alone, 318,220 inside pv_top, 286,294 generic cells | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
-| mutant table | every row killed or proved equivalent, at most two waived | 76 rows: 67 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
+| mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of tree 1edf78d (1,002,649 cells) | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of tree 1edf78d (1,002,649 cells): 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst. Its C++ compile was finished by hand (`doc/known_issues.rst`) | `make gls` (smoke test) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
@@ -157,13 +157,13 @@ These run outside CI:
   room for, and the proofs take a few minutes of processor time on top.
 - `make model`, `make synth`, `make pnr` and `make gls`
 
-Their last results, from 2026-12-21 and 2026-12-22 (synth on the current tree):
+Their last results, from 2026-12-21 and 2026-12-22:
 
 | target | last result |
 |---|---|
-| `make formal` | on the tree of commit 1edf78d, all 10 proofs pass in 45 s of wall time and 87 s of processor time with two jobs on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | on the tree of commit c4c2184, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, 361 of 364 cover bins hit and the other 3 waived, in 816 s with two jobs on benches built by the run before, which took 1,252 s from a clone with no build, both on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the tree of commit 1edf78d, `pv_order.m` passes (3,091,672 states, 85 s) and `pv_insert.m` passes (482,906 states, 161 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
+| `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 8 ps (re-timed after the share of `bst_col_now` fell to 300 ps), pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 322,763 cells against its budget of 200,000, with -68 ps from `que_rq_new` into its readiness and -64 ps from `bnk_act_now` through the command bundle, TNS -2,612 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,028,661 cells, 318,220 of them in pv_sch, with +363 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
 | `make gls` | on the pv_top netlist of tree 1edf78d (1,002,649 cells): the check from unknown values passes (614 cycles after reset, no unknown control output, 92 s compile at 11.4 GB, 7 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (13 min to verilate at 9.1 GB, 11 min to compile, finished by hand, 3 s run). Both checks pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
@@ -197,28 +197,29 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
 the tree before its last document commits, while the other six cores ran a
-mapping of pv_top, unit mappings, the proofs, the models and the Verilator
-build of the gate-level smoke test. It took 33.5 minutes and ended with 451
-passed and 0 failed: lint, elab, 83 unit tests, 289 top-level tests, the
-runner and the 76 rows of the mutant table (67 killed, 7 proved equivalent,
-2 waived, none surviving). The run before, with 266 top-level tests and a
-layout beside it, took 30.5 minutes. An earlier tree with 73 rows took 65.7
-minutes on two cores with nothing else running, and we have not found why
-the figures differ by so much, so we keep the 90-minute limit. On all eight
-cores an earlier tree took 25.1 minutes. The figures come from
-`build/ci_times.txt`. Processor time is user plus system time. Lint, elab
-and the two bench builds run side by side, so their wall times overlap.
+mapping of pv_top, the coverage run, the proofs, the models and the
+gate-level checks of pv_top. It took 32.0 minutes and ended with 531 passed
+and 0 failed: lint, elab, 87 unit tests, 293 top-level tests, the lint and
+unit tests at the layout depths, the runner and the 80 rows of the mutant
+table (71 killed, 7 proved equivalent, 2 waived, none surviving). An earlier
+tree with 73 rows took 65.7 minutes on two cores with nothing else running,
+and we have not found why the figures differ by so much, so we keep the
+90-minute limit. On all eight cores an earlier tree took 25.1 minutes. The
+figures come from `build/ci_times.txt`. Processor time is user plus system
+time. Lint, elab, the depth checks and the two bench builds run side by side,
+so their wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 1.8 min | 0.7 min |
-| elab | 1.1 min | 0.5 min |
-| unit benches, build | 5.5 min | 5.3 min |
-| top-level bench, build | 7.5 min | 5.7 min |
-| unit tests | 2.0 min | 2.7 min |
-| top-level tests | 4.3 min | 8.6 min |
-| mutants (76 rows) | 21.7 min | 36.8 min |
-| whole run | 33.5 min | |
+| lint | 1.7 min | 0.6 min |
+| elab | 0.9 min | 0.4 min |
+| unit benches, build | 7.1 min | 5.2 min |
+| layout depths, lint, build and tests | 9.8 min | 5.7 min |
+| top-level bench, build | 9.1 min | 5.4 min |
+| unit tests | 2.9 min | 2.8 min |
+| top-level tests | 4.6 min | 9.1 min |
+| mutants (80 rows) | 17.2 min | 29.9 min |
+| whole run | 32.0 min | |
 
 ### Mutant table
 
@@ -232,11 +233,15 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 76 rows in 21.7
-minutes, 67 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
+The whole table ran in the two-core CI measurement above: 80 rows in 17.2
+minutes, 71 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
-read join, and each is killed by a unit test written for that rule. Before rows 79 to 86 were added,
+read join, and each is killed by a unit test written for that rule. Rows 90
+to 93 fault the bundle stage of pv_sch: the ACT's latch taken from its own
+entry, the PRE-first placement of a widening pair, the ACT that waits when
+its pair does not fit, and the row test of the latch term in the PRE's mask.
+Each is killed by the top-level test written for that rule. Before rows 79 to 86 were added,
 the 65 rows of the table ran in one `make mutants` on the schema copies and
 gave exactly the verdicts that their one-row copies had given before, and
 rows 36 and 78, which had not run since their last change, were killed.
