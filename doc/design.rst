@@ -1576,12 +1576,27 @@ found no unknown control output in 614 cycles after reset, and the smoke test
 moved 37 reads and 27 writes with 4,333 bytes checked, the same figures as with
 the pv_reg netlist among the RTL. ``pv_bnk_chk`` and ``pv_bst_chk`` ran in it.
 
-The run of ``make gls`` (four jobs) verilated the bench at 9.1 GB, but Verilator
-with ``--build`` kept that memory through the C++ compile, so the run was
-stopped at the start of the compile, which we finished by hand with the
-generated makefile and three jobs. ``make gls`` now verilates and compiles in
-two steps, as in the table. The compile runs eight large units, about 3 GB
-each.
+The first run of ``make gls`` (four jobs) verilated the bench at 9.1 GB, but
+Verilator with ``--build`` kept that memory through the C++ compile, so the
+run was stopped at the start of the compile, which we finished by hand. ``make
+gls`` now verilates and compiles in two steps. With three jobs it then passed
+end to end on the same netlist and on the netlist of the current RTL
+(1,028,661 cells, ``make -C syn synth-top``), the second beside a CI run, a
+coverage run and the proofs but no layout:
+
+============================  ======================  ===========
+step on the current netlist   wall time               peak memory
+============================  ======================  ===========
+rewrite (``make gls-flat``)   83 s                    0.7 GB
+X check compile               84 s                    11.7 GB
+X check run                   300 s                   4.3 GB
+smoke verilation              677 s                   9.4 GB
+smoke compile                 746 s (2,073 s of CPU)  3.4 GB
+smoke run                     2 s                     0.05 GB
+============================  ======================  ===========
+
+The smoke test moved the same 37 reads and 27 writes with 4,333 bytes checked,
+and the X check found no unknown control output in 614 cycles after reset.
 
 Clocks and resets
 -----------------

@@ -287,17 +287,12 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` passes on the netlist of the current pv_top, mapped by
-  ``make -C syn synth-top`` from tree 1edf78d (1,002,649 cells in its
-  ``synth_stat.txt``), but its smoke build was finished by hand. Verilator
-  with ``--build`` kept its 9.1 GB through the C++ compile, so the run was
-  stopped at the start of the compile and the generated makefile was run with
-  three jobs. ``make gls`` now verilates and compiles in two steps, which has
-  run on pv_reg but not yet on pv_top. The check from unknown values found no
-  unknown control output in 614 cycles after reset, and the smoke test passed
-  (Layout section of ``design.rst``).
-- The X check compile of pv_top peaked at 11.4 GB and the smoke verilation at
-  9.1 GB, so ``make gls`` cannot run beside a layout.
+- ``make gls`` passes both checks on the netlist of the current pv_top
+  (``make -C syn synth-top``, 1,028,661 cells) and on that of tree 1edf78d.
+  The first run on the older netlist had its C++ compile finished by hand,
+  before ``make gls`` verilated and compiled in two steps.
+- The X check compile of pv_top peaked at 11.7 GB and the smoke verilation at
+  9.4 GB, so ``make gls`` cannot run beside a layout.
 - The X check drives no AXI traffic. The smoke test runs our flop models in
   place of the library's UDP flops, and of the bound checkers only those of
   pv_bnk and pv_bst bind to pv_top's netlist.

@@ -63,13 +63,12 @@ Release 1.0 is the tree of 2026-12-22. It contains:
 
 Every figure below names the make target that measured it. pv_top mapped
 whole meets 400 MHz at the slow corner before placement (`make -C syn
-synth-top`, +363 ps). The release does not meet three of the requirements'
+synth-top`, +363 ps). The release does not meet two of the requirements'
 release criteria, and `doc/known_issues.rst` gives each with its best
-figure: pv_sch is over its cell budget, `make pnr` has not taken every unit
-to a routed layout with no DRC violation and no negative slack, and the
-mapped pv_top has passed the check from unknown values and the smoke test,
-the second with its C++ compile finished by hand. pv_sch also misses its
-side of the interface split on its own.
+figure: pv_sch is over its cell budget and misses its side of the interface
+split on its own, and `make pnr` has not taken every unit to a routed layout
+with no DRC violation and no negative slack. The mapped pv_top passes the
+check from unknown values and the smoke test (`make gls`).
 
 ## Running
 
@@ -122,8 +121,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | mapped cells of pv_sch | at most 200,000 (its budget) | 322,763 mapped alone, 318,220 inside pv_top, 286,294 generic cells | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
-| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of tree 1edf78d (1,002,649 cells) | `make gls` (check from unknown values) |
-| one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of tree 1edf78d (1,002,649 cells): 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst. Its C++ compile was finished by hand (`doc/known_issues.rst`) | `make gls` (smoke test) |
+| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the current RTL (1,028,661 cells) | `make gls` (check from unknown values) |
+| one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the current RTL (1,028,661 cells): 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
 
 ## Continuous integration
@@ -166,7 +165,7 @@ Their last results, from 2026-12-21 and 2026-12-22:
 | `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
 | `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 8 ps (re-timed after the share of `bst_col_now` fell to 300 ps), pv_bnk by 1 ps and pv_que by 3 ps. pv_sch maps to 322,763 cells against its budget of 200,000, with -68 ps from `que_rq_new` into its readiness and -64 ps from `bnk_act_now` through the command bundle, TNS -2,612 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,028,661 cells, 318,220 of them in pv_sch, with +363 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
-| `make gls` | on the pv_top netlist of tree 1edf78d (1,002,649 cells): the check from unknown values passes (614 cycles after reset, no unknown control output, 92 s compile at 11.4 GB, 7 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (13 min to verilate at 9.1 GB, 11 min to compile, finished by hand, 3 s run). Both checks pass on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make gls` | on the pv_top netlist of the current RTL (1,028,661 cells): the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
