@@ -1548,7 +1548,7 @@ verilation time of pv_top is read from Verilator's process time, as its
 run                                             result  wall time                                                     peak memory
 ==============================================  ======  ============================================================  ================
 X check, pv_reg netlist (8,396 cells)           pass    1 s compile, 2 s run                                          135 MB
-smoke, pv_reg netlist with the RTL of the rest  pass    7 s rewrite, 72 s to verilate, 148 s to compile, 1 s run     0.6, 1.3 GB
+smoke, pv_reg netlist with the RTL of the rest  pass    7 s rewrite, 72 s to verilate, 148 s to compile, 1 s run      0.6, 1.3 GB
 X check, pv_top RTL with the macro models       pass    16 min compile, 58 s run                                      580 MB
 X check, 16 copies of the pv_reg netlist        pass    33 s compile, 253 s run                                       1.6 GB
 X check, pv_top netlist (1,002,649 cells)       pass    92 s compile, 7 min run                                       11.4 GB, 4.2 GB
