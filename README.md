@@ -106,17 +106,17 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential full-mask reads, four ports, one rank | at least 90% of 25.6 GB/s | 99.9% | `make test` (top_perf_seq_s1) |
-| single-sector activation rate against full-row mode, no ACT pick dropped | at least 2x | 2.29x, 0 of 5,664 ACT picks dropped | `make test` (top_perf_act_s1) |
+| single-sector activation rate against full-row mode, no ACT pick dropped | at least 2x | 2.29x, 0 of 5,664 ACT picks dropped, 1.03 sectors activated per request, no widening pair picked | `make test` (top_perf_act_s1) |
 | one port alone, one-beat reads of a full line | at least 90% of 25.6 GB/s on the channel | 99.9% | `make test` (top_perf_one_port_s1) |
 | one port alone, single-ID one-beat reads (ARLEN 0) to sequential lines | at least 0.9 R beats per cycle | 0.999 | `make test` (top_port_rate_beat_s1) |
 | one port alone, single-ID full-line reads (ARLEN 1) to sequential lines | at least 0.9 R beats per cycle | 1.000 | `make test` (top_port_rate_line_s1) |
-| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | almost none, which the tests hold to at most 1% | 0 of 6,882 and 0 of 6,986 at the top level (channel utilization 53.6% and 54.2%), 0 of 14,472 in the unit bench with RMW and scrub reads | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
+| mixed random reads and writes over four ranks, column picks dropped by the bundle stage | almost none, which the tests hold to at most 1% | 0 of 6,777 and 0 of 6,944 at the top level (channel utilization 53.4% and 54.0%), 0 of 14,563 in the unit bench with RMW and scrub reads | `make test` (top_mix_util_s1 and _s2, unit_sch_timing_random) |
 | idle row-hit read, AR to command on the DFI | at most 6 cycles | 6 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID | at most 4 cycles | 4 cycles | `make test` (top_latency_s1) |
 | last PHY beat to RVALID, two bursts ending in one DFI cycle | at most 4 cycles | 4 cycles | `make test` (top_latency_b2b_s1) |
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
-| tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 113 and 112 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
-| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 92.4 against 151.4 cycles, maximum 179 against 260 | `make test` (top_qos_class_s1) |
+| tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
+| QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
 | clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,028,661 cells) has +363 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_act. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -68 ps, from `que_rq_new` into the ACT cost of its readiness, and by -64 ps from `bnk_act_now` through the bundle (TNS -2,612 ps, was -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 322,763 mapped alone, 318,220 inside pv_top, 286,294 generic cells | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
