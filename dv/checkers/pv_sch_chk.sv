@@ -291,11 +291,6 @@ module pv_sch_chk (
       });
   a_act_side :
   assert property (!pwr_cmd_valid |-> sch_act_valid == act_on);
-  a_act_mask :
-  assert property (act_on |->
-      sch_act_mask == ((pre_on && (pre_bank == act_bank)) ? pre_mask :
-                       bnk_lat_valid[act_bank] ?
-                       bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}}));
 
   // LATCH OF THE ACT
   // The bundle stage takes the ACT winner's latch from its own entry and the sector count from
@@ -313,8 +308,10 @@ module pv_sch_chk (
       bnk_lat_mask[act_bank*PV_MASK_W+:PV_MASK_W] : {PV_MASK_W{1'b1}};
   assign act_taken_sectors = ($bits(act_taken_sectors))'($countones(act_taken));
 
+  a_act_mask :
+  assert property (act_on |-> sch_act_mask == (pair_on ? pre_mask : act_applied));
   a_act_latch_taken :
-  assert property (act_on |-> pair_on ? (sch_act_mask == pre_mask) : (act_taken == act_applied));
+  assert property (act_on && !pair_on |-> act_taken == act_applied);
   a_act_cost_taken :
   assert property (act_on && !pair_on |-> pick_act_cost == PV_COST_W'(act_taken_sectors - 1'b1));
   a_act_latch_row :
