@@ -370,6 +370,9 @@ module pv_bst (
   reg [PV_TIMER_W-1:0] class_t_q[PV_COL_CLASSES];
   reg [PV_TIMER_W-1:0] class_t_n[PV_COL_CLASSES];
   reg [PV_TIMER_W-1:0] class_load;
+  reg [PV_COL_CLASSES-1:0] now_legal_n;
+  reg [PV_COL_CLASSES-1:0] ahead_legal_n;
+  reg [PV_COL_CLASSES-1:0] ahead_late_n;
   reg hit_bg;
   reg hit_rank;
   reg hit_far;
@@ -397,6 +400,13 @@ module pv_bst (
           ({PV_TIMER_W{hit_rank}} & near_load[class_write*2]) |
           ({PV_TIMER_W{hit_far}} & far_load[class_write]);
       class_t_n[cls] = later_of(timer_step(class_t_q[cls]), class_load);
+
+      // Codes of the next cycle
+      // Each bound is split over the flops and the load so that it does not wait for the compare
+      // tree. The step moves the flops by one cycle, so their bounds are four phases higher.
+      now_legal_n[cls] = (class_t_q[cls] < 2 * PV_PHASES) && (class_load < PV_PHASES);
+      ahead_legal_n[cls] = (class_t_q[cls] < 4 * PV_PHASES) && (class_load < 3 * PV_PHASES);
+      ahead_late_n[cls] = (class_t_q[cls] > 3 * PV_PHASES) || (class_load > 2 * PV_PHASES);
     end
   end
 
@@ -412,14 +422,39 @@ module pv_bst (
     end
   end
 
-  // CODES FROM THE TIMERS
-  // Both codes come straight from the flops, like the bank codes, so the ahead code is exact
-  // for two cycles on and the readiness stage adds the bundle of its own cycle.
+  // CODE REGISTERS
+  // The codes hold code_now and code_ahead of the timer flops, like the bank codes, so the ahead
+  // code is exact for two cycles on and the readiness stage adds the bundle of its own cycle.
+  // The now phase is kept inverted so that synthesis does not merge it into the loaded timer
+  // bits, which would put their fanout on the output.
+  reg [PV_COL_CLASSES-1:0] now_legal_q;
+  reg [PV_COL_CLASSES*PV_PHASE_W-1:0] now_phase_inv_q;
+  reg [PV_COL_CLASSES-1:0] ahead_legal_q;
+  reg [PV_COL_CLASSES-1:0] ahead_late_q;  // timer beyond two cycles
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_legal_q <= {PV_COL_CLASSES{1'b1}};
+      now_phase_inv_q <= {(PV_COL_CLASSES * PV_PHASE_W) {1'b1}};
+      ahead_legal_q <= {PV_COL_CLASSES{1'b1}};
+      ahead_late_q <= {PV_COL_CLASSES{1'b0}};
+    end else begin
+      now_legal_q <= now_legal_n;
+      ahead_legal_q <= ahead_legal_n;
+      ahead_late_q <= ahead_late_n;
+      for (cls = 0; cls < PV_COL_CLASSES; cls = cls + 1) begin
+        now_phase_inv_q[cls*PV_PHASE_W+:PV_PHASE_W] <= ~class_t_n[cls][PV_PHASE_W-1:0];
+      end
+    end
+  end
+
   genvar gc;
   generate
     for (gc = 0; gc < PV_COL_CLASSES; gc = gc + 1) begin : g_code
-      assign bst_col_now[gc*PV_CODE_W+:PV_CODE_W]   = code_now(class_t_q[gc]);
-      assign bst_col_ahead[gc*PV_CODE_W+:PV_CODE_W] = code_ahead(class_t_q[gc]);
+      assign bst_col_now[gc*PV_CODE_W+:PV_CODE_W] =
+          {now_legal_q[gc], ~now_phase_inv_q[gc*PV_PHASE_W+:PV_PHASE_W]};
+      assign bst_col_ahead[gc*PV_CODE_W+:PV_CODE_W] =
+          {ahead_legal_q[gc], {PV_PHASE_W{ahead_late_q[gc]}} & class_t_q[gc][PV_PHASE_W-1:0]};
     end
   endgenerate
 
