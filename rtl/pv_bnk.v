@@ -62,7 +62,8 @@ module pv_bnk (
   output reg [PV_RANKS-1:0] bnk_rank_prea_ok;
 
   localparam CLOCKS_W = 2;  // burst clocks less one, 1 to 4 clocks
-  localparam WR_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
+  localparam WR_CLOCKS = 1 << CLOCKS_W;
+  localparam WR_KEYS = PV_PHASES * WR_CLOCKS;  // {phase, clocks}
   localparam COL_KEYS = PV_PHASES + WR_KEYS;  // RD by phase, then WR by key
   localparam RANK_BANKS = PV_BANKS / PV_RANKS;
 
@@ -138,19 +139,42 @@ module pv_bnk (
     end
   end
 
-  // Table key of a burst, ceil(popcount / 2) - 1
-  function automatic [CLOCKS_W-1:0] burst_key;
-    input [PV_MASK_W-1:0] mask;
-    reg [3:0] beats;
-    // The key is bits 2:1 of the count less one. A zero mask wraps to the longest burst.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [3:0] less_one;
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Beats in one half of a burst mask, one-hot
+  function automatic [4:0] half_beats;
+    input [3:0] half;
+    integer pattern;
+    reg [2:0] beats;
     begin
-      beats = (({3'd0, mask[0]} + {3'd0, mask[1]}) + ({3'd0, mask[2]} + {3'd0, mask[3]})) +
-          (({3'd0, mask[4]} + {3'd0, mask[5]}) + ({3'd0, mask[6]} + {3'd0, mask[7]}));
-      less_one = beats - 4'd1;
-      burst_key = less_one[1+:CLOCKS_W];
+      half_beats = 5'd0;
+      for (pattern = 0; pattern < 16; pattern = pattern + 1) begin
+        beats = ({2'd0, pattern[0]} + {2'd0, pattern[1]}) + ({2'd0, pattern[2]} + {2'd0, pattern[3]});
+        if (half == pattern[3:0]) begin
+          half_beats[beats] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Table key of a burst, ceil(popcount / 2) - 1, one-hot
+  // The key is taken from the one-hot counts of both halves rather than from their sum, which
+  // keeps an adder off the column load. A zero mask wraps to the longest burst.
+  function automatic [WR_CLOCKS-1:0] burst_key;
+    input [PV_MASK_W-1:0] mask;
+    reg [4:0] low;
+    reg [4:0] high;
+    integer low_count;
+    integer high_count;
+    begin
+      low = half_beats(mask[3:0]);
+      high = half_beats(mask[7:4]);
+      burst_key = {WR_CLOCKS{1'b0}};
+      for (low_count = 0; low_count < 5; low_count = low_count + 1) begin
+        for (high_count = 0; high_count < 5; high_count = high_count + 1) begin
+          burst_key[((low_count + high_count + 7) % 8) / 2] =
+              burst_key[((low_count + high_count + 7) % 8) / 2] |
+              (low[low_count] & high[high_count]);
+        end
+      end
     end
   endfunction
 
@@ -165,7 +189,7 @@ module pv_bnk (
   reg [PV_RANK_W-1:0] cmd_rank[PV_PHASES];
   reg [PV_ROW_W-1:0] cmd_row[PV_PHASES];
   reg [PV_MASK_W-1:0] cmd_pmask[PV_PHASES];
-  reg [CLOCKS_W-1:0] cmd_clocks[PV_PHASES];
+  reg [WR_CLOCKS-1:0] cmd_burst[PV_PHASES];
   reg [PV_OP_W-1:0] cmd_op;
   integer ph;
 
@@ -180,7 +204,7 @@ module pv_bnk (
       };
       cmd_row[ph] = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_ROW_LSB+:PV_ROW_W];
       cmd_pmask[ph] = sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_PMASK_LSB+:PV_MASK_W];
-      cmd_clocks[ph] = burst_key(sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W]);
+      cmd_burst[ph] = burst_key(sch_cmd_addr[ph*PV_DFI_ADDR_W+PV_DA_CMASK_LSB+:PV_MASK_W]);
       is_act[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_ACT);
       is_pre[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_PRE);
       is_rd[ph] = sch_cmd_valid[ph] && (cmd_op == PV_OP_RD);
@@ -247,7 +271,7 @@ module pv_bnk (
     end
     for (sel_key = 0; sel_key < WR_KEYS; sel_key = sel_key + 1) begin
       col_key_hit[PV_PHASES+sel_key] = is_wr[sel_key>>CLOCKS_W] &&
-          (cmd_clocks[sel_key>>CLOCKS_W] == sel_key[CLOCKS_W-1:0]);
+          cmd_burst[sel_key>>CLOCKS_W][sel_key[CLOCKS_W-1:0]];
     end
     for (sel_key = 0; sel_key < COL_KEYS; sel_key = sel_key + 1) begin
       col_live_terms[sel_key] = col_key_hit[sel_key] &&
@@ -400,29 +424,19 @@ module pv_bnk (
   reg [PV_TIMER_W-1:0] act_t_n[PV_BANKS];
   reg [PV_TIMER_W-1:0] pre_t_n[PV_BANKS];
   reg [PV_BANKS-1:0] rp_later;
-  reg [PV_TIMER_W*PV_BANKS-1:0] col_pre_terms;
-  reg [PV_TIMER_W-1:0] col_pre_step;  // PRE timer of the column command's bank
-  reg col_later;
+  reg [PV_BANKS-1:0] col_later;
   integer timer_bank;
-  integer timer_bit;
 
-  // A PREA reaches every bank of its rank, so the tRP compare is made per bank. The column
-  // command has one bank, whose PRE timer is selected for a single compare.
+  // The tRP and column loads are compared with the timer of every bank, and the bank decode of
+  // a command only gates the result.
   always @(*) begin
     for (timer_bank = 0; timer_bank < PV_BANKS; timer_bank = timer_bank + 1) begin
       col_step[timer_bank] = timer_step(col_t_q[timer_bank]);
       act_step[timer_bank] = timer_step(act_t_q[timer_bank]);
       pre_step[timer_bank] = timer_step(pre_t_q[timer_bank]);
       rp_later[timer_bank] = rp_load > act_step[timer_bank];
-      for (timer_bit = 0; timer_bit < PV_TIMER_W; timer_bit = timer_bit + 1) begin
-        col_pre_terms[timer_bit*PV_BANKS+timer_bank] = col_hit[timer_bank] &&
-            pre_step[timer_bank][timer_bit];
-      end
+      col_later[timer_bank] = col_load > pre_step[timer_bank];
     end
-    for (timer_bit = 0; timer_bit < PV_TIMER_W; timer_bit = timer_bit + 1) begin
-      col_pre_step[timer_bit] = |col_pre_terms[timer_bit*PV_BANKS+:PV_BANKS];
-    end
-    col_later = col_load > col_pre_step;
 
     for (timer_bank = 0; timer_bank < PV_BANKS; timer_bank = timer_bank + 1) begin
       if (act_hit[timer_bank]) begin
@@ -441,7 +455,7 @@ module pv_bnk (
 
       if (act_hit[timer_bank]) begin
         pre_t_n[timer_bank] = ras_load;
-      end else if (col_hit[timer_bank] && col_later) begin
+      end else if (col_hit[timer_bank] && col_later[timer_bank]) begin
         pre_t_n[timer_bank] = col_load;
       end else begin
         pre_t_n[timer_bank] = pre_step[timer_bank];
