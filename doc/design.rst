@@ -685,7 +685,7 @@ pv_wdp    58,648   8,981       13          0           27          ``sch_col_kin
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
 pv_sch    322,763  35,278      -68         -2,612      35          ``que_rq_new`` through the new entry's
                                                                    status to the ACT cost
-pv_bnk    38,828   4,958       1           0           41          ``sch_cmd_addr`` to ``bnk_pre_now``
+pv_bnk    42,187   5,321       95          0           37          ``sch_pre_row`` to ``bnk_lat_row``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,658   1,898       8           0           41          class timer flop to ``bst_col_now``
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
@@ -699,8 +699,8 @@ the mapping before the retiming described below, the worst path from a flop
 to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
 that met their split, and it has not been listed again. pv_wdp keeps 13 ps
 on the path from the column command to its registered word flags, pv_que
-3 ps from the word flags through to the write entry's masks, and pv_bnk 1 ps
-from the bundle. pv_port is instantiated four times. pv_sch misses its split
+3 ps from the word flags through to the write entry's masks, and pv_bnk 201 ps
+from ``sch_cmd_*``. pv_port is instantiated four times. pv_sch misses its split
 on the new-entry path into its readiness and on the paths from pv_bnk's
 ``_now`` codes through the bundle stage (see "Interface timing split"). Its
 row is of the current RTL, with the late PRE bit per candidate, the per-tier
@@ -964,10 +964,10 @@ signals                                 from      to                        S (p
 ``wdp_wb_beats``                        pv_wdp    pv_phy                    1,430   820     797     179
 ``sch_cmd_rank``                        pv_sch    pv_act, pv_bnk, pv_bst,   1,250   1,000   -       894
                                                   pv_phy
-``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   1,250   1,000   -       999
+``sch_cmd_*``, ``sch_act_valid``        pv_sch    pv_act, pv_bnk, pv_bst,   1,250   1,000   -       986
                                                   pv_phy, pv_reg
 ``sch_act_mask``                        pv_sch    pv_act, pv_reg            1,230   1,020   -       972
-``sch_pre_row``                         pv_sch    pv_bnk                    1,960   290     -       184
+``sch_pre_row``                         pv_sch    pv_bnk                    1,960   290     -       195
 ``sch_starve``                          pv_sch    pv_act                    2,120   130     -       30
 ``sch_quiet``                           pv_sch    pv_reg                    1,840   410     -       302
 ``sch_col_valid``, ``sch_col_kind``     pv_sch    pv_phy, pv_que, pv_wdp    1,700   550     -       443
@@ -1037,7 +1037,8 @@ straight path from ``wdp_word_*``.
 
 The command bundle still misses the split, by less. pv_act took 1,408 ps from
 ``sch_cmd_addr`` to its tRRD timers, and with the late select it takes
-986 ps, so the largest receiver figure of ``sch_cmd_*`` is 999 ps (pv_bnk).
+986 ps, which is now the largest receiver figure of ``sch_cmd_*``. pv_bnk
+takes 799 ps.
 ``sch_cmd_*`` get 1,250 ps and ``sch_act_mask`` 1,230 ps, which leaves every
 receiver its figure. We left the shares as they were.
 
@@ -1450,6 +1451,12 @@ first pass (5,074 violations at 80%) to give the machine to ``make gls``, so
 it has no DRC count and no figure from ``syn/pnr_report.sh``. A second try
 needs a larger receiver share for pv_bnk, which the faster bundle stage of
 pv_sch may give.
+
+pv_bnk now compares the column load with the PRE timer of every bank instead
+of selecting the timer of the command's bank first, and it takes the burst
+key of a write from one-hot counts of the two halves of the mask. It maps to
+42,187 cells against 38,828 and keeps 201 ps from ``sch_cmd_*`` at SS
+(``make -C syn unit-pv_bnk``). It has not been laid out again.
 
 pv_port, pv_wdp and pv_sch at 8 and 6 entries have not been laid out
 under the split, pv_phy's fourth try with the floorplan settings above has not
