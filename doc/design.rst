@@ -687,7 +687,7 @@ pv_sch    322,763  35,278      -68         -2,612      35          ``que_rq_new`
                                                                    status to the ACT cost
 pv_bnk    42,187   5,321       95          0           37          ``sch_pre_row`` to ``bnk_lat_row``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
-pv_bst    17,658   1,898       8           0           41          class timer flop to ``bst_col_now``
+pv_bst    17,889   1,974       101         0           40          ``bst_rank_quiet`` flop to its port
 pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
 pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port
 pv_reg    8,396    1,154       103         0           31          ``sched_q`` to ``reg_cfg``
@@ -706,8 +706,8 @@ on the new-entry path into its readiness and on the paths from pv_bnk's
 row is of the current RTL, with the late PRE bit per candidate, the per-tier
 age order and the bundle stage that reads the winners' latches from
 pv_sch_st. With the bundle stage before it, pv_sch mapped to 295,633 cells
-with -372 ps. The pv_bst row is the same netlist timed again after the share
-of ``bst_col_now`` fell from 410 to 300 ps.
+with -372 ps. pv_bst drives its column codes from flops of their own
+since the share of ``bst_col_now`` fell from 410 to 300 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,028,661
 cells, 318,220 of them in pv_sch. Its clk group has +363 ps of setup slack at
@@ -980,8 +980,8 @@ signals                                 from      to                        S (p
 ``bnk_*``                               pv_bnk    pv_sch                    220     2,030   115     -
 ``act_rrd_now``                         pv_act    pv_sch                    310     1,940   207     -
 ``act_*``                               pv_act    pv_sch                    190     2,060   89      -
-``bst_col_now``                         pv_bst    pv_sch                    300     1,950   292     -
-``bst_col_*``                           pv_bst    pv_sch                    410     1,840   305     -
+``bst_col_now``                         pv_bst    pv_sch                    300     1,950   89      -
+``bst_col_*``                           pv_bst    pv_sch                    410     1,840   120     -
 ``bst_rank_quiet``                      pv_bst    pv_pwr                    190     2,060   89      565
 ``pwr_block_next``                      pv_pwr    pv_sch                    200     2,050   94      1,280
 ``pwr_cmd_next``                        pv_pwr    pv_sch                    250     2,000   146     1,246
@@ -1055,9 +1055,11 @@ is ``sch_act_mask`` at 1,097 ps. What is left are the paths that pass straight
 through, from a ``_now`` code to the bundle. The mask charged to pv_act used
 to wait for the column command's outcome, 694 ps from ``bst_col_now``
 (-124 ps). It is now selected by whether the ACT waits for its pair, which
-reads the ACT's own codes only. ``bst_col_now`` leaves a compare of pv_bst's
-timer flops at 292 ps, so its share fell from 410 to 300 ps, and pv_bst keeps
-8 ps.
+reads the ACT's own codes only. ``bst_col_now`` left a compare of pv_bst's
+timer flops at 292 ps, so its share fell from 410 to 300 ps. pv_bst now
+computes both column codes from the next state of its class timers and holds
+them in 160 flops, and the codes leave at 89 and 120 ps (``make -C syn
+ports DESIGN=pv_bst``).
 
 Under this split pv_sch on its own has -68 ps of setup slack at SS
 (TNS -2,612 ps, ``make -C syn unit-pv_sch``, 322,763 cells). The two paths

@@ -237,7 +237,7 @@ units into a sender and a receiver share of the period less 250 ps of wire
   readiness (-68 ps), and ``bnk_act_now`` through the ACT's placement to
   ``sch_cmd_rank`` and ``sch_cmd_addr`` (-64 ps). The pick and every other
   output of the bundle meet their shares. Every other unit meets its split on
-  its own, pv_bst by 8 ps, pv_bnk by 95 ps and pv_que by 3 ps (``design.rst``,
+  its own, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps (``design.rst``,
   Interface timing split).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
