@@ -2398,6 +2398,7 @@ class pv_tests;
 `include "pv_tb_tests_pwrgate.svh"
 `include "pv_tb_tests_wkind.svh"
 `include "pv_tb_tests_latch.svh"
+`include "pv_tb_tests_bank.svh"
 
   task run_test(input string name);
     case (name)
@@ -2522,6 +2523,9 @@ class pv_tests;
       "latch_pair_fit":        test_latch_pair_fit();
       "latch_pair_phase":      test_latch_pair_phase();
       "latch_own":             test_latch_own();
+      "bank_timer_min":        test_bank_timer_min();
+      "bank_timer_cross":      test_bank_timer_cross();
+      "bank_timer_random":     test_bank_timer_random();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase
