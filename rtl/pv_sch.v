@@ -379,6 +379,12 @@ module pv_sch (
   wire [CANDS-1:0] st_lat_valid_q;
   wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
   wire [CANDS-1:0] st_lat_own_q;
+  wire [CANDS*PV_MASK_W-1:0] st_kept_open_mask;
+  wire [CANDS-1:0] st_kept_lat_valid;
+  wire [CANDS*PV_MASK_W-1:0] st_kept_lat_mask;
+  wire [PV_MASK_W-1:0] st_new_open_mask;
+  wire [1:0] st_port_lat_valid;
+  wire [2*PV_MASK_W-1:0] st_port_lat_mask;
 
   pv_sch_st #(
       .RQ_DEPTH(RQ_DEPTH),
@@ -420,7 +426,13 @@ module pv_sch (
       .st_open_mask_q(st_open_mask_q),
       .st_lat_valid_q(st_lat_valid_q),
       .st_lat_mask_q (st_lat_mask_q),
-      .st_lat_own_q  (st_lat_own_q)
+      .st_lat_own_q  (st_lat_own_q),
+      .st_kept_open_mask(st_kept_open_mask),
+      .st_kept_lat_valid(st_kept_lat_valid),
+      .st_kept_lat_mask(st_kept_lat_mask),
+      .st_new_open_mask(st_new_open_mask),
+      .st_port_lat_valid(st_port_lat_valid),
+      .st_port_lat_mask(st_port_lat_mask)
   );
 
   // COLUMN EFFECT TABLES
@@ -432,6 +444,7 @@ module pv_sch (
   wire [8*PV_CODE_W-1:0] out_col_effect;
 
   // READINESS STAGE
+  wire [CANDS*PV_MASK_W-1:0] kept_pred = {{(WQ_DEPTH * PV_MASK_W) {1'b0}}, que_rq_pred};
   wire [CANDS-1:0] rdy_col;
   wire [CANDS-1:0] rdy_act;
   wire [CANDS-1:0] rdy_pre;
@@ -463,6 +476,11 @@ module pv_sch (
       .cand_bank        (cand_bank),
       .cand_mask        (snap_mask),
       .cand_pred        (snap_pred),
+      .cand_alloc       (cand_alloc),
+      .kept_mask        (cand_mask),
+      .kept_pred        (kept_pred),
+      .new_mask         (que_rq_new_mask),
+      .new_pred         (que_rq_new_pred),
       .bank_q           (bank_q),
       .st_open          (st_open),
       .st_row_open      (st_row_open),
@@ -471,6 +489,12 @@ module pv_sch (
       .st_lat_mask      (st_lat_mask),
       .st_lat_own       (st_lat_own),
       .st_lat_capped    (st_lat_capped),
+      .st_kept_open_mask(st_kept_open_mask),
+      .st_kept_lat_valid(st_kept_lat_valid),
+      .st_kept_lat_mask (st_kept_lat_mask),
+      .st_new_open_mask(st_new_open_mask),
+      .st_port_lat_valid(st_port_lat_valid),
+      .st_port_lat_mask (st_port_lat_mask),
       .bnk_open         (bnk_open),
       .bnk_col_ahead    (bnk_col_ahead),
       .bnk_act_ahead    (bnk_act_ahead),

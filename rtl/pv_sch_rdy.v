@@ -10,6 +10,11 @@ module pv_sch_rdy (
     cand_bank,
     cand_mask,
     cand_pred,
+    cand_alloc,
+    kept_mask,
+    kept_pred,
+    new_mask,
+    new_pred,
     bank_q,
     st_open,
     st_row_open,
@@ -18,6 +23,12 @@ module pv_sch_rdy (
     st_lat_mask,
     st_lat_own,
     st_lat_capped,
+    st_kept_open_mask,
+    st_kept_lat_valid,
+    st_kept_lat_mask,
+    st_new_open_mask,
+    st_port_lat_valid,
+    st_port_lat_mask,
     bnk_open,
     bnk_col_ahead,
     bnk_act_ahead,
@@ -72,6 +83,7 @@ module pv_sch_rdy (
 
   localparam CANDS = RQ_DEPTH + WQ_DEPTH;
   localparam CAND_W = RQ_W + 1;
+  localparam PORTS = 2;  // lookup ports of pv_sch_st, read queue first
 
   localparam CLOCKS_W = 2;  // burst clocks minus one
   localparam PRE_KEYS = PV_PHASES << CLOCKS_W;  // {phase, clocks}
@@ -95,6 +107,11 @@ module pv_sch_rdy (
   input wire [CANDS*PV_BANK_W-1:0] cand_bank;
   input wire [CANDS*PV_MASK_W-1:0] cand_mask;  // demand words
   input wire [CANDS*PV_MASK_W-1:0] cand_pred;  // predicted words, none for writes
+  input wire [CANDS-1:0] cand_alloc;  // written in this cycle
+  input wire [CANDS*PV_MASK_W-1:0] kept_mask;  // request fields before this cycle's writes
+  input wire [CANDS*PV_MASK_W-1:0] kept_pred;
+  input wire [PV_MASK_W-1:0] new_mask;  // the read entry written in this cycle
+  input wire [PV_MASK_W-1:0] new_pred;
   input wire [CANDS*PV_BANK_W-1:0] bank_q;  // banks of the previous cycle
 
   // STATUS OF EACH REQUEST'S BANK AFTER THIS CYCLE'S BUNDLE
@@ -105,6 +122,14 @@ module pv_sch_rdy (
   input wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   input wire [CANDS-1:0] st_lat_own;
   input wire [CANDS-1:0] st_lat_capped;
+
+  // THE SAME FROM EACH ENTRY'S OWN STATUS AND FROM EACH LOOKUP PORT
+  input wire [CANDS*PV_MASK_W-1:0] st_kept_open_mask;
+  input wire [CANDS-1:0] st_kept_lat_valid;
+  input wire [CANDS*PV_MASK_W-1:0] st_kept_lat_mask;
+  input wire [PV_MASK_W-1:0] st_new_open_mask;
+  input wire [PORTS-1:0] st_port_lat_valid;
+  input wire [PORTS*PV_MASK_W-1:0] st_port_lat_mask;
 
   // BANK TIMERS AND BUS RULES, TWO CYCLES ON
   input wire [PV_BANKS-1:0] bnk_open;
@@ -376,6 +401,79 @@ module pv_sch_rdy (
     end
   end
 
+  // WORD COUNTS
+  // The counts are written as logic rather than as adders, so that synthesis cannot share one
+  // adder between the two sources of an entry and put the late select back in front of it.
+  // Eight words count as zero.
+  function automatic [PV_COST_W-1:0] word_count;
+    input [PV_MASK_W-1:0] words;
+    integer bit_idx;
+    integer sum_bit;
+    reg carry;
+    begin
+      word_count = {PV_COST_W{1'b0}};
+      for (bit_idx = 0; bit_idx < PV_MASK_W; bit_idx = bit_idx + 1) begin
+        carry = words[bit_idx];
+        for (sum_bit = 0; sum_bit < PV_COST_W; sum_bit = sum_bit + 1) begin
+          word_count[sum_bit] = word_count[sum_bit] ^ carry;
+          carry = carry && !word_count[sum_bit];
+        end
+      end
+    end
+  endfunction
+
+  // ACT cost, eight sectors with no mask latched
+  function automatic [PV_COST_W-1:0] act_cost;
+    input latched;
+    input [PV_MASK_W-1:0] latched_mask;
+    reg [PV_MASK_W-1:0] cost_mask;
+    reg [PV_COST_W-1:0] sectors;
+    integer bit_idx;
+    reg borrow;
+    begin
+      cost_mask = latched ? latched_mask : {PV_MASK_W{1'b1}};
+      sectors = word_count(cost_mask);
+      borrow = 1'b1;
+      for (bit_idx = 0; bit_idx < PV_COST_W; bit_idx = bit_idx + 1) begin
+        act_cost[bit_idx] = sectors[bit_idx] ^ borrow;
+        borrow = borrow && !sectors[bit_idx];
+      end
+    end
+  endfunction
+
+  // Bus clocks of the moved words minus one, which is the word count less one, halved
+  function automatic [CLOCKS_W-1:0] clock_code;
+    input [PV_MASK_W-1:0] moved;
+    reg [PV_COST_W-1:0] words;
+    integer bit_idx;
+    reg borrow;
+    begin
+      words = word_count(moved);
+      borrow = !words[0];
+      for (bit_idx = 1; bit_idx < PV_COST_W; bit_idx = bit_idx + 1) begin
+        clock_code[bit_idx-1] = words[bit_idx] ^ borrow;
+        borrow = borrow && !words[bit_idx];
+      end
+    end
+  endfunction
+
+  // ENTRIES WRITTEN IN THIS CYCLE
+  // The write pulse of the read queue arrives late. The cost and the clocks of a written entry
+  // are formed from its lookup port and selected after the count.
+  wire [PORTS*PV_COST_W-1:0] port_cost;
+  wire [CLOCKS_W-1:0] new_clocks = clock_code(
+      new_mask | (new_pred & st_new_open_mask)
+  );
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
+      assign port_cost[gp*PV_COST_W+:PV_COST_W] = act_cost(
+          st_port_lat_valid[gp], st_port_lat_mask[gp*PV_MASK_W+:PV_MASK_W]
+      );
+    end
+  endgenerate
+
   // PER REQUEST
   reg [CANDS-1:0] col_d;
   reg [CANDS-1:0] act_d;
@@ -392,8 +490,8 @@ module pv_sch_rdy (
   reg [PV_MASK_W-1:0] pred;
   reg [PV_MASK_W-1:0] open_mask;
   reg [PV_MASK_W-1:0] lat_mask;
-  reg [PV_MASK_W-1:0] cost_mask;
-  reg [PV_MASK_W-1:0] moved;
+  reg [PV_COST_W-1:0] kept_cost;
+  reg [CLOCKS_W-1:0] kept_clocks;
   reg [PV_RANK_W-1:0] cand_rank;
   reg ready;
   reg hit;
@@ -402,12 +500,7 @@ module pv_sch_rdy (
   reg fits_latched;
   reg pred_fits;
   reg own_col;
-  reg [PV_COST_W:0] sectors;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PV_TIMER_W-1:0] clocks;  // one to four
-  /* verilator lint_on UNUSEDSIGNAL */
   integer cand;
-  integer word;
 
   always @(*) begin
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
@@ -452,18 +545,16 @@ module pv_sch_rdy (
           (hit || (!st_open[cand] && st_lat_valid[cand] && st_lat_own[cand]));
       urgent_d[cand] = ready && cand_urgent[cand] && hit;
 
-      // ACT cost, eight sectors with no mask latched
-      cost_mask = st_lat_valid[cand] ? lat_mask : {PV_MASK_W{1'b1}};
-      sectors = {(PV_COST_W + 1) {1'b0}};
-      for (word = 0; word < PV_MASK_W; word = word + 1) begin
-        sectors = sectors + {{PV_COST_W{1'b0}}, cost_mask[word]};
-      end
-      cost_d[cand*PV_COST_W+:PV_COST_W] = sectors[PV_COST_W-1:0] - 1'b1;
-
-      // Bus clocks of the words the column command will move
-      moved = mask | (pred & open_mask);
-      clocks = burst_clocks(moved);
-      clocks_d[cand*CLOCKS_W+:CLOCKS_W] = clocks[CLOCKS_W-1:0] - 1'b1;
+      // ACT cost and the bus clocks of the words the column command will move
+      kept_cost = act_cost(
+          st_kept_lat_valid[cand], st_kept_lat_mask[cand*PV_MASK_W+:PV_MASK_W]
+      );
+      cost_d[cand*PV_COST_W+:PV_COST_W] = cand_alloc[cand] ?
+          port_cost[((cand<RQ_DEPTH)?0 : 1)*PV_COST_W+:PV_COST_W] : kept_cost;
+      kept_clocks = clock_code(kept_mask[cand*PV_MASK_W+:PV_MASK_W] | (
+          kept_pred[cand*PV_MASK_W+:PV_MASK_W] & st_kept_open_mask[cand*PV_MASK_W+:PV_MASK_W]));
+      clocks_d[cand*CLOCKS_W+:CLOCKS_W] = (cand >= RQ_DEPTH) ?
+          clock_code(mask | (pred & open_mask)) : cand_alloc[cand] ? new_clocks : kept_clocks;
     end
   end
 

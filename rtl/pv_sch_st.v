@@ -36,7 +36,13 @@ module pv_sch_st (
     st_open_mask_q,
     st_lat_valid_q,
     st_lat_mask_q,
-    st_lat_own_q
+    st_lat_own_q,
+    st_kept_open_mask,
+    st_kept_lat_valid,
+    st_kept_lat_mask,
+    st_new_open_mask,
+    st_port_lat_valid,
+    st_port_lat_mask
 );
 
   `include "pv_cfg.vh"
@@ -106,6 +112,14 @@ module pv_sch_st (
   output wire [CANDS-1:0] st_lat_valid_q;
   output wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
   output wire [CANDS-1:0] st_lat_own_q;
+
+  // STATUS AFTER THIS CYCLE'S BUNDLE FROM EACH ENTRY'S FLOPS AND FROM EACH LOOKUP PORT
+  output wire [CANDS*PV_MASK_W-1:0] st_kept_open_mask;
+  output wire [CANDS-1:0] st_kept_lat_valid;
+  output wire [CANDS*PV_MASK_W-1:0] st_kept_lat_mask;
+  output wire [PV_MASK_W-1:0] st_new_open_mask;  // read queue's port only
+  output wire [PORTS-1:0] st_port_lat_valid;
+  output wire [PORTS*PV_MASK_W-1:0] st_port_lat_mask;
 
   // RANK COMMANDS
   wire pwr_prea = pwr_cmd_valid && (pwr_cmd_op == PV_OP_PREA);
@@ -224,21 +238,25 @@ module pv_sch_st (
     end
   endgenerate
 
+  assign st_new_open_mask = port_status[ST_OPEN_MASK+:PV_MASK_W];
+
   // PER ENTRY
   reg [STATUS_W-1:0] status_q[CANDS];
+  reg [STATUS_W-1:0] status_kept[CANDS];
   reg [STATUS_W-1:0] status_d[CANDS];
   integer entry;
 
   always @(*) begin
     for (entry = 0; entry < CANDS; entry = entry + 1) begin
+      status_kept[entry] = status_apply(
+          status_q[entry],
+          cand_bank[entry*PV_BANK_W+:PV_BANK_W],
+          cand_row[entry*PV_ROW_W+:PV_ROW_W]
+      );
       if (cand_alloc[entry]) begin
         status_d[entry] = port_status[((entry<WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
       end else begin
-        status_d[entry] = status_apply(
-            status_q[entry],
-            cand_bank[entry*PV_BANK_W+:PV_BANK_W],
-            cand_row[entry*PV_ROW_W+:PV_ROW_W]
-        );
+        status_d[entry] = status_kept[entry];
       end
     end
   end
@@ -271,6 +289,14 @@ module pv_sch_st (
       assign st_lat_valid_q[ge] = status_q[ge][ST_LAT_VALID];
       assign st_lat_mask_q[ge*PV_MASK_W+:PV_MASK_W] = status_q[ge][ST_LAT_MASK+:PV_MASK_W];
       assign st_lat_own_q[ge] = status_q[ge][ST_LAT_OWN];
+      assign st_kept_open_mask[ge*PV_MASK_W+:PV_MASK_W] = status_kept[ge][ST_OPEN_MASK+:PV_MASK_W];
+      assign st_kept_lat_valid[ge] = status_kept[ge][ST_LAT_VALID];
+      assign st_kept_lat_mask[ge*PV_MASK_W+:PV_MASK_W] = status_kept[ge][ST_LAT_MASK+:PV_MASK_W];
+    end
+    for (ge = 0; ge < PORTS; ge = ge + 1) begin : g_port_out
+      assign st_port_lat_valid[ge] = port_status[ge*STATUS_W+ST_LAT_VALID];
+      assign st_port_lat_mask[ge*PV_MASK_W+:PV_MASK_W] =
+          port_status[ge*STATUS_W+ST_LAT_MASK+:PV_MASK_W];
     end
   endgenerate
 
