@@ -2399,6 +2399,7 @@ class pv_tests;
 `include "pv_tb_tests_wkind.svh"
 `include "pv_tb_tests_latch.svh"
 `include "pv_tb_tests_bank.svh"
+`include "pv_tb_tests_newrd.svh"
 
   task run_test(input string name);
     case (name)
@@ -2526,6 +2527,9 @@ class pv_tests;
       "bank_timer_min":        test_bank_timer_min();
       "bank_timer_cross":      test_bank_timer_cross();
       "bank_timer_random":     test_bank_timer_random();
+      "new_read_first_pick":   test_new_read_first_pick();
+      "act_at_timer_edge":     test_act_at_timer_edge();
+      "new_read_cost_random":  test_new_read_cost_random();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase
