@@ -683,8 +683,8 @@ pv_msk    40,752   5,588       151         0           31          ``rdp_free_va
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    322,763  35,278      -68         -2,612      35          ``que_rq_new`` through the new entry's
-                                                                   status to the ACT cost
+pv_sch    325,895  35,290      -104        -5,622      35          ``bnk_act_now`` through the bundle
+                                                                   stage to ``sch_cmd_addr``
 pv_bnk    42,187   5,321       95          0           37          ``sch_pre_row`` to ``bnk_lat_row``
 pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,889   1,974       101         0           40          ``bst_rank_quiet`` flop to its port
@@ -1061,19 +1061,29 @@ computes both column codes from the next state of its class timers and holds
 them in 160 flops, and the codes leave at 89 and 120 ps (``make -C syn
 ports DESIGN=pv_bst``).
 
-Under this split pv_sch on its own has -68 ps of setup slack at SS
-(TNS -2,612 ps, ``make -C syn unit-pv_sch``, 322,763 cells). The two paths
-left are:
+Under this split pv_sch on its own had -68 ps of setup slack at SS
+(TNS -2,612 ps, 322,763 cells) on two paths:
 
 - ``que_rq_new`` (1,580 ps at the port) through the new entry's bank status
   in pv_sch_st to the ACT cost in the readiness registers, -68 ps. The cost is
   a popcount of the looked-up latch, which ABC maps to a chain whether it is
-  written as a sum or a tree. Moving the select of the new entry behind the
-  popcount would close it.
+  written as a sum or a tree.
 - ``bnk_act_now`` (650 ps at the port) through the ACT's placement to
-  ``sch_cmd_rank`` and ``sch_cmd_addr``, -64 ps. pv_bnk forms its ``_now``
-  codes from its timers in logic and meets its own share by 1 ps, so the share
-  cannot move. Registering these codes in pv_bnk would close it.
+  ``sch_cmd_rank`` and ``sch_cmd_addr``, -64 ps.
+
+The ACT cost and the burst clocks of an entry are now counted twice, once from
+the entry's own status and once from the lookup port of the entry written in
+this cycle, and the write pulse selects after the count. The counts are
+written as gates, because Yosys otherwise shares one adder between the two
+sources and puts the select back in front of it. The clk group then has
++87 ps, with the new-entry path at +193 ps. The second path was not changed,
+but pv_sch_out, whose RTL is the same, mapped to 32,383 cells instead of
+37,641 and has -104 ps on it (TNS -5,622 ps, ``make -C syn unit-pv_sch``,
+325,895 cells, hold +35 ps at FF). A late select of precomputed ACT and PRE
+placements by pv_bnk's ACT code, tried in the same round, took -104 ps on
+this path and pushed ``bnk_pre_now`` to -56 ps, so it was not kept. pv_bnk
+forms its ``_now`` codes from its timers in logic. Registering them in pv_bnk
+would shorten the path.
 
 The pick meets its share. It had -209 ps in the clk group while the late PRE
 bit was looked up by the PRE winner's bank, and -8 ps from ``que_wq_rmw`` to
@@ -1119,6 +1129,11 @@ pv_sch_out           21,000    23,436   37,641   one-hot placement for every col
 pv_sch itself        7,500     14,112   15,668   candidate muxes, mode, class and the gate inputs
 total                200,000   286,294  322,763
 ===================  ========  =======  =======  ==================================================
+
+The table is of the RTL before the ACT cost of a written entry moved behind
+its count. After it, ``make -C syn unit-pv_sch`` gives 325,895 cells, with
+pv_sch_rdy at 42,871, pv_sch_st at 47,142 and pv_sch_out at 32,383. The
+generic count was not rerun.
 
 Inside pv_top (``make -C syn synth-top``), where ABC maps each unit of the
 hierarchy with the same script, pv_sch came to 317,122 cells at the first
@@ -1324,6 +1339,7 @@ pv_que    2      16, 12   8,634     8,245     0.47   0       17        0        
 pv_act    2      full     14,183    13,681    0.43   0       -34       -2,426    14       0      75         14.2    routed
 pv_rdp    1      32       22,837    22,173    0.43   8       28        0         23       0      104        20.2    routed
 pv_bnk    1      full     15,069    14,533    0.41   0       -258      -311,941                  65         13.6    detailed route
+pv_port   1      full     20,066    19,448    0.44   0       -35       -7,147    37       0      91         19.9    routed
 ========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
 
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
@@ -1454,13 +1470,19 @@ it has no DRC count and no figure from ``syn/pnr_report.sh``. A second try
 needs a larger receiver share for pv_bnk, which the faster bundle stage of
 pv_sch may give.
 
+pv_port's first try routed with no DRC violation and +37 ps of hold at FF,
+but missed setup at SS by 35 ps (TNS -7,147 ps) from ``rdp_lrd_ready`` into
+the read-buffer data flops of pv_port_rd. The grant from pv_rdp passes about
+17 cells of control logic before a buffer tree of fanout 35 and the data
+select, so the grant must come last in that select before a second try.
+
 pv_bnk now compares the column load with the PRE timer of every bank instead
 of selecting the timer of the command's bank first, and it takes the burst
 key of a write from one-hot counts of the two halves of the mask. It maps to
 42,187 cells against 38,828 and keeps 201 ps from ``sch_cmd_*`` at SS
 (``make -C syn unit-pv_bnk``). It has not been laid out again.
 
-pv_port, pv_wdp and pv_sch at 8 and 6 entries have not been laid out
+pv_wdp and pv_sch at 8 and 6 entries have not been laid out
 under the split, pv_phy's fourth try with the floorplan settings above has not
 run, and pv_que, pv_rdp and pv_sch have not been placed at full size (see
 ``known_issues.rst``, Layout). A survey of the flat mappings at SS found no

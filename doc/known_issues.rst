@@ -228,15 +228,15 @@ units into a sender and a receiver share of the period less 250 ps of wire
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
-  attempts at the bundle stage, by -68 ps of setup at SS (TNS -2,612 ps,
-  ``make -C syn unit-pv_sch``, hold +35 ps at FF). The attempts before had
-  -372 ps and -1,060 ps. The first attempt of this round, with the new bundle
-  stage and the late PRE bit per candidate, had -124 ps, on the mask charged
-  to pv_act, which waited for the column command's outcome. Two paths miss:
-  ``que_rq_new`` through the new entry's bank status to the ACT cost of the
-  readiness (-68 ps), and ``bnk_act_now`` through the ACT's placement to
-  ``sch_cmd_rank`` and ``sch_cmd_addr`` (-64 ps). The pick and every other
-  output of the bundle meet their shares. Every other unit meets its split on
+  attempts at the bundle stage, by -104 ps of setup at SS (TNS -5,622 ps,
+  ``make -C syn unit-pv_sch``, 325,895 cells, hold +35 ps at FF), from
+  ``bnk_act_now`` through the ACT's placement to ``sch_cmd_addr``. The best
+  figure was -68 ps (TNS -2,612 ps) before the ACT cost of a written entry
+  moved behind its count, which cleared the clk group (+87 ps) but left
+  pv_sch_out, with the same RTL, mapped to 5,258 fewer cells and 40 ps slower
+  on this path. The attempts before had
+  -124 ps, -372 ps and -1,060 ps. The pick and every other output of the
+  bundle meet their shares. Every other unit meets its split on
   its own, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps (``design.rst``,
   Interface timing split).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
