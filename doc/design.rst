@@ -1235,8 +1235,8 @@ pv_sch    8 read and 6 write entries    55,114            248,428
 
 With the bundle stage that reads the winners' latches from pv_sch_st, pv_sch
 is 53,749 generic cells at its layout depths and 251,993 at the product's
-(``make -C syn generic-pv_sch``, with ``PNR_DEPTHS=1`` for the first). It has
-not been mapped at its layout depths since.
+(``make -C syn generic-pv_sch``, with ``PNR_DEPTHS=1`` for the first). Mapped flat
+at its layout depths on the current RTL it is 53,211 cells (see below).
 
 At 32 lines each port may hold 8 lines, a quarter of the buffer as at 128,
 and the line RAMs map to ``fakeregfile_64x64`` with the top address bit tied
@@ -1329,6 +1329,7 @@ pv_pwr    3      full     1,450     1,293     0.44   0       62        0        
 pv_bst    1      full     5,025     4,722     0.42   0       144       0         -22      0      13         6.2     routed
 pv_bst    2      full     5,025     4,722     0.42   0       -10       -28       45       0      14         6.2     routed
 pv_bst    3      full     5,025     4,722     0.47   0       36        0         43       0      14         7.0     routed
+pv_bst    4      full     5,220     4,909     0.47   0       23        0         44       0      30         10.0    routed
 pv_reg    1      full     3,105     2,870     0.50   0       -53       -9,595    14       0      16         4.6     routed
 pv_reg    2      full     3,105     2,870     0.45   0       54        0         29       0      11         4.4     routed
 pv_msk    1      full     14,447    13,941    0.43   0       27        0         30              14         13.6    global route
@@ -1346,7 +1347,11 @@ The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
 no repair margin, the second their own latency and the margin, and the third
 of pv_pwr and pv_bst the clock latency of 150 and 155 ps with the port
 latency and the margin. pv_pwr, pv_bst, pv_reg and pv_msk meet their split
-at both corners with no DRC violation. A pass with clock latencies of 220 and
+at both corners with no DRC violation. pv_bst's third try was of its RTL before
+the share of ``bst_col_now`` fell from 410 to 300 ps. Its fourth, of the RTL
+that holds the column codes in flops, under the 300 ps share and with the
+third try's settings, routed with no DRC violation, +23 ps of setup at SS
+and +44 ps of hold at FF. A pass with clock latencies of 220 and
 210 ps, from an earlier and smaller estimate of the two trees (80 to 90 ps),
 missed setup by 8 and 3 ps and is not in the table.
 
@@ -1488,10 +1493,13 @@ run, and pv_que, pv_rdp and pv_sch have not been placed at full size (see
 ``known_issues.rst``, Layout). A survey of the flat mappings at SS found no
 path from an input port to an output port in pv_wdp, pv_bnk, pv_port and
 pv_act. pv_rdp has four, from ``port_lrd_valid`` to ``rdp_lrd_ready``, with
-+183 ps at synthesis. pv_sch at 8 and 6 entries has 129, 110 of them
++183 ps at synthesis. pv_sch at 8 and 6 entries had 129, 110 of them
 negative at synthesis, the worst -660 ps from ``bnk_lat_valid`` through
-about 41 cell levels to ``sch_cmd_addr``, so its layout cannot meet the split
-before these paths or their shares change.
+about 41 cell levels to ``sch_cmd_addr``. Mapped flat on the current RTL
+(``make -C syn pnr-pv_sch PNR_STAGE=synth``, 53,211 cells, 5,918 um2) it has
++282 ps in the clk group, but 100 outputs still miss their share, by up to
+110 ps (TNS -5,709 ps), the worst from ``bnk_col_now`` to ``sch_act_valid``.
+Its layout cannot meet the split before these paths change.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,
 normally the flow's ``1_2_yosys.v``, with our models of the two register-file
