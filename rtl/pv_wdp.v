@@ -43,6 +43,8 @@ module pv_wdp (
   localparam FILL_W = PV_WQ_W + PV_MASK_W + PV_LINE_DATA_W + PV_MASK_W + 1;
   localparam FILL_PTR_W = 2;
   localparam BEAT_SEL_W = 3;
+  localparam ENTRY_LOW_W = 3;
+  localparam ENTRY_HIGH_W = PV_WQ_W - ENTRY_LOW_W;
 
   input wire clk;
   input wire rst_n;
@@ -101,8 +103,21 @@ module pv_wdp (
   genvar lane_idx;
 
   // ENTRY STATE
+  // The byte valid flops miss the clear of the drain in the cycle before, which drain_clear_q
+  // holds. wdp_byte_valid_q is the byte valid with that clear applied, under the name that
+  // pv_wdp_chk binds.
+  reg [PV_WQ_DEPTH*PV_LINE_STRB_W-1:0] byte_kept_q;
+  reg [PV_WQ_DEPTH-1:0] drain_clear_q;
   reg [PV_WQ_DEPTH*PV_LINE_STRB_W-1:0] wdp_byte_valid_q;
   reg [PV_WQ_DEPTH*PV_WORDS-1:0] wdp_poison_q;
+
+  always @(*) begin
+    for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
+      wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+          byte_kept_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] &
+          ~{PV_LINE_STRB_W{drain_clear_q[entry_idx]}};
+    end
+  end
 
   // FILL FIFO
   wire fill_head_valid;
@@ -195,6 +210,8 @@ module pv_wdp (
   end
 
   // DRAIN COMMAND REGISTER
+  // The entry and mask load in every cycle and are read only under drain_rd_q, so that the late
+  // column mask goes straight into its flops.
   reg                  drain_rd_q;
   reg  [  PV_WQ_W-1:0] drain_entry_q;
   reg  [PV_MASK_W-1:0] drain_mask_q;
@@ -206,35 +223,58 @@ module pv_wdp (
       drain_entry_q <= {PV_WQ_W{1'b0}};
       drain_mask_q  <= {PV_MASK_W{1'b0}};
     end else begin
-      drain_rd_q <= drain_start;
-      if (drain_start) begin
-        drain_entry_q <= sch_col_entry[PV_WQ_W-1:0];
-        drain_mask_q  <= sch_col_mask;
+      drain_rd_q    <= drain_start;
+      drain_entry_q <= sch_col_entry[PV_WQ_W-1:0];
+      drain_mask_q  <= sch_col_mask;
+    end
+  end
+
+  // MERGE AND FILL BYTE VALID
+  reg [PV_WQ_DEPTH*PV_LINE_STRB_W-1:0] written_byte_valid;
+  reg [PV_WQ_DEPTH-1:0] write_hit;
+
+  always @(*) begin
+    for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
+      write_hit[entry_idx] = 1'b1;
+      if (que_wm_valid && que_wm_entry == entry_idx[PV_WQ_W-1:0]) begin
+        if (que_wm_alloc) begin
+          written_byte_valid[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] = que_wm_strb;
+        end else begin
+          written_byte_valid[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+              wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | que_wm_strb;
+        end
+      end else if (fill_go && fill_entry == entry_idx[PV_WQ_W-1:0]) begin
+        written_byte_valid[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | fill_byte_en;
+      end else begin
+        write_hit[entry_idx] = 1'b0;
+        written_byte_valid[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
+            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W];
       end
     end
   end
 
-  // NEXT BYTE VALID
-  reg [PV_WQ_DEPTH*PV_LINE_STRB_W-1:0] wdp_byte_valid_d;
+  // DRAIN CLEAR
+  // The column command arrives late, so its clear is decoded beside the entry state and reaches
+  // only the word flops and drain_clear_q. A merge or fill of the same entry still wins.
+  reg [(1<<ENTRY_LOW_W)-1:0] drain_low_hit;  // drain start and low entry bits
+  reg [(1<<ENTRY_HIGH_W)-1:0] drain_high_hit;
+  reg [PV_WQ_DEPTH-1:0] drain_clear;
+  reg [PV_WQ_DEPTH*PV_WORDS-1:0] drain_word_clear;
 
   always @(*) begin
+    for (entry_idx = 0; entry_idx < (1 << ENTRY_LOW_W); entry_idx = entry_idx + 1) begin
+      drain_low_hit[entry_idx] = drain_start &
+          (sch_col_entry[ENTRY_LOW_W-1:0] == entry_idx[ENTRY_LOW_W-1:0]);
+    end
+    for (entry_idx = 0; entry_idx < (1 << ENTRY_HIGH_W); entry_idx = entry_idx + 1) begin
+      drain_high_hit[entry_idx] =
+          (sch_col_entry[PV_WQ_W-1:ENTRY_LOW_W] == entry_idx[ENTRY_HIGH_W-1:0]);
+    end
     for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
-      if (que_wm_valid && que_wm_entry == entry_idx[PV_WQ_W-1:0]) begin
-        if (que_wm_alloc) begin
-          wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] = que_wm_strb;
-        end else begin
-          wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
-              wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | que_wm_strb;
-        end
-      end else if (fill_go && fill_entry == entry_idx[PV_WQ_W-1:0]) begin
-        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
-            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] | fill_byte_en;
-      end else if (drain_start && sch_col_entry[PV_WQ_W-1:0] == entry_idx[PV_WQ_W-1:0]) begin
-        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] = {PV_LINE_STRB_W{1'b0}};
-      end else begin
-        wdp_byte_valid_d[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W] =
-            wdp_byte_valid_q[entry_idx*PV_LINE_STRB_W+:PV_LINE_STRB_W];
-      end
+      drain_clear[entry_idx] = drain_low_hit[entry_idx%(1<<ENTRY_LOW_W)] &
+          drain_high_hit[entry_idx>>ENTRY_LOW_W] & ~write_hit[entry_idx];
+      drain_word_clear[entry_idx*PV_WORDS+:PV_WORDS] = {PV_WORDS{drain_clear[entry_idx]}};
     end
   end
 
@@ -251,16 +291,18 @@ module pv_wdp (
     for (entry_gen = 0; entry_gen < PV_WQ_DEPTH; entry_gen = entry_gen + 1) begin : g_entry
       for (word_gen = 0; word_gen < PV_WORDS; word_gen = word_gen + 1) begin : g_word
         wire [PV_WORD_BYTES-1:0] word_valid =
-            wdp_byte_valid_d[entry_gen*PV_LINE_STRB_W+word_gen*PV_WORD_BYTES+:PV_WORD_BYTES];
+            written_byte_valid[entry_gen*PV_LINE_STRB_W+word_gen*PV_WORD_BYTES+:PV_WORD_BYTES];
+        wire word_clear = drain_word_clear[entry_gen*PV_WORDS+word_gen];
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
             wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= 1'b0;
             wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= 1'b0;
           end else begin
-            wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= &word_valid;
-            wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <= (|word_valid) & ~(&word_valid);
-            wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= |word_valid;
+            wdp_word_full_q[entry_gen*PV_WORDS+word_gen] <= (&word_valid) & ~word_clear;
+            wdp_word_part_q[entry_gen*PV_WORDS+word_gen] <=
+                (|word_valid) & ~(&word_valid) & ~word_clear;
+            wdp_word_any_q[entry_gen*PV_WORDS+word_gen]  <= (|word_valid) & ~word_clear;
           end
         end
       end
@@ -272,10 +314,12 @@ module pv_wdp (
   // Its poison is kept one cycle longer for the drain read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wdp_byte_valid_q <= {(PV_WQ_DEPTH * PV_LINE_STRB_W) {1'b0}};
-      wdp_poison_q     <= {(PV_WQ_DEPTH * PV_WORDS) {1'b0}};
+      byte_kept_q   <= {(PV_WQ_DEPTH * PV_LINE_STRB_W) {1'b0}};
+      drain_clear_q <= {PV_WQ_DEPTH{1'b0}};
+      wdp_poison_q  <= {(PV_WQ_DEPTH * PV_WORDS) {1'b0}};
     end else begin
-      wdp_byte_valid_q <= wdp_byte_valid_d;
+      byte_kept_q   <= written_byte_valid;
+      drain_clear_q <= drain_clear;
       for (entry_idx = 0; entry_idx < PV_WQ_DEPTH; entry_idx = entry_idx + 1) begin
         if (que_wm_valid && que_wm_entry == entry_idx[PV_WQ_W-1:0]) begin
           wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS] <= merge_new_poison;
