@@ -681,7 +681,7 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
 pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
-pv_wdp    58,648   8,981       13          0           27          ``sch_col_kind`` to ``wdp_word_part``
+pv_wdp    56,508   8,931       101         0           26          ``wdp_word_any`` flop to its port
 pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
 pv_sch    325,895  35,290      -104        -5,622      35          ``bnk_act_now`` through the bundle
                                                                    stage to ``sch_cmd_addr``
@@ -697,8 +697,9 @@ Every unit was mapped by ``make synth`` and timed under the interface split
 below. The figures near 100 ps are the margins built into the shares. On
 the mapping before the retiming described below, the worst path from a flop
 to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
-that met their split, and it has not been listed again. pv_wdp keeps 13 ps
-on the path from the column command to its registered word flags, pv_que
+that met their split, and it has not been listed again. pv_wdp keeps 130 ps
+from the column command since its drain clear is applied after the word
+reductions (it had 13 ps), pv_que
 3 ps from the word flags through to the write entry's masks, and pv_bnk 201 ps
 from ``sch_cmd_*``. pv_port is instantiated four times. pv_sch misses its split
 on the new-entry path into its readiness and on the paths from pv_bnk's
@@ -709,25 +710,30 @@ pv_sch_st. With the bundle stage before it, pv_sch mapped to 295,633 cells
 with -372 ps. pv_bst drives its column codes from flops of their own
 since the share of ``bst_col_now`` fell from 410 to 300 ps.
 
-``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,028,661
-cells, 318,220 of them in pv_sch. Its clk group has +363 ps of setup slack at
-SS and -1.7 ps of hold at FF. These are the five worst paths that leave one
+``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,037,695
+cells, 327,716 of them in pv_sch. Its clk group has +303 ps of setup slack at
+SS and -1.7 ps of hold at FF. This is the tree before the last change of
+pv_wdp (the drain clear applied after the word reductions), with the per-bank
+column compare of pv_bnk, the column codes of pv_bst in flops and the
+counted ACT cost of pv_sch. These are the five worst paths that leave one
 unit and end in another:
 
 =====  ===============================  ======================================
 slack  from                             to
 (ps)
 =====  ===============================  ======================================
-+363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[17]``
-+363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[41]``
-+363   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[65]``
-+367   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[14]``
-+367   pv_sch, ``pick_act_bank[5]``     pv_act, ``act_fit_now[38]``
++418   pv_sch, ``pick_pre_index[4]``    pv_act, ``act_fit_ahead[11]``
++420   pv_sch, ``pick_pre_index[4]``    pv_act, ``act_fit_ahead[20]``
++422   pv_sch, ``pick_pre_index[4]``    pv_act, ``act_fit_ahead[68]``
++423   pv_sch, ``pick_pre_index[4]``    pv_act, ``act_fit_ahead[53]``
++423   pv_sch, ``pick_pre_index[4]``    pv_act, ``act_fit_ahead[67]``
 =====  ===============================  ======================================
 
 All five run from the pick register of pv_sch through the bundle stage into
-the window-fit flops of pv_act, and they are also the worst paths of the clk
-group. The worst hold path at FF (-1.7 ps) runs from the write stage of pv_rdp
+the window-fit flops of pv_act. The worst path of the clk group (+303 ps)
+stays in pv_sch, from the same pick register to the burst clocks of the
+readiness registers. The mapping before these changes had 1,028,661 cells,
+318,220 in pv_sch, and +363 ps, from the pick register to ``act_fit_now``. The worst hold path at FF (-1.7 ps) runs from the write stage of pv_rdp
 into a read-buffer macro and is left to hold repair after clock tree
 synthesis. The mapping before the bundle stage read the winners' own status
 had 1,002,884 cells, 294,075 in pv_sch, and +83 ps, on the paths from the
@@ -1619,7 +1625,7 @@ The first run of ``make gls`` (four jobs) verilated the bench at 9.1 GB, but
 Verilator with ``--build`` kept that memory through the C++ compile, so the
 run was stopped at the start of the compile, which we finished by hand. ``make
 gls`` now verilates and compiles in two steps. With three jobs it then passed
-end to end on the same netlist and on the netlist of the current RTL
+end to end on the same netlist and on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp
 (1,028,661 cells, ``make -C syn synth-top``), the second beside a CI run, a
 coverage run and the proofs but no layout:
 

@@ -287,8 +287,11 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
-- ``make gls`` passes both checks on the netlist of the current pv_top
-  (``make -C syn synth-top``, 1,028,661 cells) and on that of tree 1edf78d.
+- ``make gls`` passes both checks on the netlist of pv_top of the RTL
+  before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (``make -C
+  syn synth-top``, 1,028,661 cells) and on that of tree 1edf78d. It has not
+  run on the netlist of the current RTL, because it cannot run beside a
+  layout.
   The first run on the older netlist had its C++ compile finished by hand,
   before ``make gls`` verilated and compiled in two steps.
 - The X check compile of pv_top peaked at 11.7 GB and the smoke verilation at

@@ -63,7 +63,7 @@ Release 1.0 is the tree of 2026-12-22. It contains:
 
 Every figure below names the make target that measured it. pv_top mapped
 whole meets 400 MHz at the slow corner before placement (`make -C syn
-synth-top`, +363 ps). The release does not meet two of the requirements'
+synth-top`, +303 ps, on the tree before the last change of pv_wdp). The release does not meet two of the requirements'
 release criteria, and `doc/known_issues.rst` gives each with its best
 figure: pv_sch is over its cell budget and misses its side of the interface
 split on its own, and `make pnr` has not taken every unit to a routed layout
@@ -117,12 +117,12 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,028,661 cells) has +363 ps at SS before placement, on the paths from the pick register of pv_sch through the bundle stage into pv_act. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -68 ps, from `que_rq_new` into the ACT cost of its readiness, and by -64 ps from `bnk_act_now` through the bundle (TNS -2,612 ps, was -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 325,895 mapped alone, 318,220 inside pv_top and 286,294 generic cells on the RTL before the last change of its readiness stage | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,037,695 cells, on the tree before the last change of pv_wdp) has +303 ps at SS before placement, from the pick register of pv_sch to its readiness registers. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -104 ps from `bnk_act_now` through the bundle (TNS -5,622 ps, was -68 ps, -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 325,895 mapped alone, 327,716 inside pv_top, 286,294 generic cells on the RTL before the last change of its readiness stage | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
-| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the current RTL (1,028,661 cells) | `make gls` (check from unknown values) |
-| one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the current RTL (1,028,661 cells): 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
+| mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
+| one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
 | clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
 
 ## Continuous integration
@@ -163,9 +163,9 @@ Their last results, from 2026-12-21 and 2026-12-22:
 | `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
-| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`) is 1,028,661 cells, 318,220 of them in pv_sch, with +363 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
+| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`, before the last change of pv_wdp) is 1,037,695 cells, 327,716 of them in pv_sch, with +303 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
 | `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_act routed with no DRC violation but misses setup by 34 ps on its current RTL. pv_phy reached global routing. pv_bnk's first try missed setup by 258 ps after global routing and its detailed routing was stopped. pv_port, pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
-| `make gls` | on the pv_top netlist of the current RTL (1,028,661 cells): the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make gls` | on the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
