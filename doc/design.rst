@@ -1346,6 +1346,7 @@ pv_que    2      16, 12   8,634     8,245     0.47   0       17        0        
 pv_act    2      full     14,183    13,681    0.43   0       -34       -2,426    14       0      75         14.2    routed
 pv_rdp    1      32       22,837    22,173    0.43   8       28        0         23       0      104        20.2    routed
 pv_bnk    1      full     15,069    14,533    0.41   0       -258      -311,941                  65         13.6    detailed route
+pv_bnk    2      full     16,154    15,634    0.42   0       -70       -15,455   27       0      61         15.9    routed
 pv_port   1      full     20,066    19,448    0.44   0       -35       -7,147    37       0      91         19.9    routed
 ========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
 
@@ -1491,7 +1492,15 @@ pv_bnk now compares the column load with the PRE timer of every bank instead
 of selecting the timer of the command's bank first, and it takes the burst
 key of a write from one-hot counts of the two halves of the mask. It maps to
 42,187 cells against 38,828 and keeps 201 ps from ``sch_cmd_*`` at SS
-(``make -C syn unit-pv_bnk``). It has not been laid out again.
+(``make -C syn unit-pv_bnk``). Its second try, on this RTL at 34% and with
+the common settings, routed with no DRC violation and +27 ps of hold at FF,
+but missed setup at SS by 70 ps (TNS -15,455 ps, 892 endpoints). The worst
+paths now run from ``sch_pre_row`` into the latched rows of the 64 banks
+(``bnk_lat_row``), a 2:1 select behind the port buffers whose share leaves
+pv_bnk 290 ps, and the bundle inputs keep -31 ps (``sch_cmd_addr``) and
+-21 ps (``sch_cmd_valid``) into the open masks. Registering ``sch_pre_row`` with
+the PRE's bank before the write to the latches would take it off the share,
+at the cost of one cycle before pv_sch sees the latched row.
 
 pv_wdp and pv_sch at 8 and 6 entries have not been laid out
 under the split, pv_phy's fourth try with the floorplan settings above has not

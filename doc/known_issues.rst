@@ -261,24 +261,35 @@ units into a sender and a receiver share of the period less 250 ps of wire
   wires between units are not modelled, so the figure holds only with the
   units placed close to their neighbours.
 - Layout under the interface split (``make pnr``, table in ``design.rst``):
-  pv_pwr, pv_bst and pv_reg (at their third, third and second try), pv_msk
+  pv_pwr, pv_bst and pv_reg (at their third, fourth and second try), pv_msk
   (second try), and pv_que at 16 and 12 entries and pv_rdp at 32 lines are
-  routed with no DRC violation and no negative slack at SS and FF. pv_act,
-  rerun on its current RTL, routed with no DRC violation and +14 ps of hold
+  routed with no DRC violation and no negative slack at SS and FF. pv_bst's
+  fourth try is of its current RTL under the 300 ps share of
+  ``bst_col_now``. The units below are not.
+- pv_act, on its current RTL, routed with no DRC violation and +14 ps of hold
   but misses setup by 34 ps (TNS -2,426 ps) into its ``act_fit_now`` and
-  ``act_fit_ahead`` flops. Its earlier layout met on older RTL, so this is
-  its second attempt. pv_phy reached global routing at its third try, and
-  its fourth, with the floorplan settings in ``syn/Makefile``, has not run.
-  pv_bnk's first try missed setup by 258 ps after global routing, on the
-  paths from ``sch_cmd_addr`` into its PRE timers, and its detailed routing
-  was stopped to give the machine to ``make gls``.
-  pv_port and pv_wdp have not been laid out under the split, for
-  lack of machine time. They map to 58,788 and 58,648 cells, and pv_rdp,
-  at 32 lines, took 104 minutes on six cores. pv_sch at 8 and 6 entries has not been laid
-  out. Its paths from ``bnk_lat_valid`` to ``sch_cmd_addr`` miss the split
-  by up to 660 ps already at synthesis, so its layout cannot meet the
-  split until these paths or their shares change.
-  pv_que, pv_rdp and pv_sch have not been placed at full size.
+  ``act_fit_ahead`` flops. This was its second attempt.
+- pv_phy reached global routing at its third try (-13 ps setup in the flow's
+  own figure, no DRC count). Its fourth, with the floorplan settings in
+  ``syn/Makefile``, has not run.
+- pv_port's first try routed with no DRC violation and +37 ps of hold but
+  missed setup by 35 ps (TNS -7,147 ps), from ``rdp_lrd_ready`` into the
+  read-buffer data flops, which the grant reaches through about 17 cells of
+  control logic and a buffer tree of fanout 35. A second try needs the grant
+  moved to the end of that select.
+- pv_bnk misses after two tries. Its second, on the RTL with the per-bank
+  column compare, routed with no DRC violation and +27 ps of hold but missed
+  setup by 70 ps (TNS -15,455 ps), from ``sch_pre_row`` into the latched
+  rows of its banks (290 ps share), and by 31 ps from ``sch_cmd_addr``. Its
+  first try missed by 258 ps after global routing.
+- pv_wdp has not been laid out under the split, for lack of machine time.
+  Its drain clear now leaves 130 ps on the paths from the column command,
+  against 13 ps at its last mapping before.
+- pv_sch at 8 and 6 entries has not been laid out. Mapped flat, 100 of its
+  outputs miss the split by up to 110 ps already at synthesis, from the
+  ``_now`` codes of pv_bnk, so its layout cannot meet the split until these
+  paths change.
+- pv_que, pv_rdp and pv_sch have not been placed at full size.
 - pv_que's through ports are left without port buffers in its layout, and
   ``syn/unit.sdc`` gives no driving cell or load, so they are timed with an
   ideal driver and no load. pv_rdp's four paths from ``port_lrd_valid`` to
