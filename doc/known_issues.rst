@@ -298,6 +298,15 @@ units into a sender and a receiver share of the period less 250 ps of wire
 Verification not closed
 -----------------------
 
+- ``bank_timer_min`` and ``bank_timer_cross`` require each gap to equal its
+  minimum only for timing values of 8 device clocks or more (tRTP of 16 or
+  more). Below that, commands to one bank are at least two cycles apart and
+  a PRE came no earlier than the fourth cycle after the column command to
+  its bank, so the scheduler sets the gap and only the device model's lower
+  bound is checked. The specification states neither spacing.
+- ``new_read_first_pick`` requires the ACT of a read to a closed bank within
+  6 cycles of its AR handshake, the bound that ``interface.rst`` gives for
+  the RD of a row hit, because the specification gives none for the ACT.
 - ``make gls`` passes both checks on the netlist of pv_top of the RTL
   before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (``make -C
   syn synth-top``, 1,028,661 cells) and on that of tree 1edf78d. It has not
