@@ -196,29 +196,30 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
 the tree before its last document commits, while the other six cores ran a
-mapping of pv_top, the coverage run, the proofs, the models and the
-gate-level checks of pv_top. It took 32.0 minutes and ended with 531 passed
-and 0 failed: lint, elab, 87 unit tests, 293 top-level tests, the lint and
-unit tests at the layout depths, the runner and the 80 rows of the mutant
-table (71 killed, 7 proved equivalent, 2 waived, none surviving). An earlier
-tree with 73 rows took 65.7 minutes on two cores with nothing else running,
-and we have not found why the figures differ by so much, so we keep the
-90-minute limit. On all eight cores an earlier tree took 25.1 minutes. The
-figures come from `build/ci_times.txt`. Processor time is user plus system
-time. Lint, elab, the depth checks and the two bench builds run side by side,
-so their wall times overlap.
+layout of pv_bnk, a mapping of pv_top and equivalence proofs. It took 42.4
+minutes and ended with 547 passed and 0 failed: lint, elab, 87 unit tests,
+309 top-level tests, the lint and unit tests at the layout depths, the
+runner and the 80 rows of the mutant table (71 killed, 7 proved equivalent,
+2 waived, none surviving). The tree before took 32.0 minutes beside a
+mapping, coverage, proofs and gate-level checks, and an earlier tree with 73
+rows took 65.7 minutes on two cores with nothing else running. We have not
+found why the figures differ by so much, so we keep the 90-minute limit. On
+all eight cores an earlier tree took 25.1 minutes. The figures come from
+`build/ci_times.txt`. Processor time is user plus system time. Lint, elab,
+the depth checks and the two bench builds run side by side, so their wall
+times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 1.7 min | 0.6 min |
-| elab | 0.9 min | 0.4 min |
-| unit benches, build | 7.1 min | 5.2 min |
-| layout depths, lint, build and tests | 9.8 min | 5.7 min |
-| top-level bench, build | 9.1 min | 5.4 min |
-| unit tests | 2.9 min | 2.8 min |
-| top-level tests | 4.6 min | 9.1 min |
-| mutants (80 rows) | 17.2 min | 29.9 min |
-| whole run | 32.0 min | |
+| lint | 2.6 min | 0.8 min |
+| elab | 1.7 min | 0.6 min |
+| unit benches, build | 8.6 min | 6.1 min |
+| layout depths, lint, build and tests | 12.1 min | 6.4 min |
+| top-level bench, build | 10.7 min | 6.1 min |
+| unit tests | 2.9 min | 3.2 min |
+| top-level tests | 6.3 min | 10.1 min |
+| mutants (80 rows) | 23.6 min | 37.0 min |
+| whole run | 42.4 min | |
 
 ### Mutant table
 
