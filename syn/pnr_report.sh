@@ -1,12 +1,14 @@
 #!/bin/sh
-# One row per laid-out unit from the flow's metrics and an sta run at each corner
+# One row per laid-out unit from the flow's metrics and an sta run at each corner. A unit fails on
+# negative setup or hold slack at either corner or on a router DRC violation.
 # Usage: pnr_report.sh PNR_BUILD UNIT...
 build=$1
 shift
 plat=$FLOW_HOME/platforms/asap7
 here=$(cd "$(dirname "$0")" && pwd)
-printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s %7s  %s\n' \
-  unit die_um2 core_um2 util macros setup_ss tns_ss hold_ff drc run_min peak_gb stage
+format='%-7s %9s %9s %6s %6s %9s %9s %9s %9s %9s %6s %7s %7s  %s\n'
+printf "$format" unit die_um2 core_um2 util macros setup_ss tns_ss hold_ss setup_ff hold_ff drc \
+  run_min peak_gb stage
 status=0
 for unit in "$@"; do
   logs=$build/$unit/logs/asap7/$unit/base
@@ -54,14 +56,21 @@ def tns(path):
 values = [metrics.get(prefix + "__design__die__area"), metrics.get(prefix + "__design__core__area"),
           metrics.get(prefix + "__design__instance__utilization"),
           metrics.get(prefix + "__design__instance__count__macros"),
-          slack(sys.argv[3], "max"), tns(sys.argv[3]), slack(sys.argv[4], "min")]
+          slack(sys.argv[3], "max"), tns(sys.argv[3]), slack(sys.argv[3], "min"),
+          slack(sys.argv[4], "max"), slack(sys.argv[4], "min")]
 if prefix == "finish":
     values.append(json.load(open(sys.argv[2])).get("detailedroute__route__drc_errors"))
 if any(v is None for v in values):
     print("unparsed")
 else:
-    text = "%.0f %.0f %.2f %d %.0f %.0f %.0f" % tuple(values[:7])
-    print(text + (" %d" % values[7] if prefix == "finish" else " none"))
+    text = "%.0f %.0f %.2f %d %.0f %.0f %.0f %.0f %.0f" % tuple(values[:9])
+    met = min(values[4], values[6], values[7], values[8]) >= 0
+    if prefix == "finish":
+        text += " %d" % values[9]
+        met = met and values[9] == 0
+    else:
+        text += " none"
+    print(text + (" met" if met else " missed"))
 PY
 )
   if [ "$row" = "unparsed" ] || [ -z "$row" ]; then
@@ -69,7 +78,12 @@ PY
     status=1
     continue
   fi
-  printf '%-7s %9s %9s %6s %6s %9s %11s %8s %6s %7s %7s  %s\n' "$unit" $row "$minutes" "$peak" \
-    "${stage:-finish}"
+  verdict=${row##* }
+  row=${row% *}
+  printf "$format" "$unit" $row "$minutes" "$peak" "${stage:-finish}"
+  if [ "$verdict" != met ]; then
+    echo "$unit: negative slack or DRC violations"
+    status=1
+  fi
 done
 exit $status

@@ -1,10 +1,18 @@
 # Timing of one netlist at one corner (SS or FF), after synthesis or after routing
 source [file join [file dirname [info script]] load.tcl]
 
-# Routed netlist: extracted parasitics and the built clock tree
+# Routed netlist: extracted parasitics and the built clock tree. Before placement the reset nets
+# carry no buffers yet, so their release is timed from the synchronizers over ideal nets.
 if {[info exists ::env(SPEF)]} {
   read_spef $::env(SPEF)
   set_propagated_clock [all_clocks]
+} else {
+  foreach name {rst_n presetn} {
+    if {[llength [get_ports -quiet $name]]} { set_ideal_network [get_ports $name] }
+  }
+  foreach name {u_core_rst_sync/rst_out_n u_apb_rst_sync/rst_out_n} {
+    if {[llength [get_pins -quiet $name]]} { set_ideal_network [get_pins $name] }
+  }
 }
 
 puts "CORNER $corner"

@@ -3,14 +3,13 @@
 set core_period 2500
 set apb_period  10000
 set wire_delay  250
+# Clock skew between the trees of two neighbouring units. The sender holds its output this long
+# after the edge, and the receiver assumes that its inputs may change right at the edge.
+set hold_skew   20
 
 create_clock -name clk -period $core_period [get_ports clk]
 set skip {clk rst_n}
-if {[llength [get_ports -quiet pclk]]} {
-  create_clock -name pclk -period $apb_period [get_ports pclk]
-  set_clock_groups -asynchronous -group {clk clk_io} -group {pclk}
-  lappend skip pclk presetn
-}
+set core_clocks {clk clk_io}
 
 # PORT DELAYS
 # The logic outside a laid-out unit is clocked by the same tree, so its port delays start from a
@@ -26,9 +25,36 @@ if {[info exists ::env(UNIT_CLK_LATENCY)]} {
   set_clock_latency -source $::env(UNIT_CLK_LATENCY) [get_clocks clk]
 }
 
+# APB CROSSING
+# The two clocks meet only through pv_reg's synchronizers and its held request and response. The
+# held data and every first synchronizer stage get one core period, which is less than the two
+# core cycles that the request takes to pass its synchronizer. Hold is not checked across.
+if {[llength [get_ports -quiet pclk]]} {
+  create_clock -name pclk -period $apb_period [get_ports pclk]
+  lappend skip pclk presetn
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks pclk] -to [get_clocks $core_clocks]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks $core_clocks] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks $core_clocks]
+  set_false_path -hold -from [get_clocks $core_clocks] -to [get_clocks pclk]
+}
+
 set in_ports {}
+set apb_ports {}
 foreach port [all_inputs] {
-  if {[lsearch -exact $skip [get_full_name $port]] < 0} { lappend in_ports $port }
+  set name [get_full_name $port]
+  if {[string match apb_* $name]} {
+    lappend apb_ports $port
+  } elseif {[lsearch -exact $skip $name] < 0} {
+    lappend in_ports $port
+  }
+}
+set out_ports {}
+foreach port [all_outputs] {
+  if {[string match apb_* [get_full_name $port]]} {
+    lappend apb_ports $port
+  } else {
+    lappend out_ports $port
+  }
 }
 
 # Sender share in ps of each net between units, first match wins. The receiver
@@ -128,7 +154,7 @@ lappend shares {phy_rd_pause 230} {phy_rd_lanes 810} {phy_* 1100}
 # Chip pins and any net missing above keep 30% of the period on each side, as in constraint.sdc.
 set default_ports {}
 set delays {}
-foreach port [concat $in_ports [all_outputs]] {
+foreach port [concat $in_ports $out_ports] {
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
   set share {}
   foreach pair $shares {
@@ -152,12 +178,33 @@ dict for {key ports} $delays {
   lassign $key input delay
   if {$input} {
     set_input_delay -max $delay -clock clk_io $ports
-    set_input_delay -min [expr 0.05 * $core_period] -clock clk_io $ports
+    set_input_delay -min 0 -clock clk_io $ports
   } else {
     set_output_delay -max $delay -clock clk_io $ports
-    set_output_delay -min [expr 0.05 * $core_period] -clock clk_io $ports
+    set_output_delay -min [expr -$hold_skew] -clock clk_io $ports
   }
 }
-foreach reset {rst_n presetn} {
-  if {[llength [get_ports -quiet $reset]]} { set_false_path -from [get_ports $reset] }
+
+# APB pins of pv_reg keep 30% of the APB period on each side, as in constraint.sdc
+foreach port $apb_ports {
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -max [expr 0.30 * $apb_period] -clock pclk $port
+    set_input_delay -min 0 -clock pclk $port
+  } else {
+    set_output_delay -max [expr 0.30 * $apb_period] -clock pclk $port
+    set_output_delay -min [expr -$hold_skew] -clock pclk $port
+  }
+}
+
+# RESETS
+# A unit's resets come from the synchronizers in pv_top, so their release is timed as recovery and
+# removal from a flop of the sender share.
+set reset_share 250
+if {[llength [get_ports -quiet rst_n]]} {
+  set_input_delay -max [expr $reset_share + $wire_delay] -clock clk_io [get_ports rst_n]
+  set_input_delay -min 0 -clock clk_io [get_ports rst_n]
+}
+if {[llength [get_ports -quiet presetn]]} {
+  set_input_delay -max [expr $reset_share + $wire_delay] -clock pclk [get_ports presetn]
+  set_input_delay -min 0 -clock pclk [get_ports presetn]
 }
