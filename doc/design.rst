@@ -644,9 +644,8 @@ and reused meanwhile.
 A port stages one write line. When the write queue has no free entry and the
 line would not merge, the line waits and WREADY falls. Every AXI ready is a
 flop, set from the port's own state of the next cycle, so no ready depends on
-another unit in the same cycle. A read with a new ID
-waits at the port while 16 IDs are in flight, and any read waits while its
-64 tags are in use.
+another unit in the same cycle. A read waits at the
+port while its 64 tags are in use.
 
 Timing and latency registers are shadowed. On an update pv_reg raises
 ``reg_upd_stop``, pv_sch and pv_pwr stop issuing, and the copy is made once

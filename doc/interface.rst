@@ -271,9 +271,11 @@ uncorrectable error in word 3, returns ``RUSER`` 0x01 and OKAY. A coalesced
 read that demanded word 3 of the same line gets ``RUSER`` 0x09 and SLVERR on
 the beat that holds word 3.
 
-Every port tracks at most 64 read lines in flight. At most 16 distinct read
-IDs can be in flight on a port, and an AR with a new ID waits while 16 are in
-flight. While ``RREADY`` is high a port sends one R beat a cycle whatever the
+Every port tracks at most 64 read lines in flight. A port's ID table holds 16
+read IDs, and an ID leaves it once its last line has moved to the port's R
+stage of three lines. An AR with a new ID that finds the table full is accepted
+and waits in the port, which takes one more AR before ARREADY falls, so up to
+21 distinct read IDs can be in flight on a port. While ``RREADY`` is high a port sends one R beat a cycle whatever the
 IDs, as long as its lines have arrived. A master that streams single-line reads
 on one ID, either one-beat reads (``ARSIZE`` 5) or two-beat full-line reads,
 with refresh off and nothing else on the controller, must see at least 0.9 R
@@ -372,7 +374,8 @@ column command                                         column command was not is
                                                        when it was. Both entries reach DRAM in insertion
                                                        order, and the line's B is one cycle later.
 read line whose delivered words are all fully          the words come from the write entry, with their poison,
-written by a queued write                              and the read makes no DRAM access
+written by a queued write                              and the read makes no DRAM access. It is answered at
+                                                       once, also before init and in self-refresh.
 read line with some words fully written by a           those words come from the write entry and the others
 queued write                                           from DRAM, merged per word
 read line touching a word that a queued write          the read waits at its port until that write's RMW fill
@@ -714,8 +717,8 @@ then sets ``CTRL.INIT``. The sequence is:
 
 #. ``dfi_init_start`` rises and stays high until ``dfi_init_complete`` is seen
    high.
-#. ``dfi_reset_n`` stays low for 16 more cycles and is then released.
-#. After 16 cycles every CKE rises.
+#. ``dfi_reset_n`` stays low for at least 16 more cycles and is then released.
+#. At least 16 cycles later every CKE rises.
 #. After tXPR, each rank gets MRW of MR0 (``CL``), MR1 (``CWL``), MR2 and MR3
    in that order, tMRD apart.
 #. Each rank gets a ZQC, and after tZQ ``STATUS.INIT_DONE`` is set.
@@ -738,7 +741,7 @@ refresh and then takes about one REF every tREFI. Independently of that
 credit, once 8 x tREFI have passed since a rank's last REF or SRX, the
 controller blocks the rank, precharges it and refreshes it ahead of every
 request. It has a whole tREFI left for that, provided tREFI is at least
-128 nCK and at least tRFC + tRAS + tRP + 64 nCK, which also leaves a rank
+128 nCK and at least tRFC + tRP + max(tRAS, tRCD) + 64 nCK, which also leaves a rank
 under continuous traffic time to serve it between refreshes. Device values
 are several thousand nCK.
 
@@ -809,7 +812,9 @@ completes with all its words bad, and an AXI read answers them as under
 Responses. An RMW read stores its still-partial words poisoned. A scrub with
 no valid bytes is dropped, and a scrub entry that a newer write merged into is
 kept as a normal write with its still-partial words poisoned. No RD is issued
-until every read in flight has been flushed. PHY_CNT counts once for each cycle
+until every read in flight has been flushed. An RD may still reach the DFI in
+the cycle after the error, and it may or may not be flushed with the others.
+PHY_CNT counts once for each cycle
 in which a missing or unexpected beat is seen.
 
 Register map
@@ -851,7 +856,8 @@ addr   name        access  reset        fields
 0x078  PHY_CNT     WC      0x00000000   cycles with a missing or unexpected read beat
 0x07C  DROP_CNT    WC      0x00000000   dropped scrubs
 0x080  ACT_CNT1    WC      0x00000000   ACTs that opened 1 sector, up to ACT_CNT8 at 0x09C
-0x0A0  RD_BEATS    WC      0x00000000   read beats on the data bus, RMW and scrub included
+0x0A0  RD_BEATS    WC      0x00000000   read beats that the PHY returns with
+                                        ``dfi_rddata_valid``, RMW and scrub included
 0x0A4  WR_BEATS    WC      0x00000000   write beats on the data bus
 =====  ==========  ======  ===========  =========================================================
 
@@ -895,7 +901,8 @@ The latencies must never change under traffic, because a read burst is matched
 to its beats by time alone and SECDED does not cover the address. Software
 keeps every timing field at 1 or more, RDLAT and WRLAT at 16 or more, and
 ``WM_LOW < WM_HIGH <= 48``. The other registers take effect without an update,
-for requests inserted or commands picked after the write. Where that meets
+for requests inserted or commands picked after the write. A write acts in the
+core after its access starts and before PREADY rises. Where that meets
 traffic in flight, the order is free.
 
 Counters, logs and interrupt
@@ -924,8 +931,9 @@ flight when the core reset is asserted completes the same way. The DRAM is not
 refreshed while the core is in reset, so its contents are lost and software
 must run init again. A request offered in the first cycle after the reset ends
 waits for its ready and then completes normally. The APB front end learns
-that the core reset has ended through a synchronizer, so an APB access in the
-first three ``pclk`` cycles after ``rst_n`` rises can still get PSLVERR.
+that the core reset has ended through a synchronizer, so an APB access that
+starts within two ``clk`` cycles and three ``pclk`` cycles after ``rst_n``
+rises can still get PSLVERR.
 
 An APB reset (``presetn``) alone loses only the access in flight. A write in
 flight may or may not have reached its register. The core, its registers and
