@@ -871,7 +871,16 @@ R = 2,250 - S. In the SDC of a unit on its own, an input then has a maximum
 input delay of S + 250 ps and an output a maximum output delay of
 2,500 - S ps. A signal that passes straight through a unit, from an input to
 an output, must fit in the R of its input plus the S of its output less
-2,500 ps. The minimum delays stay at 5% of the period. Chip pins (AXI, DFI,
+2,500 ps. For hold, a receiver assumes that an input may change right at the
+edge (a minimum input delay of zero), and a sender holds its outputs 20 ps past
+the edge (a minimum output delay of -20 ps) to cover the skew between the clock
+trees of two units. The reset ports of a unit take the input delays of a sender
+flop in the synchronizer of pv_top, so the release is timed as recovery and
+removal, and only the reset pins of pv_top are false paths. The APB clock is
+timed at 100 MHz. Paths between ``pclk`` and the core clock are not checked for
+hold and are bounded to one core period without clock latency in each
+direction, which covers the held request and response of pv_reg and the first
+stage of every synchronizer. Chip pins (AXI, DFI,
 APB, ``pwr_sr_req``, ``pwr_sr_ack`` and ``irq``) keep 30% of the period on
 each side, as in ``syn/constraint.sdc``, so that a unit and pv_top agree. A
 port that no row of the table names falls to the same 30%, and

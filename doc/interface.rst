@@ -55,7 +55,7 @@ signal         dir  width  meaning
 =============  ===  =====  ====================================================
 clk            in   1      core, AXI and DFI clock, a quarter of the device clock
 rst_n          in   1      core reset
-pclk           in   1      APB clock, asynchronous to ``clk``
+pclk           in   1      APB clock, asynchronous to ``clk``, timed at 100 MHz
 presetn        in   1      APB reset
 =============  ===  =====  ====================================================
 
