@@ -2408,13 +2408,26 @@ bnk_rank_closed also waits for tRC, so a rank whose banks were all closed by
 pv_sch a moment earlier still gets its PREA, which closes nothing and costs
 one command cycle.
 
+A power-down sequence is picked only for a rank with que_rank_pend low and
+bst_rank_quiet high in the pick cycle and ``PWR.PD_IDLE`` idle cycles before
+it. It is dropped at any step before the PDE is decided when que_rank_pend
+rises or bst_rank_quiet falls for its rank, which catches the bursts of
+commands that pv_sch picked before the claim. The claim then falls, a PREA
+already decided still issues, and the idle count starts again from zero. A
+request that reaches que_rank_pend after the decision finds the rank in
+power-down, and it leaves with PDX once tCKE has run out.
+
 Both sequencers of pv_pwr, init and refresh, decide a command in the cycle
-before pwr_cmd_next rises, so the command is on pwr_cmd_valid two cycles
-after its decision. pwr_cmd_next is then the OR of one flop of each
-sequencer. The sequencer state, the timers and the refresh credit all move at
-the decision, so pv_pwr's own commands keep their spacing. The init sequence
-decides in the cycle before its wait runs out, so its commands issue in the
-cycle after. The refresh sequencer reads bnk_rank_closed,
+before pwr_cmd_next rises, so the command is on pwr_cmd_valid two cycles after
+its decision. pwr_cmd_next is then the OR of one flop of each sequencer. The
+sequencer state, the timers and the refresh credit all move at the decision,
+so pv_pwr's own commands keep their spacing. The self-refresh exit is the
+exception, because pwr_sr_ack is seen against the DFI, where the SRX lands
+three cycles after its decision. The last SRX decision loads an exit wait with
+tXS + 8 nCK, and ST_SR_XS ends once it is at 4 nCK or less, so the acknowledge
+falls in the first cycle that starts tXS after the SRX reaches the DFI. The
+init sequence decides in the cycle before its wait runs out, so its commands
+issue in the cycle after. The refresh sequencer reads bnk_rank_closed,
 bnk_rank_prea_ok and bst_rank_quiet at the decision. They still hold when the
 command issues, because the rank is claimed and pv_sch sends it nothing. The
 bank summary shows a PREA only from the cycle after its bundle, so a rank
@@ -2430,9 +2443,12 @@ registers, power-down, self-refresh and init), and pwr_rank_block is the
 register of pwr_block_next. A sequence claims its rank from the second cycle
 after its start until its last command is on the bundle, where the rank's
 timer, power-down or self-refresh takes the claim over. A timer holds the
-claim until it runs out. The claims of power-down, self-refresh and init
-follow their flags a cycle late, so every rank stays claimed until two cycles
-after pwr_init_done rises.
+claim until it runs out. The gap claim is held from both gap_due and the next
+value of gap_block_q. Early PREAs are decided from gap_block_q, and gap_due
+falls in the same cycle as ``CTRL.REF_EN``, so gap_due alone would leave the
+rank unclaimed for a cycle under a PREA already decided. The claims of
+power-down, self-refresh and init follow their flags a cycle late, so every
+rank stays claimed until two cycles after pwr_init_done rises.
 
 Each rank keeps a refresh credit and a gap timer. The credit rises at every
 tREFI tick and falls at every REF, from 8 refreshes pulled in to 8 postponed

@@ -765,6 +765,14 @@ self-refresh. A refresh that falls due while the rank is in power-down, or in
 the cycles of its exit, is issued after tXP. Pulled-in refreshes are not
 issued in power-down.
 
+The idle cycles are counted up to the cycle in which the PDE is decided, three
+cycles before it reaches the DFI. When a request for the rank is queued or a
+burst of the rank is pending before that, the entry is given up, even after
+its PREA. The rank then serves its requests and needs another ``PWR.PD_IDLE``
+idle cycles before the next attempt. A request queued after the decision does
+not stop the PDE, and the rank leaves power-down again with PDX as soon as
+tCKE allows.
+
 Self-refresh
 ~~~~~~~~~~~~
 
@@ -773,8 +781,9 @@ Self-refresh
 until ``pwr_sr_ack`` falls. On a request the controller finishes the commands
 in flight, issues every refresh it owes, exits power-down, precharges every
 rank, enters self-refresh on every rank with SRE and raises ``pwr_sr_ack``.
-When the request falls it issues SRX to every rank, waits tXS and lowers the
-acknowledge. ``STATUS.SR`` is set meanwhile. Requests that arrive in
+When the request falls it issues SRX to every rank and lowers the acknowledge
+in the first cycle that starts at least tXS after the last SRX on the DFI.
+``STATUS.SR`` is set meanwhile. Requests that arrive in
 self-refresh are accepted, queued and served after the exit. After SRX a rank
 owes no refresh and has none pulled in, and its latched masks are clear. A
 request before ``STATUS.INIT_DONE`` is held until init is done.

@@ -61,6 +61,7 @@ module pv_pwr_ref (
   localparam [PV_T16_W-1:0] REF_IDLE_CYCLES = PV_REF_IDLE_CYCLES;
   localparam [1:0] SETTLE_CYCLES = PV_CLAIM_CYCLES;
   localparam [1:0] CLAIM_WAIT = PV_CLAIM_CYCLES - 1;  // settle of a new sequence
+  localparam [TIMER_W-1:0] XS_LEAD = 13'd8;  // nCK from loading the exit wait to the SRX on the DFI
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -108,6 +109,7 @@ module pv_pwr_ref (
   reg signed [DEBT_W-1:0] debt_q[0:PV_RANKS-1];
   reg [SINCE_W-1:0] since_q[0:PV_RANKS-1];
   reg [TIMER_W-1:0] timer_q[0:PV_RANKS-1];
+  reg [TIMER_W-1:0] xs_wait_q;  // tXS left, counted from the last SRX on the DFI
   reg [PV_RANKS-1:0] seq_block_q;
   reg [PV_RANKS-1:0] gap_due;  // 8 x tREFI since the last REF, SRX or ZQC, or a ninth REF owed
   reg [PV_RANKS-1:0] gap_due_q;
@@ -182,7 +184,7 @@ module pv_pwr_ref (
       rank_owed[rank] = !rank_timer_busy[rank] && !in_sr_q[rank] && !in_pd_q[rank] &&
           (debt_q[rank] > 0);
       rank_pd_wanted[rank] = pd_on && !rank_timer_busy[rank] && !sr_entry_q && !in_pd_q[rank] &&
-          !que_rank_pend[rank] && (idle_q[rank] >= pd_idle);
+          !que_rank_pend[rank] && bst_rank_quiet[rank] && (idle_q[rank] >= pd_idle);
       // Power-down is left for traffic, for a refresh that falls due and for self-refresh.
       rank_wake[rank] = in_pd_q[rank] && !rank_timer_busy[rank] && (que_rank_pend[rank] ||
           sr_entry_q || (ref_on && (debt_q[rank] > 0)) || gap_due_q[rank]);
@@ -194,6 +196,8 @@ module pv_pwr_ref (
   // A rank past the gap limit is kept free of new traffic until its REF, so its
   // PREA is not held back by rows opened while it waits for the sequencer.
   // The 20-bit compare is registered first, which forces the REF a cycle later.
+  wire [PV_RANKS-1:0] gap_block_next = gap_due_q & ~in_sr_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_due_q   <= {PV_RANKS{1'b0}};
@@ -203,7 +207,7 @@ module pv_pwr_ref (
       end
     end else begin
       gap_due_q   <= gap_due;
-      gap_block_q <= gap_due_q & ~in_sr_q;
+      gap_block_q <= gap_block_next;
       for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
         if (!gap_block_q[rank]) begin
           gap_age_q[rank] <= 2'd0;
@@ -295,13 +299,21 @@ module pv_pwr_ref (
   wire cur_prea_ok = bnk_rank_prea_ok[rank_q];
   wire cur_quiet = bst_rank_quiet[rank_q];
   wire last_rank = (rank_q == {PV_RANK_W{1'b1}});
+
+  // A PDE sequence gives its rank back at any step before the PDE is decided, once a request
+  // is queued or a burst is pending. Commands that pv_sch picked before the claim still issue,
+  // and their bursts end the sequence as well.
+  wire pd_break = (seq_kind_q == SEQ_PDE) && (que_rank_pend[rank_q] || !cur_quiet);
+
   reg issue;
+  reg drop;
   reg [PV_OP_W-1:0] issue_op;
   reg [STATE_W-1:0] state_next;
   reg [PV_RANK_W-1:0] rank_next;
 
   always @(*) begin
     issue      = 1'b0;
+    drop       = 1'b0;
     issue_op   = PV_OP_NOP;
     state_next = state_q;
     rank_next  = rank_q;
@@ -323,13 +335,19 @@ module pv_pwr_ref (
       // cycle here and is held for the rest of the wait, one cycle in ST_CLOSE and one in each
       // command register, which is PV_CLAIM_CYCLES plus one.
       ST_SETTLE: begin
-        if (settle_q == 2'd0) begin
+        if (pd_break) begin
+          drop       = 1'b1;
+          state_next = ST_IDLE;
+        end else if (settle_q == 2'd0) begin
           state_next = ST_CLOSE;
         end
       end
 
       ST_CLOSE: begin
-        if (cur_closed && (seq_kind_q == SEQ_REF) && issue_ok) begin
+        if (pd_break) begin
+          drop       = 1'b1;
+          state_next = ST_IDLE;
+        end else if (cur_closed && (seq_kind_q == SEQ_REF) && issue_ok) begin
           issue      = 1'b1;
           issue_op   = PV_OP_REF;
           state_next = ST_IDLE;
@@ -343,7 +361,10 @@ module pv_pwr_ref (
       end
 
       ST_PRE_WAIT: begin
-        if ((settle_q == 2'd0) && cur_closed) begin
+        if (pd_break) begin
+          drop       = 1'b1;
+          state_next = ST_IDLE;
+        end else if ((settle_q == 2'd0) && cur_closed) begin
           state_next = ST_CLOSE;
         end
       end
@@ -365,7 +386,10 @@ module pv_pwr_ref (
       end
 
       ST_PDE: begin
-        if (cur_closed && cur_quiet && issue_ok) begin
+        if (pd_break) begin
+          drop       = 1'b1;
+          state_next = ST_IDLE;
+        end else if (cur_closed && issue_ok) begin
           issue      = 1'b1;
           issue_op   = PV_OP_PDE;
           state_next = ST_IDLE;
@@ -398,7 +422,7 @@ module pv_pwr_ref (
       end
 
       ST_SR_XS: begin
-        if (rank_timer_busy == {PV_RANKS{1'b0}}) begin
+        if ((rank_timer_busy == {PV_RANKS{1'b0}}) && (xs_wait_q <= 13'd4)) begin
           state_next = ST_IDLE;
         end
       end
@@ -449,8 +473,8 @@ module pv_pwr_ref (
   wire entering_settle = ((state_q == ST_IDLE) && (state_next == ST_SETTLE)) ||
       (state_next == ST_PRE_WAIT);
   wire seq_start = (state_q == ST_IDLE) && ((state_next == ST_SETTLE) || (state_next == ST_CLOSE));
-  wire seq_end = issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||
-                           (issue_op == PV_OP_PDE));
+  wire seq_end = drop || (issue && ((issue_op == PV_OP_REF) || (issue_op == PV_OP_SRE) ||
+                                     (issue_op == PV_OP_PDE)));
   wire [PV_RANKS-1:0] rank_q_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << rank_q;
   wire [PV_RANKS-1:0] pick_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << pick_rank;
   wire [PV_RANKS-1:0] early_onehot = {{(PV_RANKS - 1) {1'b0}}, 1'b1} << early_rank;
@@ -635,6 +659,23 @@ module pv_pwr_ref (
     end
   end
 
+  // SELF-REFRESH EXIT WAIT
+  // The rank timers count from the decision, which keeps pv_pwr's own spacing, but the
+  // acknowledge is seen against the DFI, where the SRX lands three cycles after its decision.
+  // The exit wait therefore starts XS_LEAD above tXS, and ST_SR_XS ends at 4 nCK or less
+  // because pwr_sr_ack falls a cycle after the state.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xs_wait_q <= {TIMER_W{1'b0}};
+    end else if (issue && (issue_op == PV_OP_SRX)) begin
+      xs_wait_q <= t_xs + XS_LEAD;
+    end else if (xs_wait_q > 13'd4) begin
+      xs_wait_q <= xs_wait_q - 13'd4;
+    end else begin
+      xs_wait_q <= {TIMER_W{1'b0}};
+    end
+  end
+
   // A REF or SRX restarts the interval timer. Self-refresh counts as refresh, so
   // the credit is cleared on SRX.
   // A ninth owed refresh is forced like a gap past the limit, so a rank that stays busy is
@@ -679,6 +720,8 @@ module pv_pwr_ref (
   // when it did before. The claim falls a cycle later after a sequence, SRX or PDX, and the
   // claims of power-down and self-refresh follow their flags a cycle later. Every rank is claimed
   // until two cycles after init is done, which covers the MRW and ZQC of the init sequence.
+  // The gap claim also keeps the next value of gap_block_q, from which early PREAs are decided.
+  // gap_due alone falls in the cycle that REF_EN clears, a cycle under a PREA already decided.
   reg [PV_RANKS-1:0] timer_long;  // timer still running in the cycle after next
   reg [PV_RANKS-1:0] block_after_next;
 
@@ -686,8 +729,9 @@ module pv_pwr_ref (
     for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
       timer_long[rank] = (timer_next[rank] > 13'd4);
     end
-    block_after_next = seq_block_next | claim_start | (gap_due & ~in_sr_next) | timer_long |
-        claim_next | in_sr_next | in_pd_next | {PV_RANKS{sr_entry_next || !pwr_init_done}};
+    block_after_next = seq_block_next | claim_start | (gap_due & ~in_sr_next) | gap_block_next |
+        timer_long | claim_next | in_sr_next | in_pd_next |
+        {PV_RANKS{sr_entry_next || !pwr_init_done}};
   end
 
   always @(posedge clk or negedge rst_n) begin

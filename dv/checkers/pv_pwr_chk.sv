@@ -2,6 +2,9 @@
 module pv_pwr_chk (
     clk,
     rst_n,
+    reg_cfg,
+    que_rank_pend,
+    bst_rank_quiet,
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_addr,
@@ -21,9 +24,13 @@ module pv_pwr_chk (
 
   `include "pv_cfg.vh"
   `include "pv_cmd.vh"
+  `include "pv_regs.vh"
 
   input logic clk;
   input logic rst_n;
+  input logic [PV_CFG_W-1:0] reg_cfg;
+  input logic [PV_RANKS-1:0] que_rank_pend;
+  input logic [PV_RANKS-1:0] bst_rank_quiet;
   input logic pwr_cmd_valid;
   input logic [PV_RANK_W-1:0] pwr_cmd_rank;
   input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
@@ -104,6 +111,48 @@ module pv_pwr_chk (
 
   a_quiet_next :
   assert property (pwr_quiet |-> !pwr_cmd_next);
+
+  // POWER-DOWN ENTRY
+  // Cycles in a row with no request queued and no burst of the rank, up to the cycle before.
+  // A PDE is decided two cycles before it is on pwr_cmd_valid, and PD_IDLE such cycles must end
+  // with the decision.
+  localparam CALM_W = PV_T16_W + 1;
+  logic [CALM_W-1:0] calm_q[PV_RANKS];
+  logic [CALM_W-1:0] calm_before_q[PV_RANKS];  // calm_q of the cycle before
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        calm_q[rank] <= '0;
+        calm_before_q[rank] <= '0;
+      end
+    end else begin
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        if (que_rank_pend[rank] || !bst_rank_quiet[rank]) calm_q[rank] <= '0;
+        else if (calm_q[rank] != '1) calm_q[rank] <= calm_q[rank] + 1'b1;
+        calm_before_q[rank] <= calm_q[rank];
+      end
+    end
+  end
+
+  a_pde_idle :
+  assert property (pwr_cmd_valid && op == PV_OP_PDE |->
+      calm_before_q[pwr_cmd_rank] > CALM_W'(reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W]));
+
+  // SELF-REFRESH EXIT
+  // pv_phy puts the bundle on the DFI a cycle later, and tXS runs from there
+  localparam SRX_AGE_W = 12;
+  logic [SRX_AGE_W-1:0] srx_age_q;  // cycles since the last SRX on pwr_cmd_valid, saturating
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) srx_age_q <= '1;
+    else if (pwr_cmd_valid && op == PV_OP_SRX) srx_age_q <= SRX_AGE_W'(1);
+    else if (srx_age_q != '1) srx_age_q <= srx_age_q + 1'b1;
+  end
+
+  a_sr_ack_xs :
+  assert property ($fell(pwr_sr_ack) |->
+      PV_PHASES * (int'(srx_age_q) - 1) >= int'(reg_cfg[PV_CFG_TXS+:PV_T12_W]));
 
   c_sre : cover property (pwr_cmd_valid && op == PV_OP_SRE);
   c_pde : cover property (pwr_cmd_valid && op == PV_OP_PDE);
@@ -194,6 +243,9 @@ endmodule
 bind pv_pwr pv_pwr_chk u_pwr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .reg_cfg       (reg_cfg),
+    .que_rank_pend (que_rank_pend),
+    .bst_rank_quiet(bst_rank_quiet),
     .pwr_cmd_valid (pwr_cmd_valid),
     .pwr_cmd_rank  (pwr_cmd_rank),
     .pwr_cmd_addr  (pwr_cmd_addr),

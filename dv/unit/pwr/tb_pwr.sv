@@ -13,6 +13,7 @@ module tb_pwr;
   logic [PV_CFG_W-1:0] reg_cfg;
   int t_refi;  // nCK
   int t_rfc;
+  int t_xs;  // tRFC + 8 when zero
   int pd_idle;
   bit pd_en;
 
@@ -21,7 +22,7 @@ module tb_pwr;
     reg_cfg[PV_CFG_TXP+:8] = 10;
     reg_cfg[PV_CFG_TCKE+:8] = 8;
     reg_cfg[PV_CFG_TRFC+:12] = 12'(t_rfc);
-    reg_cfg[PV_CFG_TXS+:12] = 12'(t_rfc + 8);
+    reg_cfg[PV_CFG_TXS+:12] = 12'((t_xs == 0) ? t_rfc + 8 : t_xs);
     reg_cfg[PV_CFG_TREFI+:16] = 16'(t_refi);
     reg_cfg[PV_CFG_PD_IDLE+:16] = 16'(pd_idle);
     reg_cfg[PV_CFG_PD_EN] = pd_en;
@@ -77,6 +78,7 @@ module tb_pwr;
   // and keeps its burst pending for BURST_CYCLES. Now and then its queue runs empty for
   // 1 to gap_max cycles, as between a column command and the next insertion. A row miss
   // opens a row, and the rank then reads closed only after tRC and takes PREA after tRAS.
+  // A batch puts a number of requests in the queue of a rank that is otherwise idle.
   localparam BURST_CYCLES = 2;
   localparam PRE_CYCLES = 6;  // tRP of 22 nCK
   localparam RC_CYCLES = 19;  // tRC of 74 nCK
@@ -86,6 +88,7 @@ module tb_pwr;
   int miss_pct;
   int gap_left[PV_RANKS];
   int burst_left[PV_RANKS];
+  int batch_left[PV_RANKS];
   int pre_left[PV_RANKS];
   int act_left[PV_RANKS];
   bit row_open[PV_RANKS];
@@ -93,7 +96,7 @@ module tb_pwr;
 
   always_comb begin
     for (int rank = 0; rank < PV_RANKS; rank++) begin
-      rank_pend[rank] = busy[rank] && (gap_left[rank] == 0);
+      rank_pend[rank] = (busy[rank] && (gap_left[rank] == 0)) || (batch_left[rank] > 0);
       rank_quiet[rank] = (burst_left[rank] == 0);
       rank_closed[rank] = !row_open[rank] && (pre_left[rank] == 0) && (act_left[rank] == 0);
       rank_prea_ok[rank] = (act_left[rank] <= RC_CYCLES - RAS_CYCLES);
@@ -111,7 +114,8 @@ module tb_pwr;
         row_open[rank] <= 1'b1;
         if (!row_open[rank] || $urandom_range(99, 0) < miss_pct) act_left[rank] <= RC_CYCLES;
         burst_left[rank] <= BURST_CYCLES;
-        if ($urandom_range(4, 0) == 0) gap_left[rank] <= $urandom_range(gap_max, 1);
+        if (batch_left[rank] > 0) batch_left[rank] <= batch_left[rank] - 1;
+        else if ($urandom_range(4, 0) == 0) gap_left[rank] <= $urandom_range(gap_max, 1);
       end
     end
     if (cmd_valid && cmd_op == PV_OP_PREA) begin
@@ -126,6 +130,10 @@ module tb_pwr;
   longint ref_times[PV_RANKS][$];
   longint pde_times[PV_RANKS][$];
   longint last_ref[PV_RANKS];
+  longint last_busy[PV_RANKS];  // last cycle with a request queued or a burst pending
+  int held[PV_RANKS];  // cycles before this one with the rank claimed throughout
+  longint last_srx;
+  longint sr_ack_fell;
 
   task automatic error(string msg);
     errors++;
@@ -134,6 +142,7 @@ module tb_pwr;
 
   // Next-cycle view of the command and the claim
   logic                cmd_next_q;
+  logic                sr_ack_q = 1'b0;
   logic [PV_RANKS-1:0] block_next_q;
   bit                  next_armed = 1'b0;
 
@@ -159,6 +168,16 @@ module tb_pwr;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      if (cmd_valid && !(rank_block[cmd_rank] && held[cmd_rank] >= PV_CLAIM_CYCLES))
+        error($sformatf("command to rank %0d claimed for only %0d cycles before", cmd_rank,
+                        rank_block[cmd_rank] ? held[cmd_rank] : -1));
+      for (int rank = 0; rank < PV_RANKS; rank++) begin
+        held[rank] <= rank_block[rank] ? held[rank] + 1 : 0;
+        if (rank_pend[rank] || !rank_quiet[rank]) last_busy[rank] <= cycle;
+      end
+      if (cmd_valid && cmd_op == PV_OP_SRX) last_srx <= cycle;
+      if (sr_ack_q && !sr_ack) sr_ack_fell <= cycle;
+      sr_ack_q <= sr_ack;
       if (cmd_valid && cmd_op == PV_OP_PREA && !rank_prea_ok[cmd_rank])
         error($sformatf("PREA to rank %0d before tRAS", cmd_rank));
       if (cmd_valid && cmd_op == PV_OP_REF) begin
@@ -168,13 +187,16 @@ module tb_pwr;
         ref_times[cmd_rank].push_back(cycle);
         last_ref[cmd_rank] <= cycle;
       end
+      // The PDE was decided two cycles before it is here, and a request that arrives after that
+      // cannot stop it, so the idle run is checked up to the decision.
       if (cmd_valid && cmd_op == PV_OP_PDE) begin
-        if (busy[cmd_rank] && gap_left[cmd_rank] == 0)
-          error($sformatf("PDE to busy rank %0d", cmd_rank));
+        if (last_busy[cmd_rank] >= cycle - 2 - pd_idle)
+          error($sformatf("PDE to rank %0d, which had a request or a burst in cycle %0d",
+                          cmd_rank, last_busy[cmd_rank]));
         pde_times[cmd_rank].push_back(cycle);
       end
       for (int rank = 0; rank < PV_RANKS; rank++)
-      if (cycle - last_ref[rank] == gap_limit() + 1)
+      if (reg_cfg[PV_CFG_REF_EN] && cycle - last_ref[rank] == gap_limit() + 1)
         error($sformatf(
               "rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
     end
@@ -410,6 +432,92 @@ module tb_pwr;
     end
   endtask
 
+  // Every rank is busy, so all four reach the gap limit together, and while one takes its
+  // forced refresh the others get early PREAs. Each round clears REF_EN a cycle later, across
+  // that window.
+  task automatic test_ref_off_claim();
+    longint from;
+    t_refi = 225;
+    t_rfc  = 58;
+    for (int offset = -30; offset <= 30; offset++) begin
+      start();
+      foreach (busy[rank]) busy[rank] = 1'b1;
+      from = cycle;
+      foreach (last_ref[rank]) last_ref[rank] = from;
+      run(8 * t_refi / PV_PHASES + offset);
+      @(negedge clk);
+      reg_cfg[PV_CFG_REF_EN] = 1'b0;
+      run(100);
+      foreach (busy[rank]) busy[rank] = 1'b0;
+      run(40);
+      if (ref_count(0, from, cycle) + ref_count(1, from, cycle) + ref_count(2, from, cycle) +
+          ref_count(3, from, cycle) == 0 && offset > 25)
+        error($sformatf("no forced REF when REF_EN fell %0d cycles after the gap limit", offset));
+    end
+  endtask
+
+  // Rank 0 wakes for a batch of reads and goes idle with its row open. Four more reads then
+  // arrive around the end of its PD_IDLE wait, a cycle later in each round. The rank must
+  // still enter power-down once it is left alone.
+  task automatic test_pd_requests_at_entry();
+    longint batch_at;
+    t_refi  = 4000;
+    t_rfc   = 40;
+    pd_en   = 1'b1;
+    pd_idle = 24;
+    start();
+    run(1500);
+    if (pde_times[0].size() == 0) error("rank 0 never entered power-down");
+    for (int offset = -8; offset <= 12; offset++) begin
+      @(negedge clk);
+      batch_left[0] = 2;
+      @(negedge clk);
+      while (rank_pend[0] || !rank_quiet[0]) @(negedge clk);
+      run(pd_idle + offset);
+      @(negedge clk);
+      batch_left[0] = 4;
+      batch_at = cycle;
+      run(150);
+      if (pde_times[0].size() == 0 || pde_times[0][$] < batch_at)
+        error($sformatf("rank 0 left idle after the batch of cycle %0d took no PDE", batch_at));
+    end
+  endtask
+
+  // Self-refresh entry and exit at each tXS. The SRX reaches the DFI a cycle after the bundle,
+  // and the acknowledge may fall only tXS after the last one.
+  task automatic test_sr_ack_after_txs();
+    int values[] = '{1, 2, 3, 4, 5, 7, 8, 9, 13, 35, 64, 70, 101, 250};
+    longint lowered;
+    longint wait_nck;
+    t_refi = 400;
+    t_rfc  = 40;
+    foreach (values[i]) begin
+      t_xs = values[i];
+      start();
+      run(100);
+      @(negedge clk);
+      sr_want = 1'b1;
+      for (int guard = 0; guard < 2000 && !sr_ack; guard++) @(negedge clk);
+      if (!sr_ack) error($sformatf("no acknowledge at tXS %0d", t_xs));
+      run(20);
+      @(negedge clk);
+      sr_want = 1'b0;
+      lowered = cycle;
+      for (int guard = 0; guard < 2000 && sr_ack; guard++) @(negedge clk);
+      run(2);
+      if (sr_ack || last_srx < lowered || sr_ack_fell < lowered) begin
+        error($sformatf("no self-refresh exit at tXS %0d", t_xs));
+        continue;
+      end
+      wait_nck = (sr_ack_fell - (last_srx + 1)) * PV_PHASES;
+      $display("MEASURE tXS %0d: acknowledge falls %0d nCK after the last SRX on the DFI", t_xs,
+               wait_nck);
+      if (wait_nck < t_xs)
+        error($sformatf("acknowledge fell %0d nCK after the last SRX, tXS is %0d", wait_nck, t_xs));
+    end
+    t_xs = 0;
+  endtask
+
   task automatic start();
     pack_cfg();
     rst_n = 1'b0;
@@ -447,12 +555,16 @@ module tb_pwr;
     void'($urandom(seed));
     pd_en = 1'b0;
     pd_idle = 64;
+    t_xs = 0;
     gap_max = 4;
     miss_pct = 0;
     foreach (busy[rank]) begin
       busy[rank] = 1'b0;
       gap_left[rank] = 0;
       burst_left[rank] = 0;
+      batch_left[rank] = 0;
+      last_busy[rank] = -1;
+      held[rank] = 0;
       pre_left[rank] = 0;
       act_left[rank] = 0;
       row_open[rank] = 1'b0;
@@ -468,6 +580,9 @@ module tb_pwr;
       "pd_short_wait": test_pd_after_pull_in(8);
       "pd_long_wait": test_pd_after_pull_in(40);
       "staggered_init": test_staggered_init();
+      "ref_off_claim": test_ref_off_claim();
+      "pd_requests_at_entry": test_pd_requests_at_entry();
+      "sr_ack_after_txs": test_sr_ack_after_txs();
       default: error($sformatf("no test named %s", test_name));
     endcase
     if (errors == 0) $display("PASS");
