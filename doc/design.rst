@@ -276,16 +276,19 @@ pick register the one single-cycle loop of the command path.
 Each of the 112 candidates keeps the status of its bank in flops in pv_sch_st:
 bank open, open in the candidate's row, the open sectors, latch valid, the
 latched mask, whether the latch was set for the candidate's row, and whether
-it was set for an age-capped request with no column command to the bank since.
+it was set for an age-capped request, or the bank opened for one with no mask
+latched, with no column command to the bank since.
 The status is written by one lookup of pv_bnk's state when the entry is new,
 with the commands of that cycle applied, and is then kept up to date by
 comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
 bank and row. pv_bnk does not keep the capped bit, so pv_sch_st keeps one per
 bank for the lookup, written from the capped bit of the PRE's request at every
-PRE and cleared by every column command. Only issued commands are applied, so
-a refused or dropped ACT leaves its request closed. The masks are kept rather
-than hit bits, so a join, a merge or the change from RMW read to write needs
-no new lookup.
+PRE and from that of the ACT's request at an ACT with no mask latched, and
+cleared by every column command. The lookup reads it only while the bank is
+open or latched, because a PREA, REF or SRE leaves it set. Only issued
+commands are applied, so a refused or dropped ACT leaves its request closed.
+The masks are kept rather than hit bits, so a join, a merge or the change from
+RMW read to write needs no new lookup.
 
 Each queue writes at most one entry a cycle, so one lookup port per queue
 serves every new entry without a wait. The read-queue port takes the bank and
@@ -379,11 +382,12 @@ Pick rules
   bank. Such a request is never ready for an ACT, even when the latched mask
   covers its words, and its PRE latches the words of its own row alone.
 - An age-capped request does not replace a latch set for another age-capped
-  request, nor close the row opened from it before a column command has gone
-  to the bank, while a request in the current mode wants that row. Capped
-  requests to different rows of one bank therefore take their ACTs and column
-  commands in turn, also when tRAS is shorter than tRCD. A capped request may
-  still replace a latch set for a request below the cap.
+  request, nor close the row opened from it, or opened for another age-capped
+  request with no mask latched, before a column command has gone to the bank,
+  while a request in the current mode wants that row. Capped requests to
+  different rows of one bank therefore take their ACTs and column commands in
+  turn, also when tRAS is shorter than tRCD. A capped request may still
+  replace a latch set for a request below the cap.
 - The starvation guard's PRE needs no bank guard. A PRE to a closed bank adds
   to the latched mask, so the guard normally keeps fitting its latch, but a
   join or a merge can widen the guard past a latch set for another capped
@@ -403,8 +407,9 @@ forever. The guard names at most one request at a time:
 - While the guard is held, every other ACT candidate of its rank is out of
   both picks, and the guard itself is out until its window bit is set. It then
   wins the ACT choice in either mode. ACTs to the other ranks go on meanwhile.
-- The guard is released when its ACT is picked or when its entry leaves the
-  queue.
+- The guard is released when its ACT is picked or when its entry is not a
+  candidate in the current mode. A write held for an older read of its line
+  is not one, and that read may need an ACT of the guard's rank.
 
 sch_starve is high for the guard's rank while the guard does not fit in any
 phase, and pv_act returns it as act_hold a cycle later. The pick keeps the

@@ -360,6 +360,7 @@ module pv_sch (
   wire [PV_BANK_W-1:0] out_act_bank;
   wire [PV_PHASE_W-1:0] out_act_phase;
   wire [PV_ROW_W-1:0] out_act_row;
+  wire out_act_capped;
   wire out_pre_valid;
   wire [PV_BANK_W-1:0] out_pre_bank;
   wire [PV_PHASE_W-1:0] out_pre_phase;
@@ -408,6 +409,7 @@ module pv_sch (
       .out_act_valid (out_act_valid),
       .out_act_bank  (out_act_bank),
       .out_act_row   (out_act_row),
+      .out_act_capped(out_act_capped),
       .out_pre_valid (out_pre_valid),
       .out_pre_bank  (out_pre_bank),
       .out_pre_mask  (out_pre_mask),
@@ -728,7 +730,7 @@ module pv_sch (
       .WRITES (0)
   ) u_rq_pick (
       .cand_live      (cand_live[0+:RQ_DEPTH]),
-      .cand_valid     (cand_valid[0+:RQ_DEPTH]),
+      .cand_elig      (cand_elig[0+:RQ_DEPTH]),
       .cand_alloc     (cand_alloc[0+:RQ_DEPTH]),
       .cand_capped    (prio_capped_q[0+:RQ_DEPTH]),
       .cand_class     (prio_class_q[0+:RQ_DEPTH]),
@@ -799,7 +801,7 @@ module pv_sch (
       .WRITES (1)
   ) u_wq_pick (
       .cand_live      (cand_live[WQ_FIRST+:WQ_DEPTH]),
-      .cand_valid     (cand_valid[WQ_FIRST+:WQ_DEPTH]),
+      .cand_elig      (cand_elig[WQ_FIRST+:WQ_DEPTH]),
       .cand_alloc     (cand_alloc[WQ_FIRST+:WQ_DEPTH]),
       .cand_capped    (prio_capped_q[WQ_FIRST+:WQ_DEPTH]),
       .cand_class     (prio_class_q[WQ_FIRST+:WQ_DEPTH]),
@@ -949,9 +951,11 @@ module pv_sch (
   );
 
   // BUNDLE STAGE
-  // The PRE of the bundle is the one in the pick register, and its capped bit marks the latch.
+  // The PRE and ACT of the bundle are those in the pick register. The PRE's capped bit marks the
+  // latch, and the ACT's marks a row opened with no latch.
   assign out_pre_capped = prio_capped_q[pick_pre_index];
   wire pick_act_capped = prio_capped_q[pick_act_index];
+  assign out_act_capped = pick_act_capped;
 
   pv_sch_out #(
       .RQ_DEPTH(RQ_DEPTH),

@@ -5,7 +5,7 @@ module pv_sch_pick #(
     parameter WRITES  = 1    // the queue holds writes, and its reads are RMW reads
 ) (
     cand_live,
-    cand_valid,
+    cand_elig,
     cand_alloc,
     cand_capped,
     cand_class,
@@ -79,7 +79,7 @@ module pv_sch_pick #(
 
   // CANDIDATES
   input wire [DEPTH-1:0] cand_live;  // still queued as its readiness saw it
-  input wire [DEPTH-1:0] cand_valid;
+  input wire [DEPTH-1:0] cand_elig;  // may issue in the current mode
   input wire [DEPTH-1:0] cand_alloc;
   input wire [DEPTH-1:0] cand_capped;  // registered with the readiness
   input wire [DEPTH-1:0] cand_class;  // high QoS class, registered with the readiness
@@ -400,8 +400,10 @@ module pv_sch_pick #(
   assign {act_fits, act_cost, act_bank, act_phase, act_index} = act_field_win;
   assign {pre_late, pre_closed, pre_bank, pre_index} = pre_field_win;
 
-  // The guard is released when its entry leaves the queue
-  assign guard_present = |(guard_hot & cand_valid & ~cand_alloc);
+  // The guard is released as soon as its entry is not a candidate. An entry that waits, for
+  // example a write held for a read of its line, could otherwise hold its rank for good, because
+  // that read may need an ACT of the same rank.
+  assign guard_present = |(guard_hot & cand_elig & ~cand_alloc);
 
   // A REF, PREA or widening PRE can change the guard's cost after it was taken
   wire [PV_COST_W*DEPTH-1:0] guard_cost_field;

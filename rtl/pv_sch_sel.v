@@ -291,7 +291,7 @@ module pv_sch_sel (
   wire pre_valid_win = pre_any_win && !(col_takes_last && pre_late_win);
 
   // STARVATION GUARD
-  // A capped winner that fails only for budget issues nothing and holds its rank until it fits.
+  // A capped winner that fails only for budget holds its rank until it fits or is no candidate.
   reg [PV_RANK_W-1:0] guard_rank;
   wire guard_start = act_any_win && !act_fits_win;
   wire guard_issued = act_valid_win && (act_take_write == guard_write) &&

@@ -18,6 +18,7 @@ module pv_sch_st (
     out_act_valid,
     out_act_bank,
     out_act_row,
+    out_act_capped,
     out_pre_valid,
     out_pre_bank,
     out_pre_mask,
@@ -89,6 +90,7 @@ module pv_sch_st (
   input wire out_act_valid;
   input wire [PV_BANK_W-1:0] out_act_bank;
   input wire [PV_ROW_W-1:0] out_act_row;
+  input wire out_act_capped;  // issued for an age-capped request
   input wire out_pre_valid;
   input wire [PV_BANK_W-1:0] out_pre_bank;
   input wire [PV_MASK_W-1:0] out_pre_mask;
@@ -105,7 +107,7 @@ module pv_sch_st (
   output wire [CANDS-1:0] st_lat_valid;
   output wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   output wire [CANDS-1:0] st_lat_own;  // the latch was set for the request's row
-  output wire [CANDS-1:0] st_lat_capped;  // set for a capped request, no column since
+  output wire [CANDS-1:0] st_lat_capped;  // latched or opened for a capped request, no column since
 
   // STATUS BEFORE THIS CYCLE'S BUNDLE, FOR THE PICKED COMMANDS
   output wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
@@ -161,15 +163,19 @@ module pv_sch_st (
         next[ST_ROW_OPEN] = (out_act_row == row);
         next[ST_OPEN_MASK+:PV_MASK_W] = next[ST_LAT_VALID] ?
             next[ST_LAT_MASK+:PV_MASK_W] : {PV_MASK_W{1'b1}};
+        if (!next[ST_LAT_VALID]) begin
+          next[ST_LAT_CAPPED] = out_act_capped;
+        end
       end
       status_apply = next;
     end
   endfunction
 
-  // CAPPED LATCH PER BANK
-  // pv_bnk does not keep whether a latch was set for a capped request, so the lookup reads it
-  // here. It is read only with pv_bnk's latch valid. The column command and the PRE of one
-  // bundle never share a bank.
+  // CAPPED MARK PER BANK
+  // pv_bnk does not keep whether a latch was set, or a bank opened with no latch, for a capped
+  // request, so the lookup reads it here. A REF, PREA or SRE leaves the bit as it was, so it is
+  // read only while pv_bnk has the bank open or latched. The PRE of a widening pair is written
+  // after its ACT and wins. The column command and the PRE of one bundle never share a bank.
   reg [PV_BANKS-1:0] bank_lat_capped_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -178,6 +184,9 @@ module pv_sch_st (
     end else begin
       if (out_col_valid) begin
         bank_lat_capped_q[out_col_bank] <= 1'b0;
+      end
+      if (out_act_valid && !bnk_lat_valid[out_act_bank]) begin
+        bank_lat_capped_q[out_act_bank] <= out_act_capped;
       end
       if (out_pre_valid) begin
         bank_lat_capped_q[out_pre_bank] <= out_pre_capped;
@@ -226,7 +235,7 @@ module pv_sch_st (
       wire open = bnk_open[bank];
       wire lat_valid = bnk_lat_valid[bank];
       wire [STATUS_W-1:0] found = {
-        lat_valid && bank_lat_capped_q[bank],
+        (lat_valid || open) && bank_lat_capped_q[bank],
         lat_valid && (bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row),
         bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W],
         lat_valid,

@@ -70,7 +70,12 @@ module pv_sch_chk (
     bank_q,
     rdy_col,
     rdy_act,
-    rdy_bank_open
+    rdy_bank_open,
+    rdy_bank_guard,
+    prio_capped_q,
+    guard_valid,
+    guard_write,
+    guard_index
 );
 
   `include "pv_cfg.vh"
@@ -165,6 +170,11 @@ module pv_sch_chk (
   input logic [CANDS-1:0] rdy_col;
   input logic [CANDS-1:0] rdy_act;
   input logic [PV_BANKS-1:0] rdy_bank_open;
+  input logic [PV_BANKS-1:0] rdy_bank_guard;
+  input logic [CANDS-1:0] prio_capped_q;  // age cap as the pick register's entries carry it
+  input logic guard_valid;
+  input logic guard_write;
+  input logic [RQ_W-1:0] guard_index;
 
   // Checks start at the first reset, because the state before it is random.
   logic reset_seen;
@@ -513,6 +523,78 @@ module pv_sch_chk (
     end
   endgenerate
 
+  // STARVATION GUARD
+  // The guard is released in the cycle after its entry stops being a candidate: a read that has
+  // left the queue, or a write that has left it, is in its allocation cycle, or is neither ready
+  // nor waiting for its RMW read.
+  logic guard_live;
+  logic [WQ_W-1:0] guard_wq_entry;
+
+  assign guard_wq_entry = guard_index[WQ_W-1:0];
+
+  always_comb begin
+    if (guard_write) begin
+      guard_live = que_wq_valid[guard_wq_entry] && !que_wq_alloc[guard_wq_entry] &&
+          (que_wq_ready[guard_wq_entry] || que_wq_rmw[guard_wq_entry]);
+    end else begin
+      guard_live = que_rq_valid[guard_index];
+    end
+  end
+
+  a_guard_released :
+  assert property (guard_valid && !guard_live |=> !guard_valid);
+
+  // CAPPED ROWS
+  // A bank is marked by a PRE issued for a capped request, and by an ACT issued for one while
+  // no mask is latched, until a column command to the bank or a PREA, REF or SRE of its rank.
+  // Another capped request may precharge a marked bank for another row only as the guard, or
+  // when its pick saw no request of the current mode wanting the bank's row.
+  logic [PV_BANKS-1:0] capped_mark_q;
+  logic [PV_ROW_W-1:0] capped_row_q[PV_BANKS];
+  logic [PV_BANKS-1:0] bank_guard_q;  // as the pick of the bundle's PRE saw it
+  logic pick_guard_valid_q;
+  logic [CAND_W-1:0] pick_guard_q;
+  logic [PV_OP_W-1:0] pwr_op;
+  logic pwr_clears;
+
+  assign pwr_op = pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
+  assign pwr_clears = pwr_cmd_valid &&
+      ((pwr_op == PV_OP_PREA) || (pwr_op == PV_OP_REF) || (pwr_op == PV_OP_SRE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capped_mark_q <= '0;
+      bank_guard_q <= '0;
+      pick_guard_valid_q <= 1'b0;
+      pick_guard_q <= '0;
+    end else begin
+      bank_guard_q <= rdy_bank_guard;
+      pick_guard_valid_q <= guard_valid;
+      pick_guard_q <= {guard_write, guard_index};
+      for (int bank = 0; bank < PV_BANKS; bank++) begin
+        if (pwr_clears && (bank / (PV_BANKS / PV_RANKS) == int'(pwr_cmd_rank))) begin
+          capped_mark_q[bank] <= 1'b0;
+        end
+      end
+      if (col_on) begin
+        capped_mark_q[col_bank] <= 1'b0;
+      end
+      if (act_on && !bnk_lat_valid[act_bank]) begin
+        capped_mark_q[act_bank] <= prio_capped_q[pick_act_index];
+        capped_row_q[act_bank] <= act_row;
+      end
+      if (pre_on) begin
+        capped_mark_q[pre_bank] <= prio_capped_q[pick_pre_index];
+        capped_row_q[pre_bank] <= sch_pre_row;
+      end
+    end
+  end
+
+  a_capped_row_kept :
+  assert property (pre_on && prio_capped_q[pick_pre_index] && capped_mark_q[pre_bank] &&
+      (sch_pre_row != capped_row_q[pre_bank]) &&
+      !(pick_guard_valid_q && (pick_guard_q == pick_pre_index)) |-> !bank_guard_q[pre_bank]);
+
   // DROPPED PICKS
   // A pick the bundle stage does not issue is a lost command slot. The counts are printed at
   // the end. +SCH_DROP_LIMIT_PCT=<n> fails the run when more than n percent of the column
@@ -656,5 +738,10 @@ bind pv_sch pv_sch_chk #(
     .bank_q         (bank_q),
     .rdy_col        (rdy_col),
     .rdy_act        (rdy_act),
-    .rdy_bank_open  (rdy_bank_open)
+    .rdy_bank_open  (rdy_bank_open),
+    .rdy_bank_guard (rdy_bank_guard),
+    .prio_capped_q  (prio_capped_q),
+    .guard_valid    (guard_valid),
+    .guard_write    (guard_write),
+    .guard_index    (guard_index)
 );

@@ -438,9 +438,10 @@ module tb_sch;
   bit        bank_lat_valid[PV_BANKS];
   bit [7:0]  bank_lat_mask [PV_BANKS];
   bit [15:0] bank_lat_row  [PV_BANKS];  // row of the request the PRE was picked for
-  bit        bank_lat_capped[PV_BANKS];  // that request was age-capped, and no column since
+  bit        bank_lat_capped[PV_BANKS];  // latched or opened for a capped request, no column since
   bit [15:0] model_pre_row = '0;  // row of the PRE in the pick register, from the pick model
   bit        model_pre_capped = 1'b0;  // its request was capped when the PRE issued
+  bit        model_act_capped = 1'b0;  // the same for the ACT in the pick register
   int        bank_act_at   [PV_BANKS];
   int        bank_close_at [PV_BANKS];
   int        bank_rd_at    [PV_BANKS];
@@ -560,6 +561,7 @@ module tb_sch;
         if (!sch_act_valid || sch_act_mask != sectors)
           fail($sformatf("sch_act_valid %0b mask %02h, device opens %02h", sch_act_valid,
                          sch_act_mask, sectors));
+        if (!bank_lat_valid[bank]) bank_lat_capped[bank] = model_act_capped;
         bank_open[bank] = 1'b1;
         bank_row[bank] = addr[23:8];
         bank_sectors[bank] = sectors;
@@ -931,9 +933,14 @@ module tb_sch;
 
   int model_prev_clocks = 0, model_next_clocks = 0;  // burst clocks of the column in the pick register
 
-  function automatic bit model_in_queue(int c);
-    if (c < WQ_FIRST) return que_rq_valid[c];
-    return que_wq_valid[c-WQ_FIRST] && !que_wq_alloc[c-WQ_FIRST];
+  // Queued and eligible in the current mode, which a write is only while ready or wanting its
+  // RMW read
+  function automatic bit model_candidate(int c);
+    bit write_mode = u_sch.write_mode_q;
+    int e = c - WQ_FIRST;
+    if (c < WQ_FIRST) return que_rq_valid[c] && (!write_mode || que_rq_capped[c] || que_rq_both[c]);
+    return que_wq_valid[e] && !que_wq_alloc[e] && (que_wq_rmw[e] || que_wq_ready[e]) &&
+           (que_wq_rmw[e] || write_mode || que_wq_capped[e]);
   endfunction
 
   function automatic void model_evaluate();
@@ -997,15 +1004,16 @@ module tb_sch;
 
       // A PRE needs no bank guard for its own open or latched row, at the age cap, or for the
       // starvation guard. A capped request does not take a latch set for another row's capped
-      // request, nor close the row opened from it before a column command has gone to the bank.
-      // The bank state is the device model's after the last bundle.
+      // request, nor close the row opened from it, or opened for a capped request with no latch,
+      // before a column command has gone to the bank. The bank state is the device model's after
+      // the last bundle.
       pre_timed = u_sch.rdy_pre_closed[c] ? (!u_sch.rdy_pre_pred[c] || !bank_code[2]) :
                   u_sch.rdy_bank_pre_ok[bank];
       begin
         bit [15:0] row = (c < WQ_FIRST) ? rq[c].row : wq[c-WQ_FIRST].row;
         bit own = bank_open[bank] ? (bank_row[bank] == row) :
                   (bank_lat_valid[bank] && bank_lat_row[bank] == row);
-        bit taken = bank_lat_valid[bank] && bank_lat_capped[bank];
+        bit taken = (bank_lat_valid[bank] || bank_open[bank]) && bank_lat_capped[bank];
         bit free = own || (model_capped[c] && !taken) || guarded;
         pre_set[c] = usable && u_sch.rdy_pre[c] && pre_timed &&
                      (free || !u_sch.rdy_bank_guard[bank]);
@@ -1067,7 +1075,7 @@ module tb_sch;
     if (sch_starve != starve)
       fail($sformatf("sch_starve %b, model %b", sch_starve, starve));
     if (model_guard_valid) begin
-      if ((exp_act_valid && exp_act == model_guard) || !model_in_queue(model_guard))
+      if ((exp_act_valid && exp_act == model_guard) || !model_candidate(model_guard))
         model_guard_valid = 1'b0;
     end else if (new_guard) begin
       model_guard_valid = 1'b1;
@@ -1104,6 +1112,7 @@ module tb_sch;
       model_pre_row = (exp_pre < WQ_FIRST) ? rq[exp_pre].row : wq[exp_pre-WQ_FIRST].row;
       model_pre_capped = model_capped[exp_pre];
     end
+    if (exp_act_valid) model_act_capped = model_capped[exp_act];
     model_evaluate();
     model_expect = 1'b1;
     for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -1740,6 +1749,8 @@ module tb_sch;
           "pair_window_full": test_pair_window_full();
           "pair_capped_alone": test_pair_capped_alone();
           "latch_other_row": test_latch_other_row();
+          "guard_write_held": test_guard_write_held();
+          "capped_unlatched_row": test_capped_unlatched_row();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -2487,6 +2498,144 @@ module tb_sch;
                        pre_seen[bank] - pres));
       wait_issued(owner, "capped read that set the latch");
       for (int n = 0; n < 4; n++) wait_issued(fill[n], "read that filled the window");
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // A capped write to bank 4 or 5 fits no 8-sector ACT after four 8-sector reads have filled its
+  // rank's window, so it becomes the guard. A read of its line is then queued, and a write of the
+  // other words merges into the entry, which waits for that read's RD as pv_que holds it. The
+  // read needs an ACT of the guard's rank, so the guard must be released while its write waits.
+  // The pick model is off, so that a guard that is never released shows as the hang it causes.
+  task automatic test_guard_write_held();
+    model_on = 1'b0;
+    qos_random = 1'b0;
+    t_faw = 200;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 6; round++) begin
+      int rank = round % 4;
+      int bank = rank * 16 + 4 + round / 4;
+      bit [15:0] row = 16'h40 + 16'(round);
+      int fill[4];
+      int write, read, acts, start;
+      repeat (t_faw / 4 + 8) step();
+
+      // Full window, then the guard
+      acts = act_seen[rank * 16 + 8 + 4 * (round / 4) + 3];
+      for (int n = 0; n < 4; n++)
+        fill[n] = add_predicted(rank * 16 + 8 + 4 * (round / 4) + n, 16'h100, 7'd4, 8'h01, 8'd0);
+      start = cycle;
+      while (act_seen[rank * 16 + 8 + 4 * (round / 4) + 3] == acts && cycle - start < 400) step();
+      write = add_write(bank, row, 7'd6, 8'hF0);
+      wq[write].capped = 1'b1;
+      start = cycle;
+      while (!act_hold[rank] && cycle - start < 400) step();
+      if (!act_hold[rank]) begin
+        fail($sformatf("round %0d: the capped 8-sector write did not become the guard", round));
+        break;
+      end
+
+      // The read of the line, then the merge that the read holds back
+      read = add_read(bank, row, 7'd6, 8'hFF);
+      step();
+      merge_write(write, 8'hFF);
+      war_hold[write] = read;
+      wq[write].ready = 1'b0;
+      rq[read].both = 1'b1;
+      start = cycle;
+      while (rq[read].valid && cycle - start < 1000) step();
+      if (rq[read].valid) begin
+        fail($sformatf("round %0d: the read held by nothing but the guard got no RD in %0d cycles, %s",
+                       round, cycle - start, pending_text()));
+        stop_test = 1'b1;
+        return;
+      end
+      $display("round %0d: read of the guarded write's line issued %0d cycles after the merge",
+               round, cycle - start);
+      wait_write(write, "guarded write");
+      for (int n = 0; n < 4; n++) wait_issued(fill[n], "read that filled the window");
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // A capped read opens a bank with no latched mask: a bank untouched since reset, or one after
+  // a PREA, a PREA and REF, or a self-refresh. A capped read of another row of the bank is queued
+  // before that ACT, with it, or after it. tRAS is far below tRCD, so the second row's PRE would
+  // be legal before the first row's RD. The first row must keep the bank until its RD, and the
+  // bank then sees one PRE and two ACTs.
+  task automatic test_capped_unlatched_row();
+    qos_random = 1'b0;
+    t_rcd = 60;
+    t_ras = 4;
+    t_rp = 8;
+    t_rc = 16;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 12; round++) begin
+      int rank = 1 + round % 3;
+      int bank = rank * 16 + round;
+      int kind = round % 4;
+      int when = round % 3;
+      int first, second = -1, acts, pres, start;
+
+      if (kind != 0) begin
+        open_row(bank, 16'h10);
+        claim_rank(rank);
+        issue_rank_command(rank, PV_OP_PREA);
+        step();
+        end_rank_command();
+        repeat (12) step();
+        if (kind == 2) begin
+          issue_rank_command(rank, PV_OP_REF);
+          step();
+          end_rank_command();
+          repeat (150) step();
+        end else if (kind == 3) begin
+          issue_rank_command(rank, PV_OP_SRE);
+          step();
+          end_rank_command();
+          repeat (40) step();
+          issue_rank_command(rank, PV_OP_SRX);
+          step();
+          end_rank_command();
+          repeat (150) step();
+        end
+        pwr_block_next[rank] = 1'b0;
+        repeat (4) step();
+      end
+
+      acts = act_seen[bank];
+      pres = pre_seen[bank];
+      first = add_predicted(bank, 16'h20, 7'd1, 8'h01, 8'd0);
+      rq[first].capped = 1'b1;
+      if (when == 0) begin
+        step();
+        second = add_predicted(bank, 16'h30, 7'd2, 8'h02, 8'd0);
+        rq[second].capped = 1'b1;
+      end
+      start = cycle;
+      while (act_seen[bank] == acts && cycle - start < 400) begin
+        if (when == 1 && second < 0 && u_sch.pick_act_valid && u_sch.pick_act_bank == bank) begin
+          second = add_predicted(bank, 16'h30, 7'd2, 8'h02, 8'd0);
+          rq[second].capped = 1'b1;
+        end
+        step();
+      end
+      if (second < 0) begin
+        second = add_predicted(bank, 16'h30, 7'd2, 8'h02, 8'd0);
+        rq[second].capped = 1'b1;
+      end
+      wait_issued(first, "capped read of the first row");
+      if (pre_seen[bank] != pres)
+        fail($sformatf("round %0d: bank %0d took %0d PREs before the RD of the row opened for a capped read",
+                       round, bank, pre_seen[bank] - pres));
+      wait_issued(second, "capped read of the second row");
+      $display("round %0d: %0d PREs and %0d ACTs to bank %0d", round, pre_seen[bank] - pres,
+               act_seen[bank] - acts, bank);
+      if (pre_seen[bank] - pres != 1 || act_seen[bank] - acts != 2)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected 1 and 2", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts));
     end
     drain(ISSUE_BOUND);
   endtask
