@@ -223,8 +223,7 @@ module pv_phy_rd (
   end
 
   // BEAT CHECK
-  // The PHY must return exactly the lanes that were enabled. Further errors are
-  // not reported while the return path is being flushed.
+  // The PHY must return exactly the lanes that were enabled.
   wire beat_error = (dfi_rddata_valid != dfi_rddata_en);
   wire flushing = phy_rd_pause | beat_error;
 
@@ -322,7 +321,7 @@ module pv_phy_rd (
       phy_err_event <= 1'b0;
       phy_rd_pause  <= 1'b0;
     end else begin
-      phy_err_event <= beat_error && !phy_rd_pause;
+      phy_err_event <= beat_error;
       phy_rd_pause  <= flushing && !(phy_rd_pause && rd_empty);
     end
   end

@@ -11,6 +11,8 @@ module pv_phy_chk (
     input wire [1:0] phy_rd_valid,
     input wire phy_rd_pause,
     input wire phy_err_event,
+    input wire [7:0] dfi_rddata_en,
+    input wire [7:0] dfi_rddata_valid,
     input wire [6:0] wr_cmdq_count,
     input wire [6:0] rd_desc_count,
     input wire wr_fill_valid,
@@ -73,27 +75,38 @@ module pv_phy_chk (
   a_rd_backlog :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_backlog <= 3'd2);
 
-  a_event_pauses :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phy_err_event |-> phy_rd_pause);
+  // READ ERRORS
+  // Every error cycle is reported, also while a flush runs. A pause that ends in
+  // the cycle of an unexpected beat is not extended, because nothing is left to flush.
+  wire beat_error = (dfi_rddata_valid != dfi_rddata_en);
+
+  a_event_every_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_error |=> phy_err_event);
+  a_event_only_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !beat_error |=> !phy_err_event);
+  a_error_pauses :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_error && !phy_rd_pause |=> phy_rd_pause);
 
   c_pause : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(phy_rd_pause));
 
 endmodule
 
 bind pv_phy pv_phy_chk u_phy_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .sch_col_valid(sch_col_valid),
-    .sch_col_kind (sch_col_kind),
-    .sch_col_mask (sch_col_mask),
-    .wdp_wb_valid (wdp_wb_valid),
-    .sch_cmd_valid(sch_cmd_valid),
-    .dfi_cs_n     (dfi_cs_n),
-    .phy_rd_valid (phy_rd_valid),
-    .phy_rd_pause (phy_rd_pause),
-    .phy_err_event(phy_err_event),
-    .wr_cmdq_count({4'd0, u_wr.cmdq_count}),
-    .rd_desc_count(u_rd.desc_count),
-    .wr_fill_valid(u_wr.fill_valid),
-    .wr_cmdq_valid(u_wr.cmdq_out_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sch_col_valid   (sch_col_valid),
+    .sch_col_kind    (sch_col_kind),
+    .sch_col_mask    (sch_col_mask),
+    .wdp_wb_valid    (wdp_wb_valid),
+    .sch_cmd_valid   (sch_cmd_valid),
+    .dfi_cs_n        (dfi_cs_n),
+    .phy_rd_valid    (phy_rd_valid),
+    .phy_rd_pause    (phy_rd_pause),
+    .phy_err_event   (phy_err_event),
+    .dfi_rddata_en   (dfi_rddata_en),
+    .dfi_rddata_valid(dfi_rddata_valid),
+    .wr_cmdq_count   ({4'd0, u_wr.cmdq_count}),
+    .rd_desc_count   (u_rd.desc_count),
+    .wr_fill_valid   (u_wr.fill_valid),
+    .wr_cmdq_valid   (u_wr.cmdq_out_valid)
 );
