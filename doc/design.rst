@@ -1660,10 +1660,30 @@ clk (400 MHz) runs the core, the AXI ports and the DFI. The device clock is
 are active low, asserted asynchronously and released through ``pv_rst_sync``.
 
 The APB front end passes each access to the register file through a request
-and acknowledge crossing built from ``pv_sync``. The crossing tolerates a
-reset of either side in mid-access. While the core is in reset the front end
-answers every access at once with PSLVERR. A pclk reset alone loses only the
-access in flight.
+and acknowledge crossing built from ``pv_sync``. Each side of pv_reg is reset
+by its own reset only, and the other side's reset reaches its running logic
+through plain synchronizers, so no flop that the pclk state machine or the
+register write enables read changes between edges of its own clock.
+
+- Either reset clears the request flop on pclk at once. The clk side therefore
+  never takes a request from before a reset.
+- The core reset reaches the pclk state machine through ``pv_rst_sync``, which
+  stretches a short reset, and then ``pv_sync``. The state machine answers
+  with PSLVERR two to three pclk cycles after ``rst_n`` falls, and accepts
+  accesses again four pclk cycles after the core's own reset synchronizer
+  releases.
+- A link level runs from pclk to clk and back. An APB reset clears it, and the
+  front end raises no request until it has seen the echo fall and rise again.
+  By then the clk side holds no acknowledge and no older request, whatever the
+  clock ratio. The clk side takes a request only while it sees the link, so an
+  access is taken once or not at all.
+- The read data and error of the response have no reset. They keep their value
+  through a core reset, because the pclk side can still take them in the two
+  cycles before it sees that reset.
+
+``pv_reg_chk`` asserts that the inputs of the state machine and of the write
+enables change only at an edge of their own clock, and that each request makes
+at most one register access.
 
 ``pwr_sr_req`` enters through ``pv_sync``. Every other input is synchronous to
 its own clock.

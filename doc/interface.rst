@@ -919,13 +919,18 @@ is in reset or its reset release is being synchronized.
 A core reset (``rst_n``) alone clears every queue, buffer, register, counter,
 log and the predictor, and drops every AXI transaction in flight. No AXI ready
 is high until two cycles after ``rst_n`` rises. Meanwhile the APB front end
-completes every access at once with PSLVERR and no effect, and an access in
-flight when the core reset is asserted completes the same way. The DRAM is not
+completes every access with PSLVERR and no effect, and an access in flight
+when the core reset is asserted completes the same way. The DRAM is not
 refreshed while the core is in reset, so its contents are lost and software
 must run init again. A request offered in the first cycle after the reset ends
-waits for its ready and then completes normally. The APB front end learns
-that the core reset has ended through a synchronizer, so an APB access in the
-first three ``pclk`` cycles after ``rst_n`` rises can still get PSLVERR.
+waits for its ready and then completes normally.
+
+The APB front end sees the core reset only through synchronizers on ``pclk``.
+Its PSLVERR answers begin within three ``pclk`` cycles after ``rst_n`` falls.
+An access that the core had already answered when ``rst_n`` fell can still
+complete with that answer in those cycles, and the reset then clears what a
+write changed. An APB access that starts within two ``clk`` cycles and five
+``pclk`` cycles after ``rst_n`` rises can still get PSLVERR.
 
 An APB reset (``presetn``) alone loses only the access in flight. A write in
 flight may or may not have reached its register. The core, its registers and

@@ -95,6 +95,8 @@ module pv_reg (
   wire                     xack;
   wire [PV_APB_DATA_W-1:0] xrdata;
   wire                     xerr;
+  wire                     xlink;
+  wire                     xlinked;
 
   // APB FRONT END
   pv_reg_apb u_apb (
@@ -117,14 +119,15 @@ module pv_reg (
       .reg_xstrb  (xstrb),
       .reg_xack   (xack),
       .reg_xrdata (xrdata),
-      .reg_xerr   (xerr)
+      .reg_xerr   (xerr),
+      .reg_xlink  (xlink),
+      .reg_xlinked(xlinked)
   );
 
   // REGISTER FILE
   pv_reg_file u_file (
       .clk            (clk),
       .rst_n          (rst_n),
-      .presetn        (presetn),
       .reg_xreq       (xreq),
       .reg_xaddr      (xaddr),
       .reg_xwrite     (xwrite),
@@ -133,6 +136,8 @@ module pv_reg (
       .reg_xack       (xack),
       .reg_xrdata     (xrdata),
       .reg_xerr       (xerr),
+      .reg_xlink      (xlink),
+      .reg_xlinked    (xlinked),
       .reg_cfg        (reg_cfg),
       .reg_init_start (reg_init_start),
       .reg_upd_stop   (reg_upd_stop),

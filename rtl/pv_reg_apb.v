@@ -19,7 +19,9 @@ module pv_reg_apb (
     reg_xstrb,
     reg_xack,
     reg_xrdata,
-    reg_xerr
+    reg_xerr,
+    reg_xlink,
+    reg_xlinked
 );
 
   `include "pv_regs.vh"
@@ -47,6 +49,8 @@ module pv_reg_apb (
   input wire reg_xack;
   input wire [PV_APB_DATA_W-1:0] reg_xrdata;
   input wire reg_xerr;
+  output reg reg_xlink;
+  input wire reg_xlinked;  // reg_xlink as the clk side sees it
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
@@ -54,8 +58,8 @@ module pv_reg_apb (
   localparam [STATE_W-1:0] ST_RESP = 2'd2;
 
   // CROSSING RESET
-  // The request and acknowledge flops on both sides are reset while either
-  // domain is in reset, so a stale acknowledge never completes a new access.
+  // Either reset clears the request at once, so the clk side never takes a
+  // request from before a reset.
   wire xfer_rst_n;
 
   pv_rst_sync u_xfer_rst_sync (
@@ -64,33 +68,59 @@ module pv_reg_apb (
       .rst_out_n(xfer_rst_n)
   );
 
-  reg xfer_up;
-
-  always @(posedge pclk or negedge xfer_rst_n) begin
-    if (!xfer_rst_n) begin
-      xfer_up <= 1'b0;
-    end else begin
-      xfer_up <= 1'b1;
-    end
-  end
-
-  // Core reset alone decides the error response. An access that meets the
-  // crossing still leaving an APB reset waits for it instead of failing.
+  // CORE STATE
+  // Core reset alone decides the error response. The reset synchronizer holds a
+  // short core reset long enough for the plain synchronizer behind it, and only
+  // the latter reaches the state machine.
+  wire core_hold_n;
   wire core_up;
 
   pv_rst_sync u_core_rst_sync (
       .clk      (pclk),
       .rst_in_n (core_rst_n),
-      .rst_out_n(core_up)
+      .rst_out_n(core_hold_n)
   );
 
+  pv_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_core_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .sync_in (core_hold_n),
+      .sync_out(core_up)
+  );
+
+  // LINK
+  // After an APB reset no request is raised until the clk side has seen the link
+  // fall and rise again. It then holds no acknowledge and no older request,
+  // whatever the clock ratio. A core reset drops the link from the clk side.
+  wire linked;
+
+  pv_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_link_sync (
+      .clk     (pclk),
+      .rst_n   (presetn),
+      .sync_in (reg_xlinked),
+      .sync_out(linked)
+  );
+
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      reg_xlink <= 1'b0;
+    end else if (!linked) begin
+      reg_xlink <= 1'b1;
+    end
+  end
+
+  wire xfer_up = reg_xlink && linked;
   wire xack;
 
   pv_sync #(
       .RESET_VALUE(1'b0)
   ) u_ack_sync (
       .clk     (pclk),
-      .rst_n   (xfer_rst_n),
+      .rst_n   (presetn),
       .sync_in (reg_xack),
       .sync_out(xack)
   );

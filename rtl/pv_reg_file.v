@@ -2,7 +2,6 @@
 module pv_reg_file (
     clk,
     rst_n,
-    presetn,
     reg_xreq,
     reg_xaddr,
     reg_xwrite,
@@ -11,6 +10,8 @@ module pv_reg_file (
     reg_xack,
     reg_xrdata,
     reg_xerr,
+    reg_xlink,
+    reg_xlinked,
     reg_cfg,
     reg_init_start,
     reg_upd_stop,
@@ -40,7 +41,6 @@ module pv_reg_file (
 
   input wire clk;
   input wire rst_n;
-  input wire presetn;  // pclk reset, resets the crossing only
 
   // CROSSING FROM THE APB SIDE
   input wire reg_xreq;
@@ -51,6 +51,8 @@ module pv_reg_file (
   output reg reg_xack;
   output reg [PV_APB_DATA_W-1:0] reg_xrdata;
   output reg reg_xerr;
+  input wire reg_xlink;
+  output wire reg_xlinked;
 
   // CONFIGURATION AND CONTROL
   output wire [PV_CFG_W-1:0] reg_cfg;
@@ -112,24 +114,29 @@ module pv_reg_file (
   integer idx;
 
   // CROSSING
-  wire xfer_rst_n;
-  wire xreq;
-
-  pv_rst_sync u_xfer_rst_sync (
-      .clk      (clk),
-      .rst_in_n (presetn & rst_n),
-      .rst_out_n(xfer_rst_n)
-  );
+  // The core reset alone resets this side. The APB side reaches it through plain
+  // synchronizers, so an APB reset never moves a write enable between clk edges.
+  wire xreq_sync;
 
   pv_sync #(
       .RESET_VALUE(1'b0)
   ) u_req_sync (
       .clk     (clk),
-      .rst_n   (xfer_rst_n),
+      .rst_n   (rst_n),
       .sync_in (reg_xreq),
-      .sync_out(xreq)
+      .sync_out(xreq_sync)
   );
 
+  pv_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_link_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_in (reg_xlink),
+      .sync_out(reg_xlinked)
+  );
+
+  wire xreq = xreq_sync && reg_xlinked;
   wire access = xreq && !reg_xack;
   wire wr_access = access && reg_xwrite;
 
@@ -430,17 +437,22 @@ module pv_reg_file (
     endcase
   end
 
-  always @(posedge clk or negedge xfer_rst_n) begin
-    if (!xfer_rst_n) begin
-      reg_xack   <= 1'b0;
-      reg_xrdata <= {DATA_W{1'b0}};
-      reg_xerr   <= 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_xack <= 1'b0;
     end else if (access) begin
-      reg_xack   <= 1'b1;
-      reg_xrdata <= reg_xwrite ? {DATA_W{1'b0}} : rd_data;
-      reg_xerr   <= rd_error || (reg_xwrite && ro_hit);
+      reg_xack <= 1'b1;
     end else if (!xreq) begin
       reg_xack <= 1'b0;
+    end
+  end
+
+  // The response keeps its value through a core reset, because the pclk side can
+  // still take it in the two pclk cycles before it sees that reset.
+  always @(posedge clk) begin
+    if (access) begin
+      reg_xrdata <= reg_xwrite ? {DATA_W{1'b0}} : rd_data;
+      reg_xerr   <= rd_error || (reg_xwrite && ro_hit);
     end
   end
 

@@ -15,7 +15,12 @@ module pv_reg_chk (
     input wire [31:0] xrdata,
     input wire xerr,
     input wire reg_upd_stop,
-    input wire reg_init_start
+    input wire reg_init_start,
+    input wire apb_core_up,
+    input wire apb_xack,
+    input wire apb_linked,
+    input wire file_xreq,
+    input wire file_access
 );
 
   // Checks start at the first reset, because the state before it is random.
@@ -56,6 +61,50 @@ module pv_reg_chk (
   a_init_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reg_init_start |=> !reg_init_start);
 
+  // CROSSING
+  // The pclk state machine and the clk-side write enables read only flops of their
+  // own domain. A zero-delay run cannot show two flops taking one reset edge
+  // differently, so these checks fail whenever such an input changes away from a
+  // clock edge of its reader, which is where that can happen on silicon.
+  realtime pclk_edge;
+  realtime clk_edge;
+
+  initial pclk_edge = -1.0;
+  initial clk_edge = -1.0;
+
+  always @(posedge pclk) pclk_edge = $realtime;
+  always @(posedge clk) clk_edge = $realtime;
+
+  always @(apb_core_up or apb_xack or apb_linked) begin
+    if (presetn && apb_reset_seen) begin
+      a_pclk_inputs_sync :
+      assert ($realtime == pclk_edge)
+      else $error("core state, link or acknowledge changed between pclk edges");
+    end
+  end
+
+  always @(file_xreq or xack) begin
+    if (rst_n && reset_seen) begin
+      a_clk_inputs_sync :
+      assert ($realtime == clk_edge)
+      else $error("request or acknowledge changed between clk edges");
+    end
+  end
+
+  // One register access for each request
+  logic served;
+
+  always @(posedge clk) begin
+    if (!rst_n || !file_xreq) begin
+      served <= 1'b0;
+    end else if (file_access) begin
+      served <= 1'b1;
+    end
+  end
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) file_access |-> !served);
+
   c_update : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(reg_upd_stop));
 
 endmodule
@@ -76,5 +125,10 @@ bind pv_reg pv_reg_chk u_reg_chk (
     .xrdata        (xrdata),
     .xerr          (xerr),
     .reg_upd_stop  (reg_upd_stop),
-    .reg_init_start(reg_init_start)
+    .reg_init_start(reg_init_start),
+    .apb_core_up   (u_apb.core_up),
+    .apb_xack      (u_apb.xack),
+    .apb_linked    (u_apb.linked),
+    .file_xreq     (u_file.xreq),
+    .file_access   (u_file.access)
 );

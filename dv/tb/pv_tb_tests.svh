@@ -2400,6 +2400,7 @@ class pv_tests;
 `include "pv_tb_tests_latch.svh"
 `include "pv_tb_tests_bank.svh"
 `include "pv_tb_tests_newrd.svh"
+`include "pv_tb_tests_rstx.svh"
 
   task run_test(input string name);
     case (name)
@@ -2442,6 +2443,8 @@ class pv_tests;
       "rand_tmax":             test_rand_tmax();
       "reset_core":            test_reset_core();
       "reset_apb":             test_reset_apb();
+      "reset_cross_core":      test_reset_cross_core();
+      "reset_cross_apb":       test_reset_cross_apb();
       "latency":               test_latency();
       "perf_seq":              test_perf_seq();
       "perf_act":              test_perf_act();
