@@ -8,6 +8,7 @@
   int     gate_pdx;
   int     gate_srx;
   int     gate_prea_refs;           // REFs whose rank got a PREA first
+  int     gate_pd_given_up;         // power-down entries given up after their PREA
   longint gate_down_min;            // shortest PDE to PDX or SRE to SRX, nCK
   longint gate_exit_min;            // shortest PDX to the rank's next command, nCK
   longint gate_ref_gap[$];          // REF's tRFC end to the rank's next command, nCK
@@ -23,7 +24,9 @@
 
   // After a PREA only REF, PDE, SRE or PREA may reach its rank, nothing reaches a rank inside tRFC,
   // tXP or tXS, and a rank that is down takes only its PDX or SRX. Gaps are kept for REFs in lo..hi.
-  function void gate_check_log(longint lo = 0, longint hi = 64'h7FFF_FFFF_FFFF);
+  // With power-down on, a PREA may also be followed by requests, because a power-down entry is
+  // given up after its PREA when a request arrives, and a PREA from ports alone looks the same.
+  function void gate_check_log(longint lo = 0, longint hi = 64'h7FFF_FFFF_FFFF, bit pd_give_up = 0);
     longint   ready[4];
     string    ready_rule[4];
     bit       closing[4];
@@ -37,6 +40,7 @@
     gate_pdx = 0;
     gate_srx = 0;
     gate_prea_refs = 0;
+    gate_pd_given_up = 0;
     gate_down_min = 64'h7FFF_FFFF_FFFF;
     gate_exit_min = 64'h7FFF_FFFF_FFFF;
     gate_ref_gap.delete();
@@ -93,6 +97,10 @@
       // Rank up
       if (c.t < ready[r])
         gate_fail($sformatf("opcode %0d to rank %0d at %0d inside %s, legal from %0d", c.op, r, c.t, ready_rule[r], ready[r]));
+      if (closing[r] && gate_sched_op(c.op) && pd_give_up) begin
+        gate_pd_given_up++;
+        closing[r] = 0;
+      end
       if (closing[r] && gate_sched_op(c.op))
         gate_fail($sformatf("opcode %0d to rank %0d at %0d, after its PREA and before its REF, PDE or SRE", c.op, r, c.t));
       case (c.op)
@@ -367,7 +375,7 @@
     wait fork;
     wait_idle(100000);
     settle();
-    gate_check_log();
+    gate_check_log(0, 64'h7FFF_FFFF_FFFF, 1);
 
     foreach (gate_probes[i]) begin
       longint pde, first, serve;
@@ -385,9 +393,9 @@
         near_serve[gate_probes[i].t_addr - pde + 4].push_back(serve - gate_probes[i].t_addr);
     end
 
-    $display("MEASURE pwrgate_pd_bursts PD_IDLE %0d tXP %0d tCKE %0d: %0d PDE (%0d %0d %0d %0d by rank), %0d PDX, shortest PDE to PDX %0d nCK, shortest PDX to next command %0d nCK",
+    $display("MEASURE pwrgate_pd_bursts PD_IDLE %0d tXP %0d tCKE %0d: %0d PDE (%0d %0d %0d %0d by rank), %0d PDX, shortest PDE to PDX %0d nCK, shortest PDX to next command %0d nCK, %0d entries given up after their PREA",
              tm.pd_idle, tm.txp, tm.tcke, dev.pde_count[0] + dev.pde_count[1] + dev.pde_count[2] + dev.pde_count[3], dev.pde_count[0], dev.pde_count[1], dev.pde_count[2],
-             dev.pde_count[3], gate_pdx, gate_down_min, gate_exit_min);
+             dev.pde_count[3], gate_pdx, gate_down_min, gate_exit_min, gate_pd_given_up);
     gate_stats(down_first, low, mean, high);
     $display("MEASURE pwrgate_pd_bursts %0d reads to a powered-down rank, AR to first command (PDX): min %0d mean %0.1f max %0d cycles",
              down_first.size(), low, mean, high);
