@@ -2400,6 +2400,7 @@ class pv_tests;
 `include "pv_tb_tests_latch.svh"
 `include "pv_tb_tests_bank.svh"
 `include "pv_tb_tests_newrd.svh"
+`include "pv_tb_tests_starve.svh"
 
   task run_test(input string name);
     case (name)
@@ -2530,6 +2531,9 @@ class pv_tests;
       "new_read_first_pick":   test_new_read_first_pick();
       "act_at_timer_edge":     test_act_at_timer_edge();
       "new_read_cost_random":  test_new_read_cost_random();
+      "guard_release":         test_guard_release();
+      "guard_release_seq":     test_guard_release_seq();
+      "capped_row_keep":       test_capped_row_keep();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
     endcase

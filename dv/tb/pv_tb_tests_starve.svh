@@ -1,0 +1,549 @@
+  // STARVATION GUARD RELEASE AND CAPPED ROWS
+
+  // Members, because the forked feeders and the watch read them while the test body runs
+  int        starve_rank;
+  bit        starve_feed_on;
+  bit        starve_watch_on;
+  bit        starve_stuck;             // a bound was broken, so the body stops early
+  bit        starve_column_only;       // only RD and WR count as service, not ACT
+  int        starve_bound;             // handshake to RLAST or B, cycles outside self-refresh
+  int        starve_gap_bound;         // cycles without service while requests are open
+  int        starve_late;
+  longint    starve_worst;
+  longint    starve_worst_gap;
+  pv_axi_txn starve_txns[$];
+  pv_axi_txn starve_open[$];
+  longint    pause_from[$];            // self-refresh, from the request rise to the acknowledge fall
+  longint    pause_to[$];
+
+  localparam int CAP_MARGIN = 8;       // AR handshake to queue insertion on an unloaded port
+
+  function void starve_send(pv_axi_txn txn);
+    send(txn);
+    starve_txns.push_back(txn);
+    starve_open.push_back(txn);
+  endfunction
+
+  // Self-refresh cycles inside [from, to)
+  function longint paused_between(longint from, longint to);
+    longint total = 0;
+    foreach (pause_from[i]) begin
+      longint lo = pause_from[i] > from ? pause_from[i] : from;
+      longint hi = (pause_to[i] < 0 || pause_to[i] > to) ? to : pause_to[i];
+      if (hi > lo) total += hi - lo;
+    end
+    return total;
+  endfunction
+
+  function longint service_age(pv_axi_txn txn, longint stop);
+    return stop - txn.t_addr - paused_between(txn.t_addr, stop);
+  endfunction
+
+  function string last_command_of(int rank, bit [3:0] op);
+    for (int i = cmd_log.size() - 1; i >= 0; i--)
+      if (cmd_log[i].rank == rank && cmd_log[i].op == op)
+        return $sformatf("cycle %0d bank %0d", cmd_log[i].t / 4, cmd_log[i].bank % 16);
+    return "none";
+  endfunction
+
+  function int count_since(int rank, bit [3:0] op, longint cycle);
+    int count = 0;
+    for (int i = cmd_log.size() - 1; i >= 0 && cmd_log[i].t >= 4 * cycle; i--)
+      if (cmd_log[i].rank == rank && cmd_log[i].op == op) count++;
+    return count;
+  endfunction
+
+  function string rank_story(int rank, longint since);
+    return $sformatf("last ACT %s, last RD %s, last WR %s, %0d PREs and %0d REFs since cycle %0d",
+                     last_command_of(rank, PV_OP_ACT), last_command_of(rank, PV_OP_RD),
+                     last_command_of(rank, PV_OP_WR), count_since(rank, PV_OP_PRE, since),
+                     count_since(rank, PV_OP_REF, since), since);
+  endfunction
+
+  // Every request within starve_bound, and the rank served within starve_gap_bound while any is open
+  task starve_watch();
+    int seen = cmd_log.size();
+    longint last_service = now_cycle;
+    bit gap_reported = 0;
+    while (starve_watch_on) begin
+      pv_axi_txn still[$];
+      bit paused = vif.pwr_sr_req || vif.pwr_sr_ack;
+      @(posedge vif.clk);
+      while (seen < cmd_log.size()) begin
+        pv_cmd_rec command = cmd_log[seen++];
+        if (command.rank == starve_rank &&
+            (command.op == PV_OP_RD || command.op == PV_OP_WR || (!starve_column_only && command.op == PV_OP_ACT)))
+          last_service = command.t / 4;
+      end
+
+      foreach (starve_open[i]) begin
+        pv_axi_txn txn = starve_open[i];
+        if (txn.t_addr < 0) begin
+          still.push_back(txn);
+          continue;
+        end
+        if (txn.t_done >= 0) begin
+          longint age = service_age(txn, txn.t_done);
+          if (age > starve_worst) starve_worst = age;
+          if (age > starve_bound && ++starve_late <= 5)
+            tb_fail("test", $sformatf("%s took %0d cycles outside self-refresh, bound %0d", txn.describe(), age, starve_bound));
+          continue;
+        end
+        if (service_age(txn, now_cycle) == starve_bound + 1) begin
+          starve_late++;
+          starve_stuck = 1;
+          if (starve_late <= 5)
+            tb_fail("test", $sformatf("%s from cycle %0d open past its bound of %0d cycles, %s", txn.describe(),
+                                      txn.t_addr, starve_bound, rank_story(starve_rank, txn.t_addr)));
+        end
+        still.push_back(txn);
+      end
+      starve_open = still;
+
+      if (paused || starve_open.size() == 0) last_service = now_cycle;
+      if (now_cycle - last_service > starve_worst_gap) starve_worst_gap = now_cycle - last_service;
+      if (!gap_reported && now_cycle - last_service > starve_gap_bound) begin
+        gap_reported = 1;
+        starve_stuck = 1;
+        tb_fail("test", $sformatf("rank %0d served nothing for %0d cycles with %0d requests open, bound %0d, %s",
+                                  starve_rank, now_cycle - last_service, starve_open.size(), starve_gap_bound,
+                                  rank_story(starve_rank, last_service)));
+      end
+    end
+  endtask
+
+  task wait_open_done(input int limit);
+    int waited = 0;
+    while (starve_open.size() > 0 && !starve_stuck && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+  endtask
+
+  // Partial writes take random bytes of one of their words, so they need an RMW read
+  function pv_axi_txn guard_write(int port, bit [34:0] line, bit [7:0] words, bit partial);
+    pv_axi_txn txn = make_write(port, line, 1, 5, PV_BURST_INCR, 0, 8'(rand_range(0, 7)));
+    bit [63:0] strobes = 0;
+    for (int w = 0; w < 8; w++) if (words[w]) strobes[8*w+:8] = 8'hFF;
+    if (partial) begin
+      int w;
+      do w = rand_range(0, 7); while (!words[w]);
+      strobes[8*w+:8] = 8'(rand_range(1, 254));
+    end
+    for (int i = 0; i < 2; i++) txn.wstrb[i] = strobes[32*i+:32];
+    txn.qos = 4'(rand32());
+    return txn;
+  endfunction
+
+  function pv_axi_txn guard_read(int port, bit [34:0] line);
+    pv_axi_txn txn;
+    if (chance(70)) txn = make_read(port, line, 1, 5, PV_BURST_INCR, {16'(rand32()), 8'h00}, 8'(rand_range(0, 7)));
+    else txn = make_read(port, line + 35'(chance(50) ? 32 : 0), 0, 5, PV_BURST_INCR, {16'(rand32()), 8'h00},
+                         8'(rand_range(0, 7)));
+    txn.qos = 4'(rand32());
+    return txn;
+  endfunction
+
+  // GUARD RELEASE
+
+  function bit [34:0] guard_line();
+    return addr_of(starve_rank, rand_range(0, 3), rand_range(0, 3), 40 + rand_range(0, 2), rand_range(0, 3));
+  endfunction
+
+  // Half-line write, then a read and a write of the other half to the same line from two other ports
+  task guard_triplet(input int port, input bit [34:0] line, input int delay);
+    bit upper = chance(50);
+    starve_send(guard_write(port, line, upper ? 8'hF0 : 8'h0F, 0));
+    repeat (delay) @(posedge vif.clk);
+    starve_send(guard_read((port + 1) % 4, line));
+    repeat (rand_range(0, 3)) @(posedge vif.clk);
+    starve_send(guard_write((port + 2) % 4, line, upper ? 8'h0F : 8'hF0, chance(20)));
+  endtask
+
+  function int open_of(int port);
+    int count = 0;
+    foreach (starve_open[i]) if (starve_open[i].port == port) count++;
+    return count;
+  endfunction
+
+  // At most 12 requests open per port, so that the ports never hold more than the queues
+  task guard_feeder(input int port);
+    while (starve_feed_on) begin
+      if (mst[port].ar_queue.size() + mst[port].aw_queue.size() < 3 && open_of(port) < 12) begin
+        bit [34:0] line = guard_line();
+        int pick = rand_range(0, 99);
+        if (pick < 15) begin
+          int delay = chance(50) ? rand_range(tm.age_cap - 16, tm.age_cap + 96) : rand_range(0, 2 * tm.age_cap);
+          fork
+            automatic int first_port = port;
+            automatic bit [34:0] shared_line = line;
+            automatic int gap = delay;
+            guard_triplet(first_port, shared_line, gap);
+          join_none
+        end else if (pick < 60) starve_send(guard_read(port, line));
+        else begin
+          bit [7:0] words = chance(50) ? 8'(rand32()) : (chance(50) ? 8'hF0 : 8'h0F);
+          if (words == 0) words = 8'h01;
+          starve_send(guard_write(port, line, words, chance(30)));
+        end
+      end
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // Self-refresh with a timing update inside it. Half-line writes queue up in self-refresh, and
+  // their reads and merging writes arrive around the exit, when every queued request is capped
+  // and every ACT costs 8 sectors.
+  task guard_self_refresh(input int round);
+    bit [34:0] lines[4];
+    int waited = 0;
+    pause_from.push_back(now_cycle);
+    pause_to.push_back(-1);
+    vif.pwr_sr_req = 1;
+    while (!vif.pwr_sr_ack && waited < 20000 && !starve_stuck) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (!vif.pwr_sr_ack) begin
+      if (!starve_stuck) tb_fail("test", "pwr_sr_ack never rose");
+      starve_stuck = 1;
+      return;
+    end
+
+    repeat (20) @(posedge vif.clk);
+    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 200);
+    for (int i = 0; i < 4; i++) begin
+      lines[i] = guard_line();
+      starve_send(guard_write(i, lines[i], (i + round) % 2 ? 8'hF0 : 8'h0F, 0));
+    end
+    repeat (tm.age_cap + rand_range(0, 200)) @(posedge vif.clk);
+
+    vif.pwr_sr_req = 0;
+    waited = 0;
+    while (vif.pwr_sr_ack && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    pause_to[$] = now_cycle;
+    if (vif.pwr_sr_ack) begin
+      tb_fail("test", "pwr_sr_ack never fell");
+      starve_stuck = 1;
+      return;
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      repeat (rand_range(0, 8)) @(posedge vif.clk);
+      starve_send(guard_read((i + 1) % 4, lines[i]));
+      repeat (rand_range(0, 2)) @(posedge vif.clk);
+      starve_send(guard_write((i + 2) % 4, lines[i], (i + round) % 2 ? 8'h0F : 8'hF0, 0));
+    end
+  endtask
+
+  // Rank with no queued request enters power-down, which shows that its write queue has drained
+  task expect_rank_drained(input int rank, input int limit);
+    bit [31:0] value;
+    int waited = 0;
+    tm.pd_en = 1;
+    tm.pd_idle = 16;
+    reg_write(PV_REG_PWR, tm.reg_value(PV_REG_PWR));
+    reg_write(PV_REG_CTRL, tm.ctrl_value());
+    do begin
+      reg_read(PV_REG_STATUS, value);
+      waited += 20;
+      if (!value[PV_STAT_PD_LSB+rank]) repeat (20) @(posedge vif.clk);
+    end while (!value[PV_STAT_PD_LSB+rank] && waited < limit);
+    if (!value[PV_STAT_PD_LSB+rank])
+      tb_fail("test", $sformatf("rank %0d never entered power-down within %0d cycles after the traffic, so requests stay queued",
+                                rank, limit));
+  endtask
+
+  // The spec bounds a single read by 4 x AGE_CAP only. With up to a full read and write queue on
+  // one rank under a long tFAW we add one 8-sector ACT per queue entry at the window's rate of four
+  // per tFAW, one refresh and one self-refresh exit.
+  task test_guard_release();
+    int rounds = 4;
+    int age_cap = 256;
+    void'($value$plusargs("GUARD_AGE_CAP=%d", age_cap));
+    tm.age_cap = age_cap;
+    tm.pred_en = 0;
+    tm.tfaw = 200;
+    starve_rank = 2;
+    starve_bound = 4 * tm.age_cap + (64 + 48) / 4 * ((tm.tfaw + 3) / 4) + (tm.trfc + tm.txs + tm.trp + 3) / 4;
+    starve_gap_bound = 4 * tm.age_cap + (tm.tfaw + tm.trfc + tm.txs + tm.trp + tm.trc + 3) / 4;
+    hang_limit = 4 * starve_bound;
+    watchdog_limit = 400000;
+    tb_start();
+    set_ports(100, 100, 0);
+    log_cmds = 1;
+    cmd_log.delete();
+
+    starve_feed_on = 1;
+    starve_watch_on = 1;
+    fork
+      starve_watch();
+      guard_feeder(0);
+      guard_feeder(1);
+      guard_feeder(2);
+      guard_feeder(3);
+    join_none
+    for (int round = 0; round < rounds && !starve_stuck; round++) begin
+      int waited = rand_range(1500, 3000);
+      while (waited-- > 0 && !starve_stuck) @(posedge vif.clk);
+      if (!starve_stuck) guard_self_refresh(round);
+    end
+    repeat (2000) if (!starve_stuck) @(posedge vif.clk);
+    starve_feed_on = 0;
+    wait_open_done(2 * starve_bound);
+    if (!starve_stuck && starve_open.size() > 0) begin
+      tb_fail("test", $sformatf("%0d requests still open after the traffic", starve_open.size()));
+      starve_stuck = 1;
+    end
+    starve_watch_on = 0;
+
+    $display("MEASURE guard_release AGE_CAP %0d: %0d requests, worst handshake to response %0d cycles (bound %0d), longest service gap of rank %0d %0d cycles (bound %0d), %0d late",
+             tm.age_cap, starve_txns.size(), starve_worst, starve_bound, starve_rank, starve_worst_gap,
+             starve_gap_bound, starve_late);
+    if (starve_stuck) return;
+    wait_idle();
+    expect_rank_drained(starve_rank, starve_bound);
+    settle(500);
+  endtask
+
+  // Row-hit reads to rank 0, which keep the scheduler in read mode
+  task rank0_hits(input int port, input int depth);
+    int count = 0;
+    while (starve_feed_on) begin
+      if (reads_in_flight(port) < depth) begin
+        send(make_read(port, addr_of(0, count % 4, 0, 60, (count / 4) % 128), 1, 5, PV_BURST_INCR, 0, 8'(count % 8)));
+        count++;
+      end
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // A write of words 4 to 7 sits in the write queue until the age cap. Four 8-sector reads on
+  // other bank groups fill rank 2's window just before, so its ACT is refused and it holds back the
+  // rank's other ACTs. A read of the line, then a write of words 0 to 3 that merges into the
+  // entry, arrive meanwhile. The read needs an ACT of the rank, and the write must wait for that
+  // read's RD. The read's bound is the spec's single-read bound.
+  task test_guard_release_seq();
+    int rounds = 8;
+    int bound;
+    int reached = 0;
+    longint worst = 0;
+    tm.ref_en = 0;
+    tm.pred_en = 0;
+    tm.coal_en = 0;
+    tm.tfaw = 255;
+    tm.age_cap = 128;
+    bound = 4 * tm.age_cap;
+    hang_limit = 4 * bound;
+    watchdog_limit = 200000;
+    tb_start();
+    sb.exact_delivery = 1;
+    set_ports(100, 100, 0);
+    log_cmds = 1;
+    cmd_log.delete();
+    starve_feed_on = 1;
+    fork
+      rank0_hits(3, 12);
+    join_none
+    repeat (200) @(posedge vif.clk);
+
+    for (int k = 0; k < rounds; k++) begin
+      bit [34:0] line = addr_of(2, k % 4, (k / 4) % 3, 100 + k, 5);
+      int lead = 14 + 4 * (k % 4);
+      pv_axi_txn upper = guard_write(0, line, 8'hF0, 0);
+      pv_axi_txn read;
+      pv_axi_txn lower;
+      longint t_cap;
+      longint t_act;
+      longint t_wr;
+      int sectors;
+      int window;
+
+      send(upper);
+      wait_accepted(upper);
+      t_cap = upper.t_addr + tm.age_cap;
+      while (now_cycle < t_cap - lead) @(posedge vif.clk);
+      for (int f = 0; f < 4; f++)
+        send(make_read(f % 3, addr_of(2, f, 3, 200 + 4 * k + f, 9), 1, 5));
+      while (now_cycle < t_cap + 6) @(posedge vif.clk);
+      read = make_read(1, line, 1, 5);
+      send(read);
+      repeat (2) @(posedge vif.clk);
+      lower = guard_write(2, line, 8'h0F, 0);
+      send(lower);
+
+      wait_done(read, bound);
+      wait_done(lower, bound);
+      window = window_sectors(2, 4 * (t_cap + 4));
+      t_act = act_time_of(line, upper.t_addr, sectors);
+      if (read.t_done < 0) begin
+        tb_fail("test", $sformatf("round %0d: read of line %09x from cycle %0d has no RLAST after %0d cycles, %s",
+                                  k, line, read.t_addr, bound, rank_story(2, read.t_addr)));
+        $display("NOTE  round %0d: window %0d sectors at the write's cap, no ACT to its row since cycle %0d",
+                 k, window, upper.t_addr);
+        return;
+      end
+      if (read.t_done - read.t_addr > worst) worst = read.t_done - read.t_addr;
+      if (read.t_done - read.t_addr > bound)
+        tb_fail("test", $sformatf("round %0d: read of line %09x took %0d cycles from AR to RLAST, bound %0d",
+                                  k, line, read.t_done - read.t_addr, bound));
+      if (window + 8 > PV_ACT_BUDGET && t_act >= 0 && t_act / 4 >= lower.t_addr) reached++;
+
+      t_wr = -1;
+      for (int waited = 0; waited < bound && t_wr < 0; waited++) begin
+        t_wr = column_cycle_of(line, 0, upper.t_addr);
+        @(posedge vif.clk);
+      end
+      if (t_wr < 0) tb_fail("test", $sformatf("round %0d: no WR to line %09x within %0d cycles", k, line, bound));
+      $display("NOTE  round %0d: window %0d sectors at the write's cap, its ACT %0d cycles after it, read AR to RLAST %0d, WR in cycle %0d",
+               k, window, t_act < 0 ? -1 : t_act / 4 - t_cap, read.t_done - read.t_addr, t_wr);
+      send(make_read(2, line, 1, 5));
+      repeat (50) @(posedge vif.clk);
+    end
+    starve_feed_on = 0;
+    wait_idle(bound);
+
+    $display("MEASURE guard_release_seq worst read AR to RLAST %0d cycles (bound %0d), %0d of %0d rounds with the write refused by a full window",
+             worst, bound, reached, rounds);
+    if (reached == 0) tb_fail("test", "no round had the write's ACT refused by a full window until the merge, so the case was not reached");
+    settle(500);
+  endtask
+
+  // CAPPED ROW KEEP
+
+  // Four single-line reads in flight to three rows of every bank of the rank
+  task row_keep_feeder(input int port);
+    int count = 0;
+    while (starve_feed_on) begin
+      if (reads_in_flight(port) < 4) begin
+        int bank = rand_range(0, 15);
+        starve_send(make_read(port, addr_of(starve_rank, bank / 4, bank % 4, 300 + rand_range(0, 2), rand_range(0, 127)),
+                              1, 5, PV_BURST_INCR, 0, 8'(count % 8)));
+        count++;
+      end
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // A read to the bank, open in the cycle and past the age cap by then, to its row or to another
+  function bit capped_read_at(int bank, int row, bit same_row, longint cycle);
+    foreach (starve_txns[i]) begin
+      pv_axi_txn txn = starve_txns[i];
+      if (txn.is_write || txn.t_addr < 0 || bank_of_line(txn.addr[34:6]) != bank) continue;
+      if ((row_of(txn.addr) == row) != same_row) continue;
+      if (txn.t_addr + tm.age_cap + CAP_MARGIN <= cycle && (txn.t_done < 0 || txn.t_done >= cycle)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // PREs that close a row before any RD or WR to its bank. Forbidden are those whose row was opened
+  // while a capped read to it waited and that came while a capped read to another row waited. The
+  // guard exception cannot apply, since the test's tFAW leaves room for an 8-sector ACT at all times.
+  function void unused_row_pres(int rank, output int total, output int forbidden, output int capped_acts);
+    bit        open[16];
+    bit        used[16];
+    bit        latched[16];
+    int        row[16];
+    longint    act_at[16];
+    total = 0;
+    forbidden = 0;
+    capped_acts = 0;
+    foreach (cmd_log[i]) begin
+      pv_cmd_rec command = cmd_log[i];
+      int b = command.bank % 16;
+      if (command.rank != rank) continue;
+      case (command.op)
+        PV_OP_ACT: begin
+          open[b] = 1;
+          used[b] = 0;
+          row[b] = command.address[PV_DA_ROW_LSB+:16];
+          act_at[b] = command.t;
+          if (!latched[b] && capped_read_at(16 * rank + b, row[b], 1, command.t / 4)) capped_acts++;
+        end
+        PV_OP_RD, PV_OP_WR: used[b] = 1;
+        PV_OP_PRE: begin
+          if (open[b] && !used[b]) begin
+            total++;
+            if (capped_read_at(16 * rank + b, row[b], 1, act_at[b] / 4) &&
+                capped_read_at(16 * rank + b, row[b], 0, command.t / 4)) begin
+              forbidden++;
+              if (forbidden <= 5)
+                tb_fail("test", $sformatf("PRE in cycle %0d closes rank %0d bank %0d row %0d, opened for a capped read in cycle %0d, with no RD or WR since",
+                                          command.t / 4, rank, b, row[b], act_at[b] / 4));
+            end
+          end
+          open[b] = 0;
+          latched[b] = 1;
+        end
+        PV_OP_PREA, PV_OP_REF, PV_OP_SRE, PV_OP_SRX:
+          for (int j = 0; j < 16; j++) begin
+            open[j] = 0;
+            latched[j] = 0;
+          end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // The spec's single-read bound of 4 x AGE_CAP assumes few older capped reads. Here each read may
+  // wait behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and
+  // behind two refreshes. Refresh leaves a rank time to serve reads between refreshes but the spec
+  // gives no figure for it, so RDs may pause for four tREFI plus one PRE, ACT and RD.
+  task test_capped_row_keep();
+    int set = 1;
+    int cycles = 8000;
+    int total;
+    int forbidden;
+    int capped_acts;
+    void'($value$plusargs("ROW_KEEP_SET=%d", set));
+    tm.trcd = 63; tm.trp = 32; tm.tras = 2; tm.trc = 64;
+    tm.trrd_s = 16; tm.trrd_l = 8; tm.tfaw = 9;
+    tm.tccd_s = 9; tm.tccd_l = 200;
+    tm.trefi = 189; tm.trfc = 40; tm.txs = 48;
+    if (set == 2) begin
+      tm.trcd = 255; tm.tras = 1; tm.trp = 1; tm.trfc = 1; tm.trefi = 321;
+    end
+    tm.ref_en = 1;
+    tm.pred_en = 0;
+    tm.coal_en = 0;
+    starve_rank = 1;
+    starve_column_only = 1;
+    starve_bound = 4 * tm.age_cap + 16 * ((tm.tras + tm.trp + tm.trcd + tm.tccd_l + 3) / 4) + (2 * tm.trefi + 3) / 4;
+    starve_gap_bound = (4 * tm.trefi + tm.tras + tm.trp + tm.trfc + tm.trcd + tm.tccd_l + 3) / 4;
+    hang_limit = 4 * starve_bound;
+    watchdog_limit = 200000;
+    tb_start();
+    sb.exact_delivery = 1;
+    set_ports(100, 100, 0);
+    log_cmds = 1;
+    cmd_log.delete();
+
+    starve_feed_on = 1;
+    starve_watch_on = 1;
+    fork
+      starve_watch();
+      row_keep_feeder(0);
+      row_keep_feeder(1);
+      row_keep_feeder(2);
+      row_keep_feeder(3);
+    join_none
+    while (cycles-- > 0 && !starve_stuck) @(posedge vif.clk);
+    starve_feed_on = 0;
+    wait_open_done(2 * starve_bound);
+    if (!starve_stuck && starve_open.size() > 0) tb_fail("test", $sformatf("%0d reads still open after the traffic", starve_open.size()));
+    starve_watch_on = 0;
+
+    unused_row_pres(starve_rank, total, forbidden, capped_acts);
+    $display("MEASURE capped_row_keep set %0d: %0d reads, worst AR to RLAST %0d cycles (bound %0d), longest RD gap %0d cycles (bound %0d), %0d late",
+             set, starve_txns.size(), starve_worst, starve_bound, starve_worst_gap, starve_gap_bound, starve_late);
+    $display("MEASURE capped_row_keep set %0d: %0d PREs of unused rows, %0d of them forbidden (limit 0), %0d ACTs with no latch for a capped read",
+             set, total, forbidden, capped_acts);
+    if (capped_acts == 0) tb_fail("test", "no ACT with no latched mask opened a row for a capped read, so the case was not reached");
+    if (starve_stuck || starve_open.size() > 0) return;
+    wait_idle();
+    settle(500);
+  endtask
