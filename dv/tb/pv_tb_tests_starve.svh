@@ -258,9 +258,9 @@
                                 rank, limit));
   endtask
 
-  // The spec bounds a single read by 4 x AGE_CAP only. With up to a full read and write queue on
-  // one rank under a long tFAW we add one 8-sector ACT per queue entry at the window's rate of four
-  // per tFAW, one refresh and one self-refresh exit.
+  // 4 x AGE_CAP bounds a lone read only. No bound is given for up to a full read and write queue on
+  // one rank under a long tFAW, so we add one 8-sector ACT per queue entry at the window's rate of
+  // four per tFAW, one refresh and one self-refresh exit.
   task test_guard_release();
     int rounds = 4;
     int age_cap = 256;
@@ -326,7 +326,7 @@
   // other bank groups fill rank 2's window just before, so its ACT is refused and it holds back the
   // rank's other ACTs. A read of the line, then a write of words 0 to 3 that merges into the
   // entry, arrive meanwhile. The read needs an ACT of the rank, and the write must wait for that
-  // read's RD. The read's bound is the spec's single-read bound.
+  // read's RD. The read is held to the single-read bound of 4 x AGE_CAP.
   task test_guard_release_seq();
     int rounds = 8;
     int bound;
@@ -489,10 +489,10 @@
     end
   endfunction
 
-  // The spec's single-read bound of 4 x AGE_CAP assumes few older capped reads. Here each read may
-  // wait behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and
-  // behind two refreshes. Refresh leaves a rank time to serve reads between refreshes but the spec
-  // gives no figure for it, so RDs may pause for four tREFI plus one PRE, ACT and RD.
+  // The single-read bound of 4 x AGE_CAP assumes few older capped reads. Here each read may wait
+  // behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and behind
+  // two refreshes. Refresh leaves a rank time to serve reads between refreshes, but no figure is
+  // given for it, so RDs may pause for four tREFI plus one PRE, ACT and RD.
   task test_capped_row_keep();
     int set = 1;
     int cycles = 8000;
