@@ -315,6 +315,12 @@ reaches the cap. Capped writes delay a capped read by one turn at a time,
 while many older reads that miss on one rank under a long tFAW can break the
 condition.
 
+An age-capped request whose ACT finds no room in the activation window holds
+back the other ACTs of its rank until it fits, so that a wide ACT is not
+starved by narrow ones. It holds the rank only while it can be picked, and it
+releases the rank while it waits on anything else, such as a write held behind
+a read of its line.
+
 Flow control
 ~~~~~~~~~~~~
 
