@@ -518,8 +518,8 @@ and the bank is taken from the existing copy ``bank_q``.
 The copy is exact for every picked entry. The pick takes no entry that is out,
 so no join or merge changes a picked entry at the end of its pick cycle, and
 in the bundle cycle pv_que changes no entry that is held in the column pick
-register (see "Queue view"). A fill completes, and a lost fill may free, only an entry
-whose RMW read is in flight, and such an entry is never offered to the pick.
+register (see "Queue view"). A fill completes or frees only an entry whose RMW
+read is in flight, and such an entry is never offered to the pick.
 An RMW read in the pick register always has room for its fill (see "Queue
 view"), so the bundle stage does not check que_wq_rmw either.
 ``a_pick_kept`` in pv_sch_chk asserts in every cycle that the entry in the
@@ -1991,8 +1991,15 @@ no valid bytes and no que_wm merge. Either way the entry records the scrub
 words, and que_wq_rmw_mask holds the partial words plus the scrub words that
 are not yet full. Because a scrub allocates without a merge, pv_wdp clears an
 entry's byte-valid bits at its WR column command and its poison bits a cycle
-later. A lost fill completes only words that already had a valid byte, so a
-scrub-only entry is freed without a write.
+later.
+
+A word with no valid byte takes no fill data that is uncorrectable or lost, so
+a scrub word whose re-read fails stays empty and is never written. pv_que
+takes rdp_fill_ue and rdp_fill_phyerr as well and drops such words from the
+entry's scrub words, so they are not read again. A fill that leaves its entry
+with no valid byte frees it without a write. A lost fill completes every
+partial word of the entry poisoned, also one merged after its RMW read was
+picked, so the entry drains with full words only.
 
 Queue view, pv_que to pv_sch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2023,8 +2030,8 @@ from registers written with next values, so that little logic follows them:
   from the next age cap and valid bit.
 - que_wq_ready, que_wq_rmw and the two write masks combine the word flags of
   pv_wdp with entry terms that are registered from the next entry state: the
-  valid bit without an RMW read in flight, the WAR hold, the RMW room, the
-  lost fill and the scrub words. The word flags are the last gates.
+  valid bit without an RMW read in flight, the WAR hold, the RMW room and
+  the scrub words. The word flags are the last gates.
 
 pv_que_chk recomputes each of these fields from the entry flops and the word
 flags of the cycle and asserts that the registered form equals it
@@ -2086,8 +2093,8 @@ Joins and merges thus keep an entry out of at most two picks in a row.
 que_wq_ready and que_wq_rmw do not drop while a write waits to merge, because
 the out bit and the readiness compare already keep the entry out of every
 pick that a merge would make stale. The entry-write stage neither fills nor
-frees entries. A fill completes, and a lost fill may free, only an entry whose
-RMW read is in flight, which shows neither que_wq_ready nor que_wq_rmw.
+frees entries. A fill completes or frees only an entry whose RMW read is in
+flight, which shows neither que_wq_ready nor que_wq_rmw.
 
 A read holds a younger write of its line until the cycle after its column
 command, one cycle longer than its valid bit. The hold enters the registered

@@ -791,6 +791,10 @@ uncorrectable error or poison              ``RUSER`` and ``RRESP`` as under Resp
                                            and UE_INFO, UE_CNT incremented, ``IRQ_STAT.UE`` set
 scrub finding the write queue full, or     dropped, DROP_CNT incremented, ``IRQ_STAT.DROP`` set
 arriving while an earlier scrub waits
+scrub whose re-read of a word is           the word is not written and keeps its DRAM contents,
+uncorrectable or lost to a PHY read error  unless a newer write covers part of it. The entry's other
+                                           words are written, and an entry with no other word is
+                                           freed. DROP_CNT is not incremented
 PHY read beat missing or unexpected        PHY_CNT incremented, ``IRQ_STAT.PHY`` set, reads in flight fail
                                            as below
 APB to an unmapped address                 PSLVERR, no effect
@@ -806,10 +810,10 @@ scrub. A burst lost to a PHY read error logs no ECC event.
 
 On a PHY read error, every read burst that has not received its last beat
 completes with all its words bad, and an AXI read answers them as under
-Responses. An RMW read stores its still-partial words poisoned. A scrub with
-no valid bytes is dropped, and a scrub entry that a newer write merged into is
-kept as a normal write with its still-partial words poisoned. No RD is issued
-until every read in flight has been flushed. PHY_CNT counts once for each cycle
+Responses. A lost RMW read stores every still-partial word of its write entry
+poisoned, also a word merged while the read was in flight. A scrub entry that
+a newer write merged into is kept as a normal write. No RD is issued until
+every read in flight has been flushed. PHY_CNT counts once for each cycle
 in which a missing or unexpected beat is seen.
 
 Register map

@@ -33,6 +33,7 @@ module pv_que_wq (
     wdp_fill_done_entry,
     rdp_fill_valid,
     rdp_fill_entry,
+    rdp_fill_ue,
     rdp_fill_phyerr,
     que_wq_valid,
     que_wq_out,
@@ -97,6 +98,7 @@ module pv_que_wq (
   input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire rdp_fill_valid;
   input wire [WQ_W-1:0] rdp_fill_entry;
+  input wire [PV_MASK_W-1:0] rdp_fill_ue;
   input wire rdp_fill_phyerr;
   output wire [N-1:0] que_wq_valid;
   output wire [N-1:0] que_wq_out;  // out of this cycle's pick
@@ -120,7 +122,6 @@ module pv_que_wq (
   reg [N*PV_LINE_W-1:0] que_wq_line_q;
   reg [N*PV_AXI_QOS_W-1:0] que_wq_qos_q;
   reg [N-1:0] que_wq_pend_q;  // RMW read issued, fill not yet written
-  reg [N-1:0] que_wq_lost_q;  // RMW read lost to a PHY error
   reg [N*PV_MASK_W-1:0] que_wq_scrub_q;  // corrected words to read back
   reg [N*PV_AGE_W-1:0] que_wq_age_q;
   reg [N-1:0] que_wq_capped_q;
@@ -135,7 +136,6 @@ module pv_que_wq (
   // VIEW REGISTERS
   reg [N-1:0] que_wq_ready_pre_q;  // live, not held, words shown
   reg [N-1:0] que_wq_rmw_pre_q;  // live, with room for an RMW read
-  reg [N-1:0] que_wq_part_ok_q;  // partial words want an RMW read
   reg [N*PV_MASK_W-1:0] que_wq_scrub_keep_q;  // scrub words wanted unless full
   reg [N*PV_MASK_W-1:0] que_wq_scrub_all_q;  // scrub words of a new scrub entry
   reg [N-1:0] que_wq_capped_view_q;
@@ -143,15 +143,15 @@ module pv_que_wq (
   wire que_wq_col_wr = sch_col_valid && (sch_col_kind == PV_KIND_WR);
   wire que_wq_col_rmw = sch_col_valid && (sch_col_kind == PV_KIND_RMW);
   wire [WQ_W-1:0] que_wq_col_entry = sch_col_entry[WQ_W-1:0];
-  wire que_wq_fill_lost = rdp_fill_valid && rdp_fill_phyerr;
-  wire que_wq_done_lost = que_wq_lost_q[wdp_fill_done_entry] ||
-      (que_wq_fill_lost && (rdp_fill_entry == wdp_fill_done_entry));
   wire [PV_MASK_W-1:0] que_wq_done_bytes = wdp_word_any[wdp_fill_done_entry*PV_WORDS+:PV_WORDS] &
       {PV_WORDS{!que_wq_scrub_new_q[wdp_fill_done_entry]}};
 
-  // A lost fill of an entry with no valid byte frees it, unless a merge
-  // arrives in the same cycle.
-  wire que_wq_drop = wdp_fill_done && que_wq_done_lost && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
+  // Words of a lost or uncorrectable fill
+  wire [PV_MASK_W-1:0] que_wq_fill_bad = rdp_fill_ue | {PV_MASK_W{rdp_fill_phyerr}};
+
+  // A fill that leaves its entry with no valid byte frees it, unless a merge arrives in the
+  // same cycle. Only a scrub-only entry whose re-read was lost or uncorrectable is left so.
+  wire que_wq_drop = wdp_fill_done && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
       !(que_wq_go && !que_wq_go_alloc && (que_wq_go_entry == wdp_fill_done_entry));
   wire que_wq_alloc_now = que_wq_go && que_wq_go_alloc;
   wire [WQ_W:0] que_wq_rmw_count_d = que_wq_rmw_count_q + {{WQ_W{1'b0}}, que_wq_col_rmw} -
@@ -180,9 +180,8 @@ module pv_que_wq (
   wire [N-1:0] que_wq_rmw_dec = {{(N - 1) {1'b0}}, que_wq_col_rmw} << que_wq_col_entry;
   wire [N-1:0] que_wq_done_dec = {{(N - 1) {1'b0}}, wdp_fill_done} << wdp_fill_done_entry;
   wire [N-1:0] que_wq_drop_dec = {{(N - 1) {1'b0}}, que_wq_drop} << wdp_fill_done_entry;
-  wire [N-1:0] que_wq_lost_dec = {{(N - 1) {1'b0}}, que_wq_fill_lost} << rdp_fill_entry;
+  wire [N-1:0] que_wq_fill_dec = {{(N - 1) {1'b0}}, rdp_fill_valid} << rdp_fill_entry;
   wire [N-1:0] que_wq_alloc_dec = que_wq_go_dec & {N{que_wq_go_alloc}};
-  wire [N-1:0] que_wq_port_dec = que_wq_go_dec & {N{!que_wq_go_scrub}};
 
   reg [N-1:0] que_wq_rd_match;
   reg [PV_MASK_W-1:0] que_wq_words;
@@ -195,7 +194,6 @@ module pv_que_wq (
   // NEXT ENTRY STATE
   reg [N-1:0] que_wq_valid_d;
   reg [N-1:0] que_wq_pend_d;
-  reg [N-1:0] que_wq_lost_d;
   reg [N*PV_MASK_W-1:0] que_wq_scrub_d;
   reg [N-1:0] que_wq_capped_d;
   reg [N*PV_MASK_W-1:0] que_wq_keep_words;
@@ -223,25 +221,14 @@ module pv_que_wq (
         que_wq_pend_d[entry] = que_wq_pend_q[entry];
       end
 
-      // A new merge gets its own RMW read, so the lost one is retried with it.
-      if (que_wq_port_dec[entry]) begin
-        que_wq_lost_d[entry] = 1'b0;
-      end else if (que_wq_lost_dec[entry]) begin
-        que_wq_lost_d[entry] = 1'b1;
-      end else begin
-        que_wq_lost_d[entry] = que_wq_lost_q[entry];
-      end
-
-      // A lost scrub read is not retried, and its empty words are never written.
+      // A scrub word whose re-read is lost or uncorrectable is not read again, and pv_wdp
+      // leaves it empty. A merge in the fill's cycle adds only its own scrub words.
       if (que_wq_alloc_dec[entry]) begin
         que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_go_scrub_mask;
-      end else if (que_wq_go_dec[entry]) begin
-        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] =
-            que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] | que_wq_go_scrub_mask;
-      end else if (que_wq_lost_dec[entry]) begin
-        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{1'b0}};
       end else begin
-        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W];
+        que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = (que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] &
+            ~(que_wq_fill_bad & {PV_MASK_W{que_wq_fill_dec[entry]}})) |
+            (que_wq_go_scrub_mask & {PV_MASK_W{que_wq_go_dec[entry]}});
       end
       que_wq_keep_words[entry*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{que_wq_keep_d[entry]}};
 
@@ -258,7 +245,6 @@ module pv_que_wq (
       que_wq_line_q      <= {(N * PV_LINE_W) {1'b0}};
       que_wq_qos_q       <= {(N * PV_AXI_QOS_W) {1'b0}};
       que_wq_pend_q      <= {N{1'b0}};
-      que_wq_lost_q      <= {N{1'b0}};
       que_wq_scrub_q     <= {(N * PV_MASK_W) {1'b0}};
       que_wq_age_q       <= {(N * PV_AGE_W) {1'b0}};
       que_wq_alloc_q     <= {N{1'b0}};
@@ -269,7 +255,6 @@ module pv_que_wq (
     end else begin
       que_wq_valid_q     <= que_wq_valid_d;
       que_wq_pend_q      <= que_wq_pend_d;
-      que_wq_lost_q      <= que_wq_lost_d;
       que_wq_scrub_q     <= que_wq_scrub_d;
       que_wq_alloc_q     <= que_wq_alloc_dec;
       que_wq_scrub_new_q <= que_wq_scrub_new_d;
@@ -305,7 +290,6 @@ module pv_que_wq (
     if (!rst_n) begin
       que_wq_ready_pre_q   <= {N{1'b0}};
       que_wq_rmw_pre_q     <= {N{1'b0}};
-      que_wq_part_ok_q     <= {N{1'b0}};
       que_wq_scrub_keep_q  <= {(N * PV_MASK_W) {1'b0}};
       que_wq_scrub_all_q   <= {(N * PV_MASK_W) {1'b0}};
       que_wq_capped_view_q <= {N{1'b0}};
@@ -313,7 +297,6 @@ module pv_que_wq (
     end else begin
       que_wq_ready_pre_q   <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & que_wq_keep_d;
       que_wq_rmw_pre_q     <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
-      que_wq_part_ok_q     <= ~que_wq_lost_d & que_wq_keep_d;
       que_wq_scrub_keep_q  <= que_wq_scrub_d & que_wq_keep_words;
       que_wq_scrub_all_q   <= que_wq_scrub_d & ~que_wq_keep_words;
       que_wq_capped_view_q <= que_wq_capped_d & que_wq_valid_d;
@@ -374,8 +357,7 @@ module pv_que_wq (
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_line = que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W];
       que_wq_words = wdp_word_any[entry*PV_WORDS+:PV_WORDS];
-      // After a lost RMW read the partial words are written poisoned.
-      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{que_wq_part_ok_q[entry]}};
+      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{!que_wq_scrub_new_q[entry]}};
       que_wq_scrub_want = que_wq_scrub_all_q[entry*PV_MASK_W+:PV_MASK_W] |
           (que_wq_scrub_keep_q[entry*PV_MASK_W+:PV_MASK_W] & ~wdp_word_full[entry*PV_WORDS+:PV_WORDS]);
       que_wq_want = que_wq_part_eff | que_wq_scrub_want;

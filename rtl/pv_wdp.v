@@ -159,6 +159,8 @@ module pv_wdp (
   reg [PV_MASK_W-1:0] fill_old_poison;
   reg [PV_LINE_STRB_W-1:0] fill_byte_en;
   reg [PV_MASK_W-1:0] fill_new_poison;
+  reg [PV_MASK_W-1:0] fill_old_any;
+  reg [PV_MASK_W-1:0] fill_word;
 
   always @(*) begin
     fill_old_valid  = {PV_LINE_STRB_W{1'b0}};
@@ -169,13 +171,16 @@ module pv_wdp (
         fill_old_poison = wdp_poison_q[entry_idx*PV_WORDS+:PV_WORDS];
       end
     end
-    // A lost fill completes only the partial words. A word with no valid byte stays
-    // empty, so that a scrub word is not written back poisoned.
+    // A lost fill completes every partial word of the entry, also one merged after the RMW
+    // read was picked, so that the entry drains without another read. A word with no valid
+    // byte takes no lost or uncorrectable data, so that a scrub word is never written poisoned.
     for (word_idx = 0; word_idx < PV_WORDS; word_idx = word_idx + 1) begin
+      fill_old_any[word_idx] = |fill_old_valid[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES];
+      fill_word[word_idx] = fill_phyerr ? fill_old_any[word_idx] :
+          fill_mask[word_idx] & (fill_old_any[word_idx] | ~fill_ue[word_idx]);
       fill_byte_en[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES] =
           ~fill_old_valid[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES] &
-          {PV_WORD_BYTES{fill_mask[word_idx] &
-          (~fill_phyerr | (|fill_old_valid[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES]))}};
+          {PV_WORD_BYTES{fill_word[word_idx]}};
       fill_new_poison[word_idx] = fill_old_poison[word_idx] |
           ((|fill_byte_en[word_idx*PV_WORD_BYTES+:PV_WORD_BYTES]) &
            (fill_ue[word_idx] | fill_phyerr));

@@ -23,6 +23,10 @@ module pv_que_chk (
     wdp_fill_done,
     wdp_fill_done_entry,
     wdp_wr_stall,
+    rdp_fill_valid,
+    rdp_fill_entry,
+    rdp_fill_ue,
+    rdp_fill_phyerr,
     sch_col_valid,
     sch_col_kind,
     sch_col_entry,
@@ -34,6 +38,7 @@ module pv_que_chk (
     que_wi_go,
     que_wi_go_alloc,
     que_wi_go_entry,
+    que_wi_go_scrub_mask,
     que_rq_out,
     que_rq_new,
     que_rq_new_entry,
@@ -41,7 +46,6 @@ module pv_que_chk (
     que_wq_ready,
     que_wq_valid,
     que_wq_line,
-    que_wq_lost,
     que_wq_rmw,
     que_wq_rmw_room,
     que_rq_valid,
@@ -96,6 +100,10 @@ module pv_que_chk (
   input logic wdp_fill_done;
   input logic [WQ_W-1:0] wdp_fill_done_entry;
   input logic wdp_wr_stall;
+  input logic rdp_fill_valid;
+  input logic [WQ_W-1:0] rdp_fill_entry;
+  input logic [PV_MASK_W-1:0] rdp_fill_ue;
+  input logic rdp_fill_phyerr;
   input logic sch_col_valid;
   input logic [PV_KIND_W-1:0] sch_col_kind;
   input logic [RQ_W-1:0] sch_col_entry;
@@ -107,6 +115,7 @@ module pv_que_chk (
   input logic que_wi_go;  // the write stage merges or allocates
   input logic que_wi_go_alloc;
   input logic [WQ_W-1:0] que_wi_go_entry;
+  input logic [PV_MASK_W-1:0] que_wi_go_scrub_mask;
   input logic [RQ_DEPTH-1:0] que_rq_out;
   input logic que_rq_new;
   input logic [RQ_W-1:0] que_rq_new_entry;
@@ -114,7 +123,6 @@ module pv_que_chk (
   input logic [WQ_DEPTH-1:0] que_wq_ready;
   input logic [WQ_DEPTH-1:0] que_wq_valid;
   input logic [WQ_DEPTH*PV_LINE_W-1:0] que_wq_line;
-  input logic [WQ_DEPTH-1:0] que_wq_lost;  // RMW read lost, partial words go out poisoned
   input logic [WQ_DEPTH-1:0] que_wq_rmw;
   input logic que_wq_rmw_room;
   input logic [RQ_DEPTH-1:0] que_rq_valid;
@@ -320,7 +328,7 @@ module pv_que_chk (
   // its write through the cycle after it issues.
   logic [RQ_DEPTH-1:0] rd_issued_q;
   logic [WQ_DEPTH-1:0] war_hold;
-  logic [WQ_DEPTH-1:0] plain_ready, plain_rmw;
+  logic [WQ_DEPTH-1:0] plain_ready, plain_rmw, plain_idle;
   logic [WQ_DEPTH*PV_MASK_W-1:0] plain_mask, plain_rmw_mask;
   logic [WQ_DEPTH-1:0] plain_wq_out;
   logic [RQ_DEPTH-1:0] plain_rq_out;
@@ -338,11 +346,12 @@ module pv_que_chk (
       full = wdp_word_full[entry*PV_WORDS+:PV_WORDS] & keep;
       part = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & keep;
       bytes = full | part;
-      want = (part & {PV_MASK_W{!que_wq_lost[entry]}}) | (wq_scrub[entry*PV_MASK_W+:PV_MASK_W] & ~full);
+      want = part | (wq_scrub[entry*PV_MASK_W+:PV_MASK_W] & ~full);
       plain_ready[entry] = que_wq_valid[entry] && !wq_pend[entry] && (want == '0) && (bytes != '0) &&
           !war_hold[entry];
       plain_rmw[entry] = que_wq_valid[entry] && !wq_pend[entry] && (want != '0) &&
           (wq_rmw_count < PV_FILL_DEPTH);
+      plain_idle[entry] = que_wq_valid[entry] && !wq_pend[entry] && (want == '0) && (bytes == '0);
       plain_mask[entry*PV_MASK_W+:PV_MASK_W] = bytes;
       plain_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = want;
     end
@@ -378,6 +387,11 @@ module pv_que_chk (
   a_view_read_out :
   assert property (que_rq_out == plain_rq_out);
 
+  // A live write entry with no fill in flight shows words or wants a read. A scrub-only entry
+  // whose re-read left it empty is freed by the fill.
+  a_entry_not_idle :
+  assert property (plain_idle == '0);
+
   // COPIES
   a_copy_not_after_wr :
   assert property (col_wr |=> !que_cpy_valid);
@@ -404,8 +418,20 @@ module pv_que_chk (
   a_wr_no_rmw :
   assert property (col_wr |-> que_wq_valid[col_entry] && !rmw_open_q[col_entry]);
   a_wr_full_words :
-  assert property (col_wr |->
-      que_wq_lost[col_entry] || (wdp_word_part[col_entry*PV_WORDS+:PV_WORDS] == '0));
+  assert property (col_wr |-> wdp_word_part[col_entry*PV_WORDS+:PV_WORDS] == '0);
+
+  // SCRUB WORDS OF A BAD FILL
+  // A scrub word whose re-read is lost or uncorrectable is not read again. A scrub merged in
+  // the fill's cycle may ask for it anew.
+  logic [PV_MASK_W-1:0] fill_bad;
+  logic [PV_MASK_W-1:0] fill_rescrub;
+
+  assign fill_bad = rdp_fill_ue | {PV_MASK_W{rdp_fill_phyerr}};
+  assign fill_rescrub = (que_wi_go && (que_wi_go_entry == rdp_fill_entry)) ? que_wi_go_scrub_mask : '0;
+
+  a_bad_scrub_dropped :
+  assert property (rdp_fill_valid |=>
+      (wq_scrub[$past(rdp_fill_entry)*PV_MASK_W+:PV_MASK_W] & $past(fill_bad & ~fill_rescrub)) == '0);
 
 endmodule
 
@@ -436,6 +462,10 @@ bind pv_que pv_que_chk #(
     .wdp_fill_done      (wdp_fill_done),
     .wdp_fill_done_entry(wdp_fill_done_entry),
     .wdp_wr_stall       (wdp_wr_stall),
+    .rdp_fill_valid     (rdp_fill_valid),
+    .rdp_fill_entry     (rdp_fill_entry),
+    .rdp_fill_ue        (rdp_fill_ue),
+    .rdp_fill_phyerr    (rdp_fill_phyerr),
     .sch_col_valid      (sch_col_valid),
     .sch_col_kind       (sch_col_kind),
     .sch_col_entry      (sch_col_entry),
@@ -447,6 +477,7 @@ bind pv_que pv_que_chk #(
     .que_wi_go          (que_wi_go),
     .que_wi_go_alloc    (que_wi_go_alloc),
     .que_wi_go_entry    (que_wi_go_entry),
+    .que_wi_go_scrub_mask(que_wi_go_scrub_mask),
     .que_rq_out         (que_rq_out),
     .que_rq_new         (que_rq_new),
     .que_rq_new_entry   (que_rq_new_entry),
@@ -454,7 +485,6 @@ bind pv_que pv_que_chk #(
     .que_wq_ready       (que_wq_ready),
     .que_wq_valid       (que_wq_valid),
     .que_wq_line        (u_wq.que_wq_line_q),
-    .que_wq_lost        (u_wq.que_wq_lost_q),
     .que_wq_rmw         (que_wq_rmw),
     .que_wq_rmw_room    (que_wq_rmw_room),
     .que_rq_valid       (que_rq_valid),

@@ -4,6 +4,8 @@ module pv_wdp_chk (
     input logic rst_n,
     input logic que_wm_valid,
     input logic [5:0] que_wm_entry,
+    input logic que_wm_alloc,
+    input logic [63:0] que_wm_strb,
     input logic que_cpy_valid,
     input logic [5:0] que_cpy_entry,
     input logic rdp_fill_valid,
@@ -16,9 +18,13 @@ module pv_wdp_chk (
     input logic [383:0] wdp_word_part,
     input logic [383:0] wdp_word_any,
     input logic [3071:0] byte_valid,
+    input logic [383:0] poison,
     input logic wdp_wr_stall,
     input logic drain_rd_q,
     input logic fill_head_valid,
+    input logic fill_go,
+    input logic [5:0] fill_entry,
+    input logic fill_phyerr,
     input logic [2:0] fill_count
 );
 
@@ -72,6 +78,38 @@ module pv_wdp_chk (
   // DRAIN OF FULL WORDS ONLY
   a_drain_full: assert property (sch_col_valid && sch_col_kind == KIND_WR |->
       (sch_col_mask & ~wdp_word_full[sch_col_entry*8+:8]) == 8'd0);
+
+  // LOST FILL
+  a_lost_fill_complete: assert property (fill_go && fill_phyerr |=>
+      wdp_word_part[$past(fill_entry)*8+:8] == 8'd0);
+
+  // POISON ONLY ON WRITTEN WORDS
+  // A word leaves poisoned only when a write supplied one of its bytes, so that a scrub word
+  // is never written poisoned. The drain's poison is read a cycle later but cannot change.
+  logic [383:0] written_q;
+  logic [7:0] merge_words;
+
+  always_comb begin
+    for (int word = 0; word < 8; word++) begin
+      merge_words[word] = |que_wm_strb[word*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      if (sch_col_valid && sch_col_kind == KIND_WR) begin
+        written_q[sch_col_entry*8+:8] <= 8'd0;
+      end
+      if (que_wm_valid) begin
+        written_q[que_wm_entry*8+:8] <= merge_words | (que_wm_alloc ? 8'd0 : written_q[que_wm_entry*8+:8]);
+      end
+    end
+  end
+
+  a_poison_written: assert property (sch_col_valid && sch_col_kind == KIND_WR |->
+      (sch_col_mask & poison[sch_col_entry*8+:8] & ~written_q[sch_col_entry*8+:8]) == 8'd0);
 endmodule
 
 bind pv_wdp pv_wdp_chk u_chk (
@@ -79,6 +117,8 @@ bind pv_wdp pv_wdp_chk u_chk (
     .rst_n,
     .que_wm_valid,
     .que_wm_entry,
+    .que_wm_alloc,
+    .que_wm_strb,
     .que_cpy_valid,
     .que_cpy_entry,
     .rdp_fill_valid,
@@ -91,8 +131,12 @@ bind pv_wdp pv_wdp_chk u_chk (
     .wdp_word_part,
     .wdp_word_any,
     .byte_valid(wdp_byte_valid_q),
+    .poison(wdp_poison_q),
     .wdp_wr_stall,
     .drain_rd_q,
     .fill_head_valid,
+    .fill_go,
+    .fill_entry,
+    .fill_phyerr,
     .fill_count(u_fill_fifo.fifo_count)
 );

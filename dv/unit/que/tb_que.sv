@@ -62,6 +62,7 @@ module tb_que;
   logic                   rdp_cfifo_ready;
   logic                   rdp_fill_valid;
   logic [WQ_W-1:0]        rdp_fill_entry;
+  logic [PV_MASK_W-1:0]   rdp_fill_ue;
   logic                   rdp_fill_phyerr;
   logic                   rdp_scrub_valid;
   logic [PV_LINE_W-1:0]   rdp_scrub_line;
@@ -157,6 +158,7 @@ module tb_que;
   int fill_latency_max = 12;
   int fill_stall_percent = 50;
   int phyerr_percent = 0;
+  int fill_ue_percent = 0;  // words of a fill that come back uncorrectable, beside poisoned ones
   int scrub_percent = 0;
   int read_latency = 6;
   int pred_drop_percent = 30;  // predicted words a column command leaves out
@@ -230,10 +232,15 @@ module tb_que;
   int         rmw_outstanding;
   int         alloc_view_late;  // allocations whose view lags que_wm
   int         fills_lost;
+  int         scrub_words_bad;  // scrub words left empty by a bad re-read
+  int         part_words_bad;  // partial words completed poisoned by an uncorrectable re-read
   int         same_cycle_hits;  // read and write of one line inserted in one cycle
   bit         wb_scrub [WQ_DEPTH];  // allocated by a scrub, line taken from the view
   int         scrubs_asked, scrubs_dropped, scrub_entries, fresh_entries;
   bit         fresh_scrub[bit [28:0]];
+  bit         scrub_now;  // a directed scrub in the next cycle
+  bit [28:0]  scrub_now_line;
+  bit [7:0]   scrub_now_mask;
 
   function automatic bit [7:0] word_full(int entry);
     bit [7:0] full;
@@ -445,7 +452,13 @@ module tb_que;
     for (int p = 0; p < PV_PORTS; p++) rdp_port_room[p] = port_slots[p] < PV_PORT_SLOT_CAP;
     rdp_cfifo_ready = $urandom_range(99, 0) >= cfifo_low_percent;
     rdp_scrub_valid = 1'b0;
-    if ($urandom_range(99, 0) < scrub_percent) begin
+    if (scrub_now) begin
+      rdp_scrub_valid = 1'b1;
+      rdp_scrub_line = scrub_now_line;
+      rdp_scrub_mask = scrub_now_mask;
+      scrub_now = 1'b0;
+      scrubs_asked++;
+    end else if ($urandom_range(99, 0) < scrub_percent) begin
       rdp_scrub_valid = 1'b1;
       // Half the scrubs go to lines no write touches, which must allocate or drop
       if ($urandom_range(1, 0)) begin
@@ -458,6 +471,7 @@ module tb_que;
 
     // RMW fill reaching the write buffer stand-in
     rdp_fill_valid = 1'b0;
+    rdp_fill_ue = 8'd0;
     rdp_fill_phyerr = 1'b0;
     wdp_wr_stall = 1'b0;
     fill_now_valid = 1'b0;
@@ -467,6 +481,9 @@ module tb_que;
       rdp_fill_valid = 1'b1;
       rdp_fill_entry = fill_now.dest;
       rdp_fill_phyerr = $urandom_range(99, 0) < phyerr_percent;
+      for (int w = 0; w < PV_WORDS; w++)
+        rdp_fill_ue[w] = fill_now.mask[w] &&
+                         (fill_now.poison[w] || $urandom_range(99, 0) < fill_ue_percent);
       wdp_wr_stall = $urandom_range(99, 0) < fill_stall_percent;
     end
     wdp_fill_done = fill_done_entry >= 0;
@@ -806,10 +823,30 @@ module tb_que;
       for (int w = 0; w < PV_WORDS; w++) begin
         bit [7:0] old_valid = wb_valid[e][8*w+:8];
         if (!fill_now.mask[w] || old_valid == 8'hFF) continue;
+        // An uncorrectable re-read leaves a scrub word empty, and it is never written
+        if (old_valid == 8'd0 && rdp_fill_ue[w]) begin
+          scrub_words_bad++;
+          continue;
+        end
         for (int b = 0; b < 8; b++)
           if (!old_valid[b]) wb_data[e][64*w+8*b+:8] = fill_now.data[64*w+8*b+:8];
         wb_valid[e][8*w+:8] = 8'hFF;
-        if (fill_now.poison[w]) wb_poison[e][w] = 1'b1;
+        if (rdp_fill_ue[w]) wb_poison[e][w] = 1'b1;
+        // A partial word whose DRAM word is clean but reads back uncorrectable takes undefined
+        // old bytes and its poison
+        if (rdp_fill_ue[w] && !fill_now.poison[w]) begin
+          bit [28:0] line = wb_line[e];
+          bit [63:0] unknown = ref_unknown.exists(line) ? ref_unknown[line] : '0;
+          bit [63:0] bytes = ref_byte_poison.exists(line) ? ref_byte_poison[line] : '0;
+          bit [7:0] poison = mem_poison(ref_poison, line);
+          unknown[8*w+:8] |= ~old_valid;
+          bytes[8*w+:8] |= ~old_valid;
+          poison[w] = 1'b1;
+          ref_unknown[line] = unknown;
+          ref_byte_poison[line] = bytes;
+          ref_poison[line] = poison;
+          part_words_bad++;
+        end
       end
       wb_rmw_out[e] = 1'b0;
       rmw_outstanding--;
@@ -1164,6 +1201,7 @@ module tb_que;
     rdp_cfifo_ready = 1'b0;
     rdp_fill_valid = 1'b0;
     rdp_fill_entry = '0;
+    rdp_fill_ue = '0;
     rdp_fill_phyerr = 1'b0;
     rdp_scrub_valid = 1'b0;
     rdp_scrub_line = '0;
@@ -1313,6 +1351,49 @@ module tb_que;
     finish_traffic(20000);
   endtask
 
+  // SCRUBS OF A POISONED DRAM WORD
+  // Word 2 of one line is written poisoned and drained, so every re-read of it is
+  // uncorrectable. A scrub of that word alone must be dropped, and one beside a partial write
+  // of word 5 must let the write drain. Neither may read the word again and again.
+  task automatic scrub_reread_poisoned();
+    write_req_t request;
+    bit [28:0] line = lines[0];
+    int start;
+    scrub_percent = 0;
+    fill_ue_percent = 0;
+    phyerr_percent = 0;
+    request.line = line;
+    request.strb = '0;
+    request.strb[8*2+:8] = 8'hFF;
+    request.data = random_data();
+    request.poison = 1'b1;
+    request.qos = 4'd0;
+    write_offer[0].push_back(request);
+    finish_traffic(2000);
+    if (!mem_poison(dram_poison, line)[2]) fail("word 2 of the scrubbed line is not poisoned in DRAM");
+
+    for (int round = 0; round < 2; round++) begin
+      int rmws = rmws_issued;
+      scrub_now = 1'b1;
+      scrub_now_line = line;
+      scrub_now_mask = 8'h04;
+      if (round == 1) begin
+        request.strb = '0;
+        request.strb[8*5+:8] = 8'h0F;
+        request.data = random_data();
+        request.poison = 1'b0;
+        write_offer[1].push_back(request);
+      end
+      start = cycle;
+      while (que_wq_valid == '0 && cycle - start < 100) step();
+      if (que_wq_valid == '0) fail($sformatf("round %0d: the scrub took no write entry", round));
+      finish_traffic(2000);
+      $display("round %0d: %0d RMW reads for the scrub of a poisoned word", round, rmws_issued - rmws);
+      if (rmws_issued - rmws > 2)
+        fail($sformatf("round %0d: the poisoned word was read %0d times", round, rmws_issued - rmws));
+    end
+  endtask
+
   task automatic finish_traffic(int bound);
     int start = cycle;
     pick_read_percent = 50;
@@ -1389,6 +1470,12 @@ module tb_que;
     if (scrub_percent > 0)
       $display("%0d scrubs asked, %0d dropped, %0d scrub entries", scrubs_asked, scrubs_dropped,
                scrub_entries);
+    if (fill_ue_percent > 0) begin
+      $display("%0d scrub words left empty by a bad re-read, %0d partial words completed poisoned",
+               scrub_words_bad, part_words_bad);
+      if (scrub_words_bad == 0 || part_words_bad == 0)
+        fail("no scrub word met a bad re-read, or no partial word an uncorrectable one");
+    end
     if (view_model) begin
       $display("%0d write entry views checked, %0d ready and %0d RMW in the cycle after a word change, %0d merges in a fill-done cycle",
                view_checks, ready_after_change, rmw_after_change, merges_at_done);
@@ -1466,6 +1553,18 @@ module tb_que;
         partial_percent = 30;
         scrub_percent = 3;
         phyerr_percent = 5;
+      end
+      // Scrubs of few lines with poisoned DRAM words and uncorrectable re-reads. A scrub word
+      // that reads back bad is never written, and its entry must still drain or be freed.
+      "scrub_reread_bad": begin
+        line_count = 4;
+        partial_percent = 30;
+        poison_percent = 20;
+        scrub_percent = 4;
+        fill_ue_percent = 15;
+        phyerr_percent = 3;
+        fill_latency_min = 6;
+        fill_latency_max = 20;
       end
       "pred_beside_write": begin
         line_count = 3;
@@ -1557,6 +1656,10 @@ module tb_que;
     fork
       if (test_name == "rq_last_entry") fill_read_queue();
       else if (test_name == "merge_every_cycle") merge_every_cycle();
+      else if (test_name == "scrub_reread_bad") begin
+        run_traffic(6000, 40);
+        scrub_reread_poisoned();
+      end
       else run_traffic(6000, 40);
       begin
         while (cycle < max_cycles) @(negedge clk);
