@@ -423,7 +423,7 @@ class pv_dev_model;
     end
 
     if (is_read) begin
-      phy.burst_begin();
+      phy.burst_begin(key_of(b, bank_row[b], col, 0) >> 3, mask);
       t_rd[b] = t;
       t_rd_bg[rank][bg] = t;
       rd_count++;

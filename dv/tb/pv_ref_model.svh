@@ -6,6 +6,7 @@ class pv_wrec;
   bit        poison;
   bit        maybe;                 // the poison may or may not be there
   bit        wild;                  // the enabled bytes may hold any value
+  bit        bad_only;              // wild only on a beat that fails, exact otherwise
   pv_wrec    after[$];              // records inserted before this one, whatever the times say
   bit [63:0] data[bit [31:0]];      // word key {line, word}
   bit [7:0]  enables[bit [31:0]];
@@ -98,7 +99,7 @@ class pv_ref_model;
   // Values byte b of a word may hold for a read accepted at t_ar whose line was inserted before t_now.
   // A read never sees a write older than the newest one its port has already seen (floor).
   function void byte_candidates(bit [31:0] key, int b, longint t_ar, longint t_now, ref bit [7:0] values[$],
-                                ref pv_wrec sources[$], input pv_wrec floor = null);
+                                ref pv_wrec sources[$], input pv_wrec floor = null, input bit failed = 1);
     pv_wrec seen[$];
     bit initial_ok = floor == null;
     values.delete();
@@ -107,7 +108,7 @@ class pv_ref_model;
     if (hist.exists(key))
       foreach (hist[key].recs[i]) begin
         pv_wrec rec = hist[key].recs[i];
-        if (rec.t_aw < t_now && rec.enables[key][b]) seen.push_back(rec);
+        if (rec.t_aw < t_now && rec.enables[key][b] && (failed || !rec.bad_only)) seen.push_back(rec);
       end
     foreach (seen[i]) begin
       bit hidden = floor != null && seen[i] != floor && ordered(seen[i], floor);
@@ -186,6 +187,13 @@ class pv_ref_model;
     rec.enables[key] = ~written;
     rec.data[key] = 0;
     add_record(rec);
+  endfunction
+
+  // A partial word that merged into an entry while the entry's RMW read was lost either is stored
+  // poisoned or gets a fill of its own. A read that passes must then see the exact old bytes.
+  function void merged_fill(bit [31:0] key, pv_wrec partial[$], longint t);
+    lost_fill(key, partial, 0, t);
+    hist[key].recs[$].bad_only = 1;
   endfunction
 endclass
 
@@ -397,7 +405,8 @@ class pv_scoreboard;
         end
         // Only reads accepted after the one that set the floor are inserted after it
         model.byte_candidates(key, offset % 8, txn.t_addr, txn.group_first[group], values, sources,
-                              (floor[port].exists(byte_key) && txn.t_addr > floor_ar[port][byte_key]) ? floor[port][byte_key] : null);
+                              (floor[port].exists(byte_key) && txn.t_addr > floor_ar[port][byte_key]) ? floor[port][byte_key] : null,
+                              resp == PV_RESP_SLVERR);
         foreach (values[i])
           if (values[i] == got) begin
             match = 1;
@@ -462,6 +471,7 @@ class pv_scoreboard;
       foreach (burst_log[n]) begin
         pv_burst_rec burst = burst_log[n];
         bit certain;
+        bit rmw_lost = 0;
         if (!burst.is_read || burst.first_pos + popcount8(burst.mask) - 1 < pos) continue;
         if (burst.cycle > error_cycle + FLUSH_MARGIN) continue;
         certain = burst.cycle <= error_cycle && !maybe_axi(burst);
@@ -491,8 +501,44 @@ class pv_scoreboard;
           if (completed >= burst.cycle) certain = 0;
           foreach (partial[i]) if (partial[i].t_aw > burst.cycle) certain = 0;
           model.lost_fill(key, partial, certain, error_cycle + FLUSH_MARGIN);
+          rmw_lost = 1;
         end
+        if (rmw_lost) merged_fills(burst, n, pos);
       end
+    end
+  endfunction
+
+  // Words outside a lost RMW read that partial writes reached from a little before its RD on.
+  // The margin before the RD covers a write that was accepted before the pick and merged after it.
+  function void merged_fills(pv_burst_rec burst, int n, longint pos);
+    longint error_cycle = pos / 8;
+    for (int word = 0; word < 8; word++) begin
+      bit [31:0] key = {burst.line, 3'(word)};
+      pv_wrec partial[$];
+      longint drained = -1;
+      longint completed = -1;
+      bit lost_too = 0;
+      if (burst.mask[word] || !model.hist.exists(key)) continue;
+      foreach (burst_log[m]) begin
+        if (burst_log[m].line != burst.line || !burst_log[m].mask[word]) continue;
+        if (m < n && !burst_log[m].is_read) drained = burst_log[m].cycle;
+        if (burst_log[m].is_read && burst_log[m].cycle <= error_cycle + FLUSH_MARGIN &&
+            burst_log[m].first_pos + popcount8(burst_log[m].mask) - 1 >= pos) lost_too = 1;
+      end
+      // A word whose own read was lost as well is left to lost_fills
+      if (lost_too) continue;
+      foreach (model.hist[key].recs[i]) begin
+        pv_wrec rec = model.hist[key].recs[i];
+        if (rec.port >= 0 && rec.enables[key] == 8'hFF && rec.t_aw <= error_cycle + FLUSH_MARGIN && rec.t_aw > completed)
+          completed = rec.t_aw;
+      end
+      foreach (model.hist[key].recs[i]) begin
+        pv_wrec rec = model.hist[key].recs[i];
+        if (rec.port >= 0 && rec.enables[key] != 8'hFF && rec.t_aw > drained && rec.t_aw > completed &&
+            rec.t_aw > burst.cycle - FLUSH_MARGIN && rec.t_aw <= error_cycle + FLUSH_MARGIN)
+          partial.push_back(rec);
+      end
+      if (partial.size() != 0) model.merged_fill(key, partial, error_cycle + FLUSH_MARGIN);
     end
   endfunction
 

@@ -2400,6 +2400,7 @@ class pv_tests;
 `include "pv_tb_tests_latch.svh"
 `include "pv_tb_tests_bank.svh"
 `include "pv_tb_tests_newrd.svh"
+`include "pv_tb_tests_lost.svh"
 
   task run_test(input string name);
     case (name)
@@ -2531,6 +2532,7 @@ class pv_tests;
       "act_at_timer_edge":     test_act_at_timer_edge();
       "new_read_cost_random":  test_new_read_cost_random();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
+      "rmw_lost_merge", "rmw_lost_random", "scrub_reread_ue", "phy_cnt_flush": run_lost_test(name);
       default: run_cov_test(name);
     endcase
   endtask
