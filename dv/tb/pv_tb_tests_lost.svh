@@ -25,6 +25,16 @@
     return cycles.size();
   endfunction
 
+  // Lines of random data in DRAM, then junk in every write buffer line. A merged word that
+  // misses its fill then shows stale bytes of another line instead of its own old bytes.
+  task lost_preload(input bit [34:0] lines[$]);
+    foreach (lines[i]) send(make_write(i % 4, lines[i], 1, 5));
+    wait_idle();
+    for (int i = 0; i < 48; i++) send(line_write(i % 4, addr_of(3, i % 4, 3, 900 + i / 4, i), ALL_BYTES, FILL_DB));
+    wait_idle();
+    settle(1500);
+  endtask
+
   // One partial write to a drained line, whose RMW read loses one beat, and a partial write to
   // another word of the line sent delay cycles after that RD. Returns 1 when the merged word
   // reads back poisoned, 0 when it reads back filled.
@@ -37,11 +47,14 @@
     int start = burst_log.size();
     int dropped = phy.dropped;
     bit [7:0] merge_fill = 8'hD2;
+    bit [63:0] want;
     poisoned = 0;
     for (int word = 0; word < 8; word++) begin
       if (first_bytes[8*word+:8] != 0 && first_bytes[8*word+:8] != 8'hFF) partial_words[word] = 1'b1;
       if (merge_bytes[8*word+:8] != 0) merge_word = word;
     end
+    want = sb.model.expect_settled_data({line[34:6], 3'(merge_word)});
+    for (int b = 0; b < 8; b++) if (merge_bytes[8*merge_word+b]) want[8*b+:8] = merge_fill;
 
     phy.drop_beat(0, lost_beat);
     first = line_write(port, line, first_bytes, FILL_D1);
@@ -67,9 +80,7 @@
     // DRAM holds the merged word poisoned, or clean with the old bytes filled in
     begin
       bit [63:0] data;
-      bit [63:0] want = pattern_word(merge_word);
       int kind = ecc_decode(dev.load({line[34:6], 3'(merge_word)}), data);
-      for (int b = 0; b < 8; b++) if (merge_bytes[8*merge_word+b]) want[8*b+:8] = merge_fill;
       if (kind == 0 && data != want)
         tb_fail("test", $sformatf("word %0d stored clean as %016x, expected %016x", merge_word, data, want));
       if (kind == 1) tb_fail("test", $sformatf("word %0d stored with a single-bit error", merge_word));
@@ -83,21 +94,30 @@
       void'(read_byte(read, 8 * word, resp));
       if (word == merge_word) poisoned = resp == PV_RESP_SLVERR;
     end
+    tb_note("test", $sformatf("line %09x, partial words %02x, beat %0d lost, word %0d merged %0d cycles after the RD, %s",
+                              line, partial_words, lost_beat, merge_word, delay, poisoned ? "poisoned" : "filled"));
   endtask
 
-  // Line drained, bytes 4 to 7 of word 1 written, RDLAT at CL + 32, the RMW read of word 1 loses
-  // its only beat, and bytes 0 to 5 of word 5 merge while that read is in flight.
+  // Lines drained, bytes 4 to 7 of word 1 written, RDLAT at CL + 32, the RMW read of word 1 loses
+  // its only beat, and bytes 0 to 5 of word 5 merge while that read is in flight. The merge is
+  // sent 0 to 9 cycles after the RD, one line each, because the entry's window moves with timing.
   task test_rmw_lost_merge();
-    bit [34:0] line = addr_of(1, 2, 1, 90, 12);
-    bit poisoned;
+    bit [34:0] lines[$];
+    int poisoned_count = 0;
     tm.pred_en = 0;
     tm.set_latency(8, 0);
     tb_start();
     set_ports(100, 100, 0);
-    do_txn(line_write(0, line, ALL_BYTES, FILL_P));
-    settle(1500);
-    lost_merge_round(line, 64'hF0 << 8, 64'h3F << 40, 0, 1, 0, poisoned);
-    $display("MEASURE rmw_lost_merge word 5 %s", poisoned ? "poisoned" : "filled");
+    for (int delay = 0; delay < 10; delay++) lines.push_back(addr_of(1, 2, 1, 90 + delay, 12));
+    lost_preload(lines);
+
+    foreach (lines[delay]) begin
+      bit poisoned;
+      lost_merge_round(lines[delay], 64'hF0 << 8, 64'h3F << 40, 0, delay, 0, poisoned);
+      poisoned_count += poisoned;
+      reg_write(PV_REG_IRQ_STAT, 32'hF);
+    end
+    $display("MEASURE rmw_lost_merge %0d rounds, %0d merged words poisoned", lines.size(), poisoned_count);
     settle(500);
   endtask
 
@@ -108,13 +128,11 @@
     int poisoned_count = 0;
     bit [34:0] lines[$];
     tm.pred_en = 0;
-    tm.set_latency(rand_range(4, 8), 0);
+    tm.set_latency(rand_range(6, 8), 0);
     tb_start();
     set_ports(100, 100, 0);
     for (int k = 0; k < rounds; k++) lines.push_back(addr_of(k % 4, (k / 4) % 4, k % 3, 200 + k, 20 + k));
-    foreach (lines[i]) send(line_write(i % 4, lines[i], ALL_BYTES, FILL_P));
-    wait_idle();
-    settle(1500);
+    lost_preload(lines);
 
     foreach (lines[k]) begin
       bit [63:0] first_bytes = 0;
