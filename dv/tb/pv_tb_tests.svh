@@ -2402,6 +2402,7 @@ class pv_tests;
 `include "pv_tb_tests_newrd.svh"
 `include "pv_tb_tests_rstx.svh"
 `include "pv_tb_tests_starve.svh"
+`include "pv_tb_tests_lost.svh"
 
   task run_test(input string name);
     case (name)
@@ -2538,6 +2539,7 @@ class pv_tests;
       "guard_release_seq":     test_guard_release_seq();
       "capped_row_keep":       test_capped_row_keep();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
+      "rmw_lost_merge", "rmw_lost_random", "scrub_reread_ue", "phy_cnt_flush": run_lost_test(name);
       default: run_cov_test(name);
     endcase
   endtask
