@@ -2400,6 +2400,7 @@ class pv_tests;
 `include "pv_tb_tests_latch.svh"
 `include "pv_tb_tests_bank.svh"
 `include "pv_tb_tests_newrd.svh"
+`include "pv_tb_tests_pwrfix.svh"
 
   task run_test(input string name);
     case (name)
@@ -2529,6 +2530,10 @@ class pv_tests;
       "bank_timer_random":     test_bank_timer_random();
       "new_read_first_pick":   test_new_read_first_pick();
       "act_at_timer_edge":     test_act_at_timer_edge();
+      "ref_en_clear_forced":   test_ref_en_clear_forced();
+      "pd_queued":             test_pd_queued();
+      "sr_exit_txs":           test_sr_exit_txs();
+      "reset_offsets":         test_reset_offsets();
       "new_read_cost_random":  test_new_read_cost_random();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       default: run_cov_test(name);
