@@ -3,6 +3,7 @@
   bit fix_on;
   bit fix_watch;
   longint fix_ack_fall = -1;
+  int fix_lost, fix_early, fix_refused, fix_late_refused;   // outcomes of the accesses met by a reset
 
   task fix_traffic(input int write_pct, input int backlog);
     while (fix_on) begin
@@ -32,13 +33,16 @@
 
   // REF_EN CLEARED AROUND FORCED REFRESH
 
-  // Every rank stays busy until the 8 x tREFI limit forces its refresh. REF_EN is then cleared at a
-  // different distance from the first PREA of the sequence in every round, and set again. Most
-  // rounds step the write through the first 36 cycles of the sequence, where the forced REFs and
-  // the early PREAs of the other ranks are issued.
+  // Every rank stays busy until the 8 x tREFI limit forces its refresh, which comes for all four at
+  // once because REF_EN was set for all of them in one write. REF_EN is cleared at a different
+  // distance from that point in every round and set again. The first round starts the write from the
+  // first PREA it sees, the others from the cycle the previous round set REF_EN, one cycle further
+  // each round, so the write lands before, among and after the PREAs and REFs of the sequence.
   task test_ref_en_clear_forced();
     int rounds = 40;
-    longint offsets[$];
+    longint enabled_at = -1;
+    longint limit = 8 * 225 / 4;
+    int offsets[$];
     tm.trefi = 225;
     tm.trfc = 58;
     watchdog_limit = 1500000;
@@ -51,25 +55,22 @@
     join_none
 
     for (int round = 0; round < rounds; round++) begin
-      longint start = 4 * now_cycle;
       longint prea;
-      int offset = (round + 13 * seed) % 36;
-      if (round % 4 == 3) offset = rand_range(0, 90);
-
-      fix_wait_cmd(-1, PV_OP_PREA, start + 4 * 300, 4000, prea);
-      if (prea < 0) begin
-        tb_fail("test", $sformatf("round %0d: no refresh PREA under traffic", round));
-        continue;
-      end
-      repeat (offset) @(posedge vif.clk);
+      int offset = (round + 7 * seed) % 32 - 10;
+      if (enabled_at < 0) begin
+        fix_wait_cmd(-1, PV_OP_PREA, 4 * now_cycle, 4000, prea);
+        if (prea < 0) tb_fail("test", "no refresh PREA under traffic");
+        offset = 0;
+      end else while (now_cycle < enabled_at + limit + offset) @(posedge vif.clk);
 
       // The device model stops its refresh checks before the core sees REF_EN low
       tm.ref_en = 0;
       reg_write(PV_REG_CTRL, tm.ctrl_value());
-      offsets.push_back(now_cycle - prea / 4);
-      repeat (rand_range(150, 400)) @(posedge vif.clk);
+      offsets.push_back(offset);
+      repeat (rand_range(150, 300)) @(posedge vif.clk);
 
       reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_REF_EN));
+      enabled_at = now_cycle;
       for (int r = 0; r < 4; r++) dev.last_ref[r] = 4 * now_cycle;
       tm.ref_en = 1;
     end
@@ -79,7 +80,8 @@
     settle();
 
     foreach (offsets[i])
-      $display("MEASURE ref_en_clear_forced round %0d: CTRL write done %0d cycles after the first PREA", i, offsets[i]);
+      $display("MEASURE ref_en_clear_forced round %0d: CTRL write started %0d cycles from 8 x tREFI after the last REF_EN set",
+               i, offsets[i]);
     if (dev.ref_count[0] + dev.ref_count[1] + dev.ref_count[2] + dev.ref_count[3] < rounds)
       tb_fail("test", "fewer REFs than rounds");
   endtask
@@ -374,6 +376,8 @@
         drop_at = $realtime;
       end
     join
+    fix_lost += lost;
+    fix_early += !lost && done_at <= drop_at;
     if (!lost && done_at > drop_at && !err)
       tb_fail("test", $sformatf("APB round %0d: access completed OKAY at %0t after presetn fell at %0t", round, done_at, drop_at));
     if (!lost && !err && kind == 1 && rdata != tm.reg_value(PV_REG_TIM3))
@@ -439,6 +443,8 @@
         drop_at = $realtime;
       end
     join
+    fix_early += !lost && done_at <= drop_at;
+    fix_refused += !lost && err;
     if (lost) tb_fail("test", $sformatf("core round %0d: access lost without an APB reset", round));
     else if (done_at > drop_at && !err)
       tb_fail("test", $sformatf("core round %0d: access completed OKAY at %0t after rst_n fell at %0t", round, done_at, drop_at));
@@ -460,6 +466,7 @@
       if (!err && rdata != PV_ID_VALUE) tb_fail("test", $sformatf("core round %0d: ID read %08x after core reset", round, rdata));
       if (err && setup_at > rise_at + 5.0 + 3 * 6.2)
         tb_fail("test", $sformatf("core round %0d: PSLVERR on an access set up %0t after rst_n rose", round, setup_at - rise_at));
+      fix_late_refused += err;
       tries++;
     end while (err && tries < 20);
     expect_core_reset_values();
@@ -510,4 +517,6 @@
     wait fork;
     wait_idle();
     settle();
+    $display("MEASURE reset_offsets %0d APB and %0d core resets: %0d accesses lost to presetn, %0d done before the reset, %0d refused in it, %0d refused after rst_n rose",
+             apb_rounds, core_rounds, fix_lost, fix_early, fix_refused, fix_late_refused);
   endtask
