@@ -2403,6 +2403,7 @@ class pv_tests;
 `include "pv_tb_tests_rstx.svh"
 `include "pv_tb_tests_starve.svh"
 `include "pv_tb_tests_lost.svh"
+`include "pv_tb_tests_pwrfix.svh"
 
   task run_test(input string name);
     case (name)
@@ -2534,6 +2535,10 @@ class pv_tests;
       "bank_timer_random":     test_bank_timer_random();
       "new_read_first_pick":   test_new_read_first_pick();
       "act_at_timer_edge":     test_act_at_timer_edge();
+      "ref_en_clear_forced":   test_ref_en_clear_forced();
+      "pd_queued":             test_pd_queued();
+      "sr_exit_txs":           test_sr_exit_txs();
+      "reset_offsets":         test_reset_offsets();
       "new_read_cost_random":  test_new_read_cost_random();
       "guard_release":         test_guard_release();
       "guard_release_seq":     test_guard_release_seq();
