@@ -223,8 +223,8 @@ units into a sender and a receiver share of the period less 250 ps of wire
   it needed: the late PRE bit per candidate (13,210 more), the per-tier age
   order (3,744 fewer) and the bundle stage that reads the winners' status and
   places every command one-hot (17,804 more). The unit now maps to 322,763
-  cells on its own (``make -C syn unit-pv_sch``) and is 286,294 generic cells
-  (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
+  cells on its own (``make -C syn unit-pv_sch``) and is 291,480 generic cells
+  on the current RTL (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
@@ -297,6 +297,35 @@ units into a sender and a receiver share of the period less 250 ps of wire
 
 Verification not closed
 -----------------------
+
+- ``reset_cross_core`` and ``reset_cross_apb`` failed on the crossing of
+  pv_reg before its resets were synchronized only through the assertions of
+  ``pv_reg_chk`` that the state machine's inputs change at a ``pclk`` edge and
+  the write enables at a ``clk`` edge. A zero-delay simulation cannot show
+  two flops taking one asynchronous edge differently, so their outcome checks
+  and those of ``reset_offsets`` passed on that design as well.
+- ``guard_release`` at seed 2 (AGE_CAP 128) did not reach the hang on the
+  design before the guard was released for a request that is no candidate.
+  Seeds 1 and 3 and ``guard_release_seq`` did.
+- The specification bounds the latency of a lone read only. The latency
+  bounds of ``guard_release`` and ``capped_row_keep`` and the gap bound
+  between RDs of ``capped_row_keep`` are chosen in the tests, and each test
+  gives its reasoning. ``capped_row_keep`` counts a PRE as forbidden only when
+  the read of the open row was already capped at its ACT.
+- ``pd_queued`` counts PWR.PD_IDLE from the last RD or WR of the rank rather
+  than from the end of its burst, and excuses a read accepted up to 8 cycles
+  before a PDE, an estimate from the 6-cycle bound of a row-hit read, because
+  the specification gives no latency from AR to the queue.
+- ``pwrgate_pd_bursts`` accepts requests to a rank after its PREA with power
+  down enabled, because a power-down entry is now given up after its PREA
+  when a request arrives, and from the ports such a PREA looks like one for a
+  REF. Its count of entries given up is printed. The REF sequence is still
+  checked for this rule by the other pwrgate tests.
+- ``rmw_lost_merge`` and ``rmw_lost_random`` let a word merged in the 8
+  cycles before the lost RMW read be either poisoned or filled exactly, since
+  the write may merge before or after the read is picked.
+- ``scrub_reread_ue`` does not check DROP_CNT, which the specification now
+  leaves unchanged for a scrub word whose re-read is uncorrectable.
 
 - ``bank_timer_min`` and ``bank_timer_cross`` require each gap to equal its
   minimum only for timing values of 8 device clocks or more (tRTP of 16 or

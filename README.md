@@ -46,29 +46,32 @@ The ports and registers are specified in `doc/interface.rst`, the
 microarchitecture is described in `doc/design.rst`, and the design review
 and its tests are in `doc/design_review.rst`.
 
-## Release 1.0
+## Contents
 
-Release 1.0 is the tree of 2026-12-22. It contains:
+The tree contains:
 
 - the RTL of pv_top and its twelve units in `rtl/`, with the localparam
   include files and the C register header `sw/pv_regs.h`
 - the specification (`doc/interface.rst`), the microarchitecture
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
-- the top-level testbench with 309 tests in `dv/tests/top.list`, six unit
-  benches with 87 tests, the bound checkers of every unit, the proofs of
+- the top-level testbench with 332 tests in `dv/tests/top.list`, six unit
+  benches with 93 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
 
 Every figure below names the make target that measured it. pv_top mapped
 whole meets 400 MHz at the slow corner before placement (`make -C syn
-synth-top`, +303 ps, on the tree before the last change of pv_wdp). The release does not meet two of the requirements'
-release criteria, and `doc/known_issues.rst` gives each with its best
-figure: pv_sch is over its cell budget and misses its side of the interface
-split on its own, and `make pnr` has not taken every unit to a routed layout
-with no DRC violation and no negative slack. The mapped pv_top passes the
-check from unknown values and the smoke test (`make gls`).
+synth-top`, +303 ps), on the RTL before the last changes of pv_sch, pv_wdp,
+pv_que, pv_pwr, pv_phy and pv_reg and under the earlier constraints. The tree
+does not meet three of the requirements' release criteria, and
+`doc/known_issues.rst` gives each with its best figure: pv_sch is over its
+cell budget and misses its side of the interface split on its own, `make pnr`
+has not taken any unit to a routed layout with no negative setup or hold
+slack at both corners under the constraints of `syn/unit.sdc`, and `make
+gls` has not run on a netlist of the current RTL. The mapped pv_top of an
+earlier RTL passed the check from unknown values and the smoke test.
 
 ## Running
 
@@ -117,8 +120,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,037,695 cells, on the tree before the last change of pv_wdp) has +303 ps at SS before placement, from the pick register of pv_sch to its readiness registers. 11 of 12 units meet their share of the interface split on their own. pv_sch misses it by -104 ps from `bnk_act_now` through the bundle (TNS -5,622 ps, was -68 ps, -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 325,895 mapped alone, 327,716 inside pv_top, 286,294 generic cells on the RTL before the last change of its readiness stage | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,037,695 cells, on the RTL before the last changes of pv_sch, pv_wdp, pv_que, pv_pwr, pv_phy and pv_reg) has +303 ps at SS before placement, from the pick register of pv_sch to its readiness registers. 11 of 12 units meet their share of the interface split on their own, on the same RTL. pv_sch misses it by -104 ps from `bnk_act_now` through the bundle (TNS -5,622 ps, was -68 ps, -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 325,895 mapped alone and 327,716 inside pv_top on the RTL before its last change, 291,480 generic cells on the current RTL | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
