@@ -1333,8 +1333,10 @@ A unit laid out only to placement (``PNR_STAGE=place``) is timed by
 with its clock still ideal and set to the port latency. Setup repair in the
 flow runs only after clock tree synthesis, so this figure comes before it.
 
-The layouts below ran under the interface split, on the current RTL of each
-unit, one after another on a machine that also ran simulation and CI. Setup
+The layouts below ran under the interface split with the earlier hold
+budget (a minimum delay of +125 ps on every input and output) and with the
+reset ports false-pathed, one after another on a machine that also ran
+simulation and CI. Setup
 and hold are from ``syn/pnr_report.sh`` on the extracted parasitics. The size
 is full, or the layout depths above.
 
@@ -1362,6 +1364,27 @@ pv_bnk    1      full     15,069    14,533    0.41   0       -258      -311,941 
 pv_bnk    2      full     16,154    15,634    0.42   0       -70       -15,455   27       0      61         15.9    routed
 pv_port   1      full     20,066    19,448    0.44   0       -35       -7,147    37       0      91         19.9    routed
 ========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
+
+Under the current ``syn/unit.sdc`` (Interface timing split) three small
+units have been laid out, on their current RTL and with the settings of
+their last tries above. ``syn/pnr_report.sh`` now reads setup and hold at
+both corners and fails a unit on any negative slack or DRC violation.
+
+========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
+unit      util   setup SS  TNS SS     hold SS   setup FF  hold FF   DRC      run    peak       result
+                 (ps)      (ps)       (ps)      (ps)      (ps)               (min)  (GB)
+========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
+pv_pwr    0.45   46        0          44        201       -41       0        11     3.1        missed
+pv_reg    0.47   48        0          54        202       -6        0        21     4.0        missed
+pv_bst    0.48   19        0          70        180       -21       0        91     5.9        missed
+========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
+
+Each misses hold at FF only on outputs that leave a flop (``pwr_rank_block``,
+``reg_cfg`` and ``bst_rank_quiet``), because the port latency of 300 ps
+stands for the chip's tree at both corners while the unit's own clock is 55
+to 77 ps earlier at FF. The recovery and removal checks of the reset ports
+are met at both corners, with at least +35 ps of removal at FF. The run times were taken on a machine that also built and ran seven
+testbenches.
 
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
 no repair margin, the second their own latency and the margin, and the third

@@ -260,12 +260,28 @@ units into a sender and a receiver share of the period less 250 ps of wire
   unbuffered before placement, so the asynchronous group is not timed, and
   wires between units are not modelled, so the figure holds only with the
   units placed close to their neighbours.
-- Layout under the interface split (``make pnr``, table in ``design.rst``):
-  pv_pwr, pv_bst and pv_reg (at their third, fourth and second try), pv_msk
-  (second try), and pv_que at 16 and 12 entries and pv_rdp at 32 lines are
-  routed with no DRC violation and no negative slack at SS and FF. pv_bst's
-  fourth try is of its current RTL under the 300 ps share of
-  ``bst_col_now``. The units below are not.
+- No unit meets the sign-off of ``make pnr`` under the current constraints of
+  ``syn/unit.sdc``, which give a unit's inputs a minimum delay of zero, its
+  outputs one of -20 ps, and its reset ports the delays of a synchronizer
+  flop in pv_top. pv_pwr, pv_reg and pv_bst, on their current RTL, routed at
+  the first try with no DRC violation, no negative setup slack at SS or FF
+  and no negative hold slack at SS, but miss hold at FF on outputs that leave
+  a flop: pv_pwr by 41 ps (``pwr_rank_block``), pv_bst by 21 ps
+  (``bst_rank_quiet``) and pv_reg by 6 ps (``reg_cfg``). The SDC clocks the
+  logic beyond a port at the 300 ps insertion delay of the chip's tree at
+  both corners, while the unit's own tree is 55 to 77 ps faster at FF, so its
+  outputs change before the neighbour's edge plus the 20 ps skew. The flow's
+  hold repair reported these ports and inserted no buffer on them. We have
+  not found why, and the small sender shares of these outputs (190 to 250 ps)
+  leave little setup margin for a buffer. A
+  latency of the neighbours' clock per corner would model the chip, but the
+  flow reads one SDC for both corners. The other nine units have not been
+  laid out under these constraints, for lack of machine time.
+- The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
+  lines and pv_msk with no negative slack, ran under the earlier constraints,
+  with minimum input and output delays of +125 ps, where the sender's and
+  the receiver's hold budgets did not agree, and false paths on the reset
+  ports. They are the best figures of those units, not a sign-off.
 - pv_act, on its current RTL, routed with no DRC violation and +14 ps of hold
   but misses setup by 34 ps (TNS -2,426 ps) into its ``act_fit_now`` and
   ``act_fit_ahead`` flops. This was its second attempt.

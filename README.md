@@ -126,7 +126,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
-| clock after layout, slow corner setup and fast corner hold | 400 MHz, no negative slack | pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_bst's fourth try, on its current RTL, has +23 ps and +44 ps. pv_act (-34 ps) and pv_port (-35 ps, first try) routed with no DRC violation but miss setup. pv_phy reached global routing. pv_bnk routed with no DRC violation at its second try but misses setup by 70 ps. pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
+| clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative setup slack at either corner, but miss hold at FF on outputs that leave a flop by 41, 6 and 21 ps. The other units have not been laid out under these constraints. Their earlier layouts under a weaker hold budget and false-pathed resets are in `doc/design.rst`, Layout, and `doc/known_issues.rst` | `make pnr` |
 
 ## Continuous integration
 
@@ -166,9 +166,9 @@ Their last results, from 2026-12-21 and 2026-12-22:
 | `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
-| `make synth` | every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`, before the last change of pv_wdp) is 1,037,695 cells, 327,716 of them in pv_sch, with +303 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
-| `make pnr` | under the interface split: pv_pwr, pv_bst, pv_reg and pv_msk routed at full size, pv_que at 16 and 12 queue entries (+17 ps setup, +6 ps hold) and pv_rdp at 32 lines (+28 ps, +23 ps), all with no DRC violation and no negative slack at SS and FF. pv_bst's fourth try, on its current RTL, has +23 ps and +44 ps. pv_act (-34 ps) and pv_port (-35 ps, first try) routed with no DRC violation but miss setup. pv_phy reached global routing. pv_bnk routed with no DRC violation at its second try but misses setup by 70 ps. pv_wdp and pv_sch are not laid out, and no unit is placed at full size at the product depths (`doc/design.rst`, Layout, and `doc/known_issues.rst`). pv_rdp, pv_que and pv_sch take reduced depths in layout |
-| `make gls` | on the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make synth` | not rerun on the current RTL or constraints. On the RTL before the last changes of pv_sch, pv_wdp, pv_que, pv_pwr, pv_phy and pv_reg, every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`, before the last change of pv_wdp) is 1,037,695 cells, 327,716 of them in pv_sch, with +303 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
+| `make pnr` | under the current `syn/unit.sdc`: pv_pwr, pv_reg and pv_bst routed with no DRC violation, setup met at SS and FF and hold met at SS, and missing hold at FF by 41, 6 and 21 ps on outputs that leave a flop. The other units were not laid out again. Under the earlier constraints pv_pwr, pv_bst, pv_reg, pv_msk, pv_que at 16 and 12 entries and pv_rdp at 32 lines had routed with no negative slack, pv_act, pv_port and pv_bnk missed setup, pv_phy reached global routing, and pv_wdp and pv_sch were not laid out (`doc/design.rst`, Layout, and `doc/known_issues.rst`) |
+| `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
