@@ -115,7 +115,7 @@ class pv_tests;
     repeat (8) @(negedge vif.clk);
     vif.rst_n = 1;
     vif.presetn = 1;
-    // The APB side may still refuse accesses for three pclk cycles after the core reset ends
+    // The APB side may still refuse accesses for two clk and five pclk cycles after the core reset ends
     repeat (16) @(posedge vif.pclk);
     program_registers();
     run_init();
@@ -649,7 +649,7 @@ class pv_tests;
     repeat (8) @(negedge vif.clk);
     vif.rst_n = 1;
     vif.presetn = 1;
-    // The APB side may still refuse accesses for three pclk cycles after the core reset ends
+    // The APB side may still refuse accesses for two clk and five pclk cycles after the core reset ends
     repeat (16) @(posedge vif.pclk);
     foreach (offsets[i]) reg_expect(offsets[i], resets[i]);
 

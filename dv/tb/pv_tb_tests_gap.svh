@@ -267,7 +267,7 @@
       if (!vif.axi_arvalid[p]) tb_fail("test", $sformatf("port %0d AR not offered in the first cycle after reset", p));
     offer_in_reset = 0;
 
-    // The APB side may refuse for three pclk cycles, then every register reads its reset value
+    // The APB side may refuse for two clk and five pclk cycles, then every register reads its reset value
     apb_access(0, PV_REG_ID, 0, value, err, lost);
     if (!err && value != PV_ID_VALUE) tb_fail("test", $sformatf("ID read %08x just after core reset", value));
     repeat (4) @(posedge vif.pclk);
