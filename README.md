@@ -96,9 +96,9 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make test-depths` | pv_que, pv_rdp and pv_sch at the layout depths of their `PNR_PARAMS_<unit>` lines in `syn/Makefile`: Verilator `-Wall` and slang lint of each unit as the top, then its unit bench rebuilt in `build/unit_depths` and run, with logs named `depth_*` in `build/results`. Three sch tests that need the product's read queue are left out, and `dv/unit/unit.mk` gives the reason for each |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
-| `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
+| `make coverage` | on the current RTL, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 123 s) and `pv_insert.m` passes (482,906 states, 183 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register or a scrub word dropped for an uncorrectable re-read |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
@@ -159,13 +159,13 @@ These run outside CI:
   room for, and the proofs take a few minutes of processor time on top.
 - `make model`, `make synth`, `make pnr` and `make gls`
 
-Their last results, from 2026-12-21 and 2026-12-22:
+Their last results, from 2026-12-22 and 2026-12-23:
 
 | target | last result |
 |---|---|
-| `make formal` | on the tree that lands, all 10 proofs pass in 37 s of wall time on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | on the tree that lands, passes from a clone with no build: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1,001 s with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the tree that lands, `pv_order.m` passes (3,091,672 states, 83 s) and `pv_insert.m` passes (482,906 states, 120 s), 217 s in all on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register |
+| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make coverage` | on the current RTL, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 123 s) and `pv_insert.m` passes (482,906 states, 183 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register or a scrub word dropped for an uncorrectable re-read |
 | `make synth` | not rerun on the current RTL or constraints. On the RTL before the last changes of pv_sch, pv_wdp, pv_que, pv_pwr, pv_phy and pv_reg, every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`, before the last change of pv_wdp) is 1,037,695 cells, 327,716 of them in pv_sch, with +303 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
 | `make pnr` | under the current `syn/unit.sdc`: pv_pwr, pv_reg and pv_bst routed with no DRC violation, setup met at SS and FF and hold met at SS, and missing hold at FF by 41, 6 and 21 ps on outputs that leave a flop. The other units were not laid out again. Under the earlier constraints pv_pwr, pv_bst, pv_reg, pv_msk, pv_que at 16 and 12 entries and pv_rdp at 32 lines had routed with no negative slack, pv_act, pv_port and pv_bnk missed setup, pv_phy reached global routing, and pv_wdp and pv_sch were not laid out (`doc/design.rst`, Layout, and `doc/known_issues.rst`) |
 | `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
