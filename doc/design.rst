@@ -1787,13 +1787,12 @@ Both models run even when the first fails. Neither model is part of CI.
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    83 s        pass
-pv_insert         482,906      120 s       pass
+pv_order          3,091,672    123 s       pass
+pv_insert         482,906      183 s       pass
 ================  ===========  ==========  ======
 
 Times are wall-clock times for two threads, from one ``make model`` run on a
-machine that was also running other builds, on the tree that lands. The
-whole run took 217 s of wall time. ``make model`` limits each model to five
+machine that was also running other builds, on the current tree. ``make model`` limits each model to five
 minutes of processor time per thread, which both stayed well within. On its
 own, ``pv_insert`` took 214 s of processor time over its two threads.
 

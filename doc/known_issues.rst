@@ -379,8 +379,8 @@ Verification not closed
   edge, and no test saw a difference. They now reset. A check that every new control flop has a reset was made on
   that netlist by comparing its unreset flops with those of the previous
   netlist, and found no other.
-- ``make formal`` passes all ten tasks on the tree that lands (37 s of wall
-  time on a loaded machine), but stays outside CI. No harness covers pv_sch.
+- ``make formal`` passes all ten tasks on the current RTL (the longest in 35 s
+  on a loaded machine), but stays outside CI. No harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -408,9 +408,10 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make model`` passes both models on the tree that lands:
-  ``pv_order.m`` with 3,091,672 states in 83 s and ``pv_insert.m`` with
-  482,906 states in 120 s. Neither models the widening pair or the row of a
+- ``make model`` passes both models on the current tree:
+  ``pv_order.m`` with 3,091,672 states in 123 s and ``pv_insert.m`` with
+  482,906 states in 183 s. ``pv_insert.m`` does not model a scrub word
+  dropped for an uncorrectable re-read. Neither models the widening pair or the row of a
   latch. ``pv_insert.m`` models the out bits, the readiness compare and the
   rest rule, but not sectors, nor a write that waits a cycle while its entry
   is in the pick register. At two reads a run it never reaches a read that is
@@ -421,28 +422,27 @@ Verification not closed
 Coverage
 --------
 
-``make coverage JOBS=2`` passed on the tree that lands, from a clone with no
-build, in 1,001 s of wall time on a machine that was also running CI, a
-mapping of pv_top and the gate-level checks. Every unit test (87) and every
-top-level test of the list (293) passed and left data.
+``make coverage JOBS=2`` passed on the current RTL in about 33 minutes of wall
+time on a machine that was also running CI and a layout. Every unit test (93)
+and every top-level test of the list (332) passed and left data.
 
 =======  =======================  =======================
 unit     lines                    branches
 =======  =======================  =======================
 pv_port  398 of 398 (100.0%)      208 of 208 (100.0%)
 pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
-pv_que   354 of 354 (100.0%)      109 of 109 (100.0%)
-pv_wdp   140 of 140 (100.0%)      55 of 55 (100.0%)
+pv_que   340 of 340 (100.0%)      104 of 104 (100.0%)
+pv_wdp   159 of 159 (100.0%)      54 of 54 (100.0%)
 pv_rdp   275 of 275 (100.0%)      117 of 117 (100.0%)
-pv_sch   649 of 649 (100.0%)      212 of 212 (100.0%)
-pv_bnk   210 of 210 (100.0%)      29 of 29 (100.0%)
+pv_sch   686 of 686 (100.0%)      222 of 222 (100.0%)
+pv_bnk   220 of 220 (100.0%)      31 of 31 (100.0%)
 pv_act   170 of 170 (100.0%)      36 of 36 (100.0%)
-pv_bst   177 of 177 (100.0%)      17 of 17 (100.0%)
+pv_bst   192 of 192 (100.0%)      19 of 19 (100.0%)
 pv_phy   218 of 218 (100.0%)      56 of 56 (100.0%)
-pv_pwr   404 of 404 (100.0%)      190 of 190 (100.0%)
-pv_reg   224 of 224 (100.0%)      88 of 88 (100.0%)
+pv_pwr   426 of 426 (100.0%)      198 of 198 (100.0%)
+pv_reg   224 of 224 (100.0%)      91 of 91 (100.0%)
 common   41 of 41 (100.0%)        27 of 27 (100.0%)
-all      3,416 of 3,416 (100.0%)  1,188 of 1,188 (100.0%)
+all      3,505 of 3,505 (100.0%)  1,207 of 1,207 (100.0%)
 =======  =======================  =======================
 
 The counts leave out the lines waived in ``dv/coverage_waivers.txt``, each
