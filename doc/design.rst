@@ -1792,9 +1792,9 @@ pv_insert         482,906      183 s       pass
 ================  ===========  ==========  ======
 
 Times are wall-clock times for two threads, from one ``make model`` run on a
-machine that was also running other builds, on the current tree. ``make model`` limits each model to five
-minutes of processor time per thread, which both stayed well within. On its
-own, ``pv_insert`` took 214 s of processor time over its two threads.
+machine that was also running other builds, on the current tree. ``make
+model`` limits each model to five minutes of processor time per thread,
+which both stayed within.
 
 ``pv_insert`` fits the limit for two reasons, and neither leaves out a
 behaviour. The predictor's choice is folded into the read offer and the
