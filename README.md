@@ -198,31 +198,30 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree before its last document commits, while the other six cores ran a
-layout of pv_bnk, a mapping of pv_top and equivalence proofs. It took 42.4
-minutes and ended with 547 passed and 0 failed: lint, elab, 87 unit tests,
-309 top-level tests, the lint and unit tests at the layout depths, the
-runner and the 80 rows of the mutant table (71 killed, 7 proved equivalent,
-2 waived, none surviving). The tree before took 32.0 minutes beside a
-mapping, coverage, proofs and gate-level checks, and an earlier tree with 73
-rows took 65.7 minutes on two cores with nothing else running. We have not
-found why the figures differ by so much, so we keep the 90-minute limit. On
-all eight cores an earlier tree took 25.1 minutes. The figures come from
-`build/ci_times.txt`. Processor time is user plus system time. Lint, elab,
-the depth checks and the two bench builds run side by side, so their wall
-times overlap.
+the tree before its last document and test-comment commits, while the other
+six cores ran layouts of pv_reg and pv_msk, `make formal`, `make coverage`
+and `make model`. It took 64.7 minutes and ended with 579 passed and 0
+failed: lint, elab, 93 unit tests, 332 top-level tests, the lint and unit
+tests at the layout depths, the runner and the 80 rows of the mutant table
+(71 killed, 7 proved equivalent, 2 waived, none surviving). The tree before
+took 42.4 minutes beside a layout and a mapping, and an earlier tree with 73
+rows took 65.7 minutes on two cores with nothing else running, so we keep the
+90-minute limit. On all eight cores an earlier tree took 25.1 minutes. The
+figures come from `build/ci_times.txt`. Processor time is user plus system
+time. Lint, elab, the depth checks and the two bench builds run side by side,
+so their wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 2.6 min | 0.8 min |
-| elab | 1.7 min | 0.6 min |
-| unit benches, build | 8.6 min | 6.1 min |
-| layout depths, lint, build and tests | 12.1 min | 6.4 min |
-| top-level bench, build | 10.7 min | 6.1 min |
-| unit tests | 2.9 min | 3.2 min |
-| top-level tests | 6.3 min | 10.1 min |
-| mutants (80 rows) | 23.6 min | 37.0 min |
-| whole run | 42.4 min | |
+| lint | 2.8 min | 1.0 min |
+| elab | 1.7 min | 0.7 min |
+| unit benches, build | 10.2 min | 7.5 min |
+| layout depths, lint, build and tests | 15.5 min | 8.8 min |
+| top-level bench, build | 13.4 min | 7.7 min |
+| unit tests | 4.8 min | 5.0 min |
+| top-level tests | 9.0 min | 17.5 min |
+| mutants (80 rows) | 40.4 min | 72.4 min |
+| whole run | 64.7 min | |
 
 ### Mutant table
 
@@ -236,7 +235,7 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 80 rows in 17.2
+The whole table ran in the two-core CI measurement above: 80 rows in 40.4
 minutes, 71 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
