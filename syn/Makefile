@@ -50,18 +50,11 @@ ports:
 # LAYOUT
 # pv_top whole does not route within the machine's memory, so every unit is laid out on its own
 # with the unit SDC, one after another. PNR_STAGE stops a large unit early (place, grt or finish).
-# The port delays of a laid-out unit start from a clock with the insertion delay of its own tree, and a
-# unit with many ports gets a lower utilization so that its pins fit on the die edge.
+# The port delays of a laid-out unit start from the arrival of its own clock at one of its flops
+# (unit.sdc), and a unit with many ports gets a lower utilization so that its pins fit on the die edge.
 PNR_UNITS ?= pv_pwr pv_reg pv_bst pv_phy pv_act pv_msk pv_wdp pv_port pv_bnk pv_que pv_rdp pv_sch
 PNR_STAGE ?= finish
 PNR_CORES ?= 4
-PNR_IO_LATENCY ?= 300
-# A small unit's own tree has far less insertion delay than the 300 ps of pv_phy's. On the chip it
-# hangs from the same tree as its neighbours, so its clock gets a source latency that brings its
-# flops to the port latency: 300 ps less the insertion delay of its own tree at SS as laid out.
-PNR_CLK_LATENCY_pv_pwr = 150
-PNR_CLK_LATENCY_pv_bst = 155
-PNR_CLK_LATENCY_pv_reg = 170
 # Repair aims past zero, because the extracted parasitics after routing are a little worse
 # than the estimates that timing repair works from.
 PNR_SETUP_MARGIN ?= 30
@@ -104,11 +97,8 @@ pnr: check-flow
 $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	mkdir -p $(BUILD)/pnr/$*
 	start=$$(date +%s); \
-	echo $(PNR_IO_LATENCY) > $(BUILD)/pnr/$*/io_latency; \
-	echo "$(or $(PNR_CLK_LATENCY_$*),0)" > $(BUILD)/pnr/$*/clk_latency; \
 	echo $(PNR_STAGE) > $(BUILD)/pnr/$*/stage; \
-	UNIT_IO_LATENCY=$(PNR_IO_LATENCY) UNIT_CLK_LATENCY="$(or $(PNR_CLK_LATENCY_$*),0)" \
-	  /usr/bin/time -f %M -o $(BUILD)/pnr/$*/peak_kb \
+	/usr/bin/time -f %M -o $(BUILD)/pnr/$*/peak_kb \
 	  $(ORFS) DESIGN_NAME=$* WORK_HOME=$(BUILD)/pnr/$* SYNTH_HIERARCHICAL=0 \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  $(if $(PNR_PINS_H_$*),IO_PLACER_H="$(PNR_PINS_H_$*)" IO_PLACER_V="$(PNR_PINS_V_$*)") \

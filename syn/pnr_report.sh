@@ -21,24 +21,21 @@ for unit in "$@"; do
     place) final=$results/3_place.odb metrics=$logs/3_5_place_dp.json prefix=detailedplace ;;
     *) final=$results/6_final.odb metrics=$logs/6_report.json prefix=finish ;;
   esac
-  if [ ! -f "$final" ] || [ ! -f "$build/$unit/io_latency" ] || [ ! -f "$build/$unit/clk_latency" ]; then
+  if [ ! -f "$final" ]; then
     last=$(ls "$logs" 2>/dev/null | grep -E '^[0-9]_[0-9_a-z]+\.log$' | sort | tail -1)
     echo "$unit: not finished, last stage ${last:-none}, $minutes min, $peak GB"
     status=1
     continue
   fi
 
-  # Routed: extracted parasitics and the built tree. Placed: placement parasitics and an ideal
-  # clock, which on the chip would arrive with its neighbours' at the port latency.
+  # Routed: extracted parasitics and the built tree. Placed: placement parasitics and an ideal clock.
   for corner in SS FF; do
     if [ "$stage" = place ]; then
-      UNIT_IO_LATENCY=$(cat "$build/$unit/io_latency") UNIT_CLK_LATENCY=$(cat "$build/$unit/io_latency") \
-        CORNER=$corner ODB=$final PLATFORM_DIR=$plat SDC_FILE=$here/unit.sdc \
+      CORNER=$corner ODB=$final PLATFORM_DIR=$plat SDC_FILE=$here/unit.sdc \
         openroad -no_init -threads 1 -exit "$here/place_sta.tcl" > "$build/$unit/sta_place_$corner.log" 2>&1
       sta_log=$build/$unit/sta_place
     else
-      UNIT_IO_LATENCY=$(cat "$build/$unit/io_latency") UNIT_CLK_LATENCY=$(cat "$build/$unit/clk_latency") \
-        CORNER=$corner DESIGN=$unit NETLIST=$results/6_final.v SPEF=$results/6_final.spef PLATFORM_DIR=$plat \
+      CORNER=$corner DESIGN=$unit NETLIST=$results/6_final.v SPEF=$results/6_final.spef PLATFORM_DIR=$plat \
         SDC_FILE=$here/unit.sdc sta -no_init -exit "$here/sta.tcl" > "$build/$unit/sta_route_$corner.log" 2>&1
       sta_log=$build/$unit/sta_route
     fi

@@ -4,7 +4,8 @@ source [file join [file dirname [info script]] load.tcl]
 puts "CORNER $corner"
 puts "DEFAULT [lsort -unique $default_ports]"
 
-# Every port delay at zero
+# Every port delay at zero, from a clock of its own so that paths from inputs stand apart
+create_clock -name clk_io -period $core_period
 set_input_delay 0 -clock clk_io $in_ports
 set_output_delay 0 -clock clk_io [all_outputs]
 

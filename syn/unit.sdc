@@ -9,21 +9,23 @@ set hold_skew   20
 
 create_clock -name clk -period $core_period [get_ports clk]
 set skip {clk rst_n}
-set core_clocks {clk clk_io}
 
 # PORT DELAYS
-# The logic outside a laid-out unit is clocked by the same tree, so its port delays start from a
-# virtual clock that carries the tree's insertion delay (UNIT_IO_LATENCY, in ps). Without it every
-# flop fed straight from an input fails hold by the insertion delay once the tree is built.
-# A small unit's own tree is shallower than the chip's, so its clock takes a source latency
-# (UNIT_CLK_LATENCY, in ps) that brings its flops to the depth of their neighbours' at SS.
-set io_latency 0
-if {[info exists ::env(UNIT_IO_LATENCY)]} { set io_latency $::env(UNIT_IO_LATENCY) }
-create_clock -name clk_io -period $core_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
-if {[info exists ::env(UNIT_CLK_LATENCY)]} {
-  set_clock_latency -source $::env(UNIT_CLK_LATENCY) [get_clocks clk]
+# On the chip every unit hangs from one tree that is balanced across all its leaves, so the logic on
+# the other side of a port is clocked when this unit's own flops are, at either corner, give or take
+# hold_skew. Port delays therefore start from the clock's arrival at one flop of the unit (its
+# reference pin: the first flop clock pin of that clock by name), which is the ideal clock before the
+# tree is built and the propagated arrival after it, at the corner being timed.
+proc ref_pin {clock} {
+  set pins {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend pins [get_full_name $pin]
+    }
+  }
+  return [get_pins [lindex [lsort $pins] 0]]
 }
+set clk_ref [ref_pin clk]
 
 # APB CROSSING
 # The two clocks meet only through pv_reg's synchronizers and its held request and response. The
@@ -32,10 +34,11 @@ if {[info exists ::env(UNIT_CLK_LATENCY)]} {
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
   lappend skip pclk presetn
-  set_max_delay -ignore_clock_latency $core_period -from [get_clocks pclk] -to [get_clocks $core_clocks]
-  set_max_delay -ignore_clock_latency $core_period -from [get_clocks $core_clocks] -to [get_clocks pclk]
-  set_false_path -hold -from [get_clocks pclk] -to [get_clocks $core_clocks]
-  set_false_path -hold -from [get_clocks $core_clocks] -to [get_clocks pclk]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set pclk_ref [ref_pin pclk]
 }
 
 set in_ports {}
@@ -177,22 +180,22 @@ foreach port [concat $in_ports $out_ports] {
 dict for {key ports} $delays {
   lassign $key input delay
   if {$input} {
-    set_input_delay -max $delay -clock clk_io $ports
-    set_input_delay -min 0 -clock clk_io $ports
+    set_input_delay -max $delay -clock clk -reference_pin $clk_ref $ports
+    set_input_delay -min 0 -clock clk -reference_pin $clk_ref $ports
   } else {
-    set_output_delay -max $delay -clock clk_io $ports
-    set_output_delay -min [expr -$hold_skew] -clock clk_io $ports
+    set_output_delay -max $delay -clock clk -reference_pin $clk_ref $ports
+    set_output_delay -min [expr -$hold_skew] -clock clk -reference_pin $clk_ref $ports
   }
 }
 
 # APB pins of pv_reg keep 30% of the APB period on each side, as in constraint.sdc
 foreach port $apb_ports {
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -max [expr 0.30 * $apb_period] -clock pclk $port
-    set_input_delay -min 0 -clock pclk $port
+    set_input_delay -max [expr 0.30 * $apb_period] -clock pclk -reference_pin $pclk_ref $port
+    set_input_delay -min 0 -clock pclk -reference_pin $pclk_ref $port
   } else {
-    set_output_delay -max [expr 0.30 * $apb_period] -clock pclk $port
-    set_output_delay -min [expr -$hold_skew] -clock pclk $port
+    set_output_delay -max [expr 0.30 * $apb_period] -clock pclk -reference_pin $pclk_ref $port
+    set_output_delay -min [expr -$hold_skew] -clock pclk -reference_pin $pclk_ref $port
   }
 }
 
@@ -201,10 +204,10 @@ foreach port $apb_ports {
 # removal from a flop of the sender share.
 set reset_share 250
 if {[llength [get_ports -quiet rst_n]]} {
-  set_input_delay -max [expr $reset_share + $wire_delay] -clock clk_io [get_ports rst_n]
-  set_input_delay -min 0 -clock clk_io [get_ports rst_n]
+  set_input_delay -max [expr $reset_share + $wire_delay] -clock clk -reference_pin $clk_ref [get_ports rst_n]
+  set_input_delay -min 0 -clock clk -reference_pin $clk_ref [get_ports rst_n]
 }
 if {[llength [get_ports -quiet presetn]]} {
-  set_input_delay -max [expr $reset_share + $wire_delay] -clock pclk [get_ports presetn]
-  set_input_delay -min 0 -clock pclk [get_ports presetn]
+  set_input_delay -max [expr $reset_share + $wire_delay] -clock pclk -reference_pin $pclk_ref [get_ports presetn]
+  set_input_delay -min 0 -clock pclk -reference_pin $pclk_ref [get_ports presetn]
 }
