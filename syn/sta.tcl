@@ -17,8 +17,8 @@ if {[info exists ::env(SPEF)]} {
 
 puts "CORNER $corner"
 report_checks -path_delay max -group_path_count 5 -format end
-report_checks -path_delay max -fields {fanout cap slew} -digits 1
-report_checks -path_delay min -digits 1
+report_checks -path_delay max -sort_by_slack -fields {fanout cap slew} -digits 1
+report_checks -path_delay min -sort_by_slack -digits 1
 report_wns
 report_tns
 report_worst_slack -max
