@@ -547,6 +547,7 @@ module pv_sch_chk (
   // CAPPED ROWS
   // A bank is marked by a PRE issued for a capped request, and by an ACT issued for one while
   // no mask is latched, until a column command to the bank or a PREA, REF or SRE of its rank.
+  // A PRE to the row the bank already holds, open or latched, keeps the mark.
   // Another capped request may precharge a marked bank for another row only as the guard, or
   // when its pick saw no request of the current mode wanting the bank's row.
   logic [PV_BANKS-1:0] capped_mark_q;
@@ -556,8 +557,11 @@ module pv_sch_chk (
   logic [CAND_W-1:0] pick_guard_q;
   logic [PV_OP_W-1:0] pwr_op;
   logic pwr_clears;
+  logic pre_row_held;
 
   assign pwr_op = pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
+  assign pre_row_held = bnk_open[pre_bank] ? (bnk_row[pre_bank*PV_ROW_W+:PV_ROW_W] == sch_pre_row) :
+      (bnk_lat_valid[pre_bank] && (bnk_lat_row[pre_bank*PV_ROW_W+:PV_ROW_W] == sch_pre_row));
   assign pwr_clears = pwr_cmd_valid &&
       ((pwr_op == PV_OP_PREA) || (pwr_op == PV_OP_REF) || (pwr_op == PV_OP_SRE));
 
@@ -584,7 +588,8 @@ module pv_sch_chk (
         capped_row_q[act_bank] <= act_row;
       end
       if (pre_on) begin
-        capped_mark_q[pre_bank] <= prio_capped_q[pick_pre_index];
+        capped_mark_q[pre_bank] <= prio_capped_q[pick_pre_index] ||
+            (pre_row_held && capped_mark_q[pre_bank]);
         capped_row_q[pre_bank] <= sch_pre_row;
       end
     end

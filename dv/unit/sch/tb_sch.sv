@@ -579,12 +579,15 @@ module tb_sch;
         check_spacing("tRAS", time_at, bank_act_at[bank], t_ras, where);
         check_spacing("tRTP", time_at, bank_rd_at[bank], t_rtp, where);
         check_spacing("tWR", time_at, bank_wr_free[bank], 0, where);
+        // A PRE to the row the bank holds keeps that row's capped mark
+        bank_lat_capped[bank] = model_pre_capped || (bank_lat_capped[bank] &&
+            (bank_open[bank] ? bank_row[bank] == model_pre_row :
+                               bank_lat_valid[bank] && bank_lat_row[bank] == model_pre_row));
         if (bank_open[bank]) bank_close_at[bank] = time_at;
         bank_open[bank] = 1'b0;
         bank_lat_valid[bank] = 1'b1;
         bank_lat_mask[bank] = mask;
         bank_lat_row[bank] = model_pre_row;
-        bank_lat_capped[bank] = model_pre_capped;
         pre_count++;
       end
 
@@ -1751,6 +1754,7 @@ module tb_sch;
           "latch_other_row": test_latch_other_row();
           "guard_write_held": test_guard_write_held();
           "capped_unlatched_row": test_capped_unlatched_row();
+          "capped_row_widened": test_capped_row_widened();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -2640,4 +2644,80 @@ module tb_sch;
     drain(ISSUE_BOUND);
   endtask
 
+  // A capped read of row 20 latches word 0 on a bank open in row 10, and a plain read of word 2
+  // of row 20 then needs a PRE of that row: a widening PRE alone before the ACT, the PRE of a
+  // widening pair with the ACT, or a sector-miss PRE of the open row after the ACT. Each carries
+  // the capped read's word as well, so the bank still holds the capped read's row. A capped read
+  // of row 30 queued after that PRE must leave the bank alone until row 20 has taken its RD.
+  // tRAS is far below tRCD and the PRE to a closed bank has no timing, so every round would let
+  // the row 30 PRE in ahead of that RD.
+  task automatic test_capped_row_widened();
+    qos_random = 1'b0;
+    t_rcd = 60;
+    t_ras = 20;
+    t_rp = 120;
+    t_rc = t_ras + t_rp;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 6; round++) begin
+      int rank = 1 + round % 3;
+      int bank = rank * 16 + 4 + round;
+      int kind = round % 3;
+      string what = (kind == 0) ? "widening PRE alone" : (kind == 1) ? "widening pair" :
+                                                          "sector-miss PRE";
+      int capped, plain, other, pres, acts, start, other_pres;
+      open_row(bank, 16'h10);
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+
+      // PRE of row 20 for a plain read, after the capped read's own PRE or ACT
+      if (kind == 1) begin
+        pair_setup(bank, 16'h20, 8'h04, 1'b1, capped, plain);
+        pwr_block_next[rank] = 1'b0;
+        start = cycle;
+        while (act_seen[bank] == acts && cycle - start < 100) step();
+        if (act_seen[bank] == acts || pre_seen[bank] - pres != 2 ||
+            pre_seen_at[bank] != act_seen_at[bank]) begin
+          fail($sformatf("round %0d: no widening pair to bank %0d", round, bank));
+          continue;
+        end
+      end else begin
+        capped = add_predicted(bank, 16'h20, 7'd1, 8'h01, 8'd0);
+        rq[capped].capped = 1'b1;
+        start = cycle;
+        if (kind == 0) begin
+          while (pre_seen[bank] == pres && cycle - start < 400) step();
+        end else begin
+          while (act_seen[bank] == acts && cycle - start < 400) step();
+        end
+        plain = add_predicted(bank, 16'h20, 7'd2, 8'h04, 8'd0);
+        start = cycle;
+        while (pre_seen[bank] - pres < 2 && cycle - start < 100) step();
+        if (pre_seen[bank] - pres != 2 || act_seen[bank] - acts != kind / 2 ||
+            !rq[capped].valid) begin
+          fail($sformatf("round %0d: bank %0d did not take the %s ahead of the capped read's RD",
+                         round, bank, what));
+          continue;
+        end
+      end
+
+      // Another capped row
+      other_pres = pre_seen[bank];
+      other = add_predicted(bank, 16'h30, 7'd3, 8'h02, 8'd0);
+      rq[other].capped = 1'b1;
+      wait_issued(capped, "capped read of row 20");
+      if (pre_seen[bank] != other_pres)
+        fail($sformatf("round %0d: after a %s, bank %0d took %0d PREs before the RD of the capped read's row",
+                       round, what, bank, pre_seen[bank] - other_pres));
+      wait_issued(plain, "plain read of row 20");
+      wait_issued(other, "capped read of row 30");
+      $display("round %0d: %s, %0d PREs and %0d ACTs to bank %0d", round, what,
+               pre_seen[bank] - pres, act_seen[bank] - acts, bank);
+      if (pre_seen[bank] - pres != 3 || act_seen[bank] - acts != 2 + kind / 2)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected 3 and %0d", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts, 2 + kind / 2));
+      drain(400);
+    end
+    drain(ISSUE_BOUND);
+  endtask
 endmodule
