@@ -284,8 +284,12 @@ comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
 bank and row. pv_bnk does not keep the capped bit, so pv_sch_st keeps one per
 bank for the lookup, written from the capped bit of the PRE's request at every
 PRE and from that of the ACT's request at an ACT with no mask latched, and
-cleared by every column command. The lookup reads it only while the bank is
-open or latched, because a PREA, REF or SRE leaves it set. Only issued
+cleared by every column command. A PRE to the row the bank already holds, open
+or latched, keeps the bit set, because its mask carries that row's words as
+well. A plain request's widening PRE, alone or in a pair, or its sector-miss
+PRE of the open row, therefore leaves the row marked for the capped request.
+The lookup reads the bit only while the bank is open or latched, because a
+PREA, REF or SRE leaves it set. Only issued
 commands are applied, so a refused or dropped ACT leaves its request closed.
 The masks are kept rather than hit bits, so a join, a merge or the change from
 RMW read to write needs no new lookup.

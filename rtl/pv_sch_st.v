@@ -128,6 +128,9 @@ module pv_sch_st (
   wire pwr_clear = pwr_cmd_valid &&
       ((pwr_cmd_op == PV_OP_PREA) || (pwr_cmd_op == PV_OP_REF) || (pwr_cmd_op == PV_OP_SRE));
 
+  // Capped bit that the PRE of this cycle leaves on its bank
+  wire pre_capped_mark;
+
   // Status after the bundle, PRE before ACT as pv_bnk applies a widening pair
   function automatic [STATUS_W-1:0] status_apply;
     input [STATUS_W-1:0] status;
@@ -156,7 +159,7 @@ module pv_sch_st (
         next[ST_LAT_VALID] = 1'b1;
         next[ST_LAT_MASK+:PV_MASK_W] = out_pre_mask;
         next[ST_LAT_OWN] = (out_pre_row == row);
-        next[ST_LAT_CAPPED] = out_pre_capped;
+        next[ST_LAT_CAPPED] = pre_capped_mark;
       end
       if (out_act_valid && (out_act_bank == bank)) begin
         next[ST_OPEN] = 1'b1;
@@ -178,6 +181,16 @@ module pv_sch_st (
   // after its ACT and wins. The column command and the PRE of one bundle never share a bank.
   reg [PV_BANKS-1:0] bank_lat_capped_q;
 
+  // A PRE to the row the bank already holds, open or latched, carries that row's words with its
+  // own, so the mark stays on for a capped request of the row. Otherwise a plain request's
+  // widening PRE would hand the bank to a capped request of another row before the row is used.
+  wire pre_bank_open = bnk_open[out_pre_bank];
+  wire [PV_ROW_W-1:0] pre_bank_row = pre_bank_open ? bnk_row[out_pre_bank*PV_ROW_W+:PV_ROW_W] :
+      bnk_lat_row[out_pre_bank*PV_ROW_W+:PV_ROW_W];
+  wire pre_same_row = (pre_bank_open || bnk_lat_valid[out_pre_bank]) &&
+      (pre_bank_row == out_pre_row);
+  assign pre_capped_mark = out_pre_capped || (pre_same_row && bank_lat_capped_q[out_pre_bank]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_lat_capped_q <= {PV_BANKS{1'b0}};
@@ -189,7 +202,7 @@ module pv_sch_st (
         bank_lat_capped_q[out_act_bank] <= out_act_capped;
       end
       if (out_pre_valid) begin
-        bank_lat_capped_q[out_pre_bank] <= out_pre_capped;
+        bank_lat_capped_q[out_pre_bank] <= pre_capped_mark;
       end
     end
   end
