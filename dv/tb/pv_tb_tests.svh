@@ -2538,6 +2538,7 @@ class pv_tests;
       "ref_en_clear_forced":   test_ref_en_clear_forced();
       "pd_queued":             test_pd_queued();
       "sr_exit_txs":           test_sr_exit_txs();
+      "sr_exit_tcke":          test_sr_exit_tcke();
       "reset_offsets":         test_reset_offsets();
       "new_read_cost_random":  test_new_read_cost_random();
       "guard_release":         test_guard_release();

@@ -265,6 +265,48 @@
     settle(500);
   endtask
 
+  // SELF-REFRESH EXIT AGAINST tCKE
+
+  // The request falls as soon as the entry is seen, so the last ranks left their SRE only a few
+  // cycles before, at each tCKE up to the field's limit. Reads are queued across the exit. The
+  // device model checks every SRX against tCKE from the rank's SRE.
+  task test_sr_exit_tcke();
+    int values[5] = '{8, 24, 40, 100, 255};
+    watchdog_limit = 1500000;
+    log_cmds = 1;
+    tb_start();
+    set_ports(100, 100, 0);
+
+    foreach (values[v]) begin
+      longint shortest = 1 << 30;
+      longint sre_at[4] = '{-1, -1, -1, -1};
+      int first = cmd_log.size();
+      wait_idle();
+      repeat (20) @(posedge vif.clk);
+      tm.tcke = values[v];
+      reg_write(PV_REG_TIM7, tm.reg_value(PV_REG_TIM7));
+      reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+      reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 200);
+
+      for (int round = 0; round < 2; round++) begin
+        for (int i = 0; i < 8; i++)
+          send(make_read(i % 4, addr_of(i % 4, i % 4, round, 60 + v, i), 0, 5));
+        sr_enter();
+        sr_exit();
+        wait_idle();
+      end
+
+      for (int i = first; i < cmd_log.size(); i++) begin
+        if (cmd_log[i].op == PV_OP_SRE) sre_at[cmd_log[i].rank] = cmd_log[i].t;
+        if (cmd_log[i].op == PV_OP_SRX && sre_at[cmd_log[i].rank] >= 0 &&
+            cmd_log[i].t - sre_at[cmd_log[i].rank] < shortest)
+          shortest = cmd_log[i].t - sre_at[cmd_log[i].rank];
+      end
+      $display("MEASURE sr_exit_tcke tCKE %0d: shortest SRE to SRX %0d nCK", tm.tcke, shortest);
+    end
+    settle(500);
+  endtask
+
   // RESETS AT OFFSETS TO THE OTHER CLOCK
 
   // Offset 0 keeps the current time step. Verilator schedules a zero delay only with --sched-zero-delay,

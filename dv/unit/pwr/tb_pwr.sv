@@ -14,13 +14,14 @@ module tb_pwr;
   int t_refi;  // nCK
   int t_rfc;
   int t_xs;  // tRFC + 8 when zero
+  int t_cke;
   int pd_idle;
   bit pd_en;
 
   function automatic void pack_cfg();
     reg_cfg = '0;
     reg_cfg[PV_CFG_TXP+:8] = 10;
-    reg_cfg[PV_CFG_TCKE+:8] = 8;
+    reg_cfg[PV_CFG_TCKE+:8] = 8'(t_cke);
     reg_cfg[PV_CFG_TRFC+:12] = 12'(t_rfc);
     reg_cfg[PV_CFG_TXS+:12] = 12'((t_xs == 0) ? t_rfc + 8 : t_xs);
     reg_cfg[PV_CFG_TREFI+:16] = 16'(t_refi);
@@ -134,6 +135,7 @@ module tb_pwr;
   int held[PV_RANKS];  // cycles before this one with the rank claimed throughout
   longint last_srx;
   longint sr_ack_fell;
+  longint cke_fell[PV_RANKS];  // cycle of the rank's last PDE or SRE
 
   task automatic error(string msg);
     errors++;
@@ -176,6 +178,11 @@ module tb_pwr;
         if (rank_pend[rank] || !rank_quiet[rank]) last_busy[rank] <= cycle;
       end
       if (cmd_valid && cmd_op == PV_OP_SRX) last_srx <= cycle;
+      if (cmd_valid && (cmd_op == PV_OP_PDE || cmd_op == PV_OP_SRE)) cke_fell[cmd_rank] <= cycle;
+      if (cmd_valid && (cmd_op == PV_OP_PDX || cmd_op == PV_OP_SRX) &&
+          (cycle - cke_fell[cmd_rank]) * PV_PHASES < t_cke)
+        error($sformatf("exit of rank %0d %0d nCK after its entry, tCKE is %0d", cmd_rank,
+                        (cycle - cke_fell[cmd_rank]) * PV_PHASES, t_cke));
       if (sr_ack_q && !sr_ack) sr_ack_fell <= cycle;
       sr_ack_q <= sr_ack;
       if (cmd_valid && cmd_op == PV_OP_PREA && !rank_prea_ok[cmd_rank])
@@ -518,6 +525,28 @@ module tb_pwr;
     t_xs = 0;
   endtask
 
+  // The request falls as soon as the acknowledge is seen, at each tCKE. The last rank's SRE is
+  // then only a few cycles old, and its SRX must still wait for tCKE.
+  task automatic test_sr_exit_tcke();
+    int values[] = '{1, 8, 9, 24, 36, 37, 60, 100, 255};
+    t_refi = 400;
+    t_rfc  = 40;
+    foreach (values[i]) begin
+      t_cke = values[i];
+      start();
+      run(100);
+      @(negedge clk);
+      sr_want = 1'b1;
+      for (int guard = 0; guard < 2000 && !sr_ack; guard++) @(negedge clk);
+      if (!sr_ack) error($sformatf("no acknowledge at tCKE %0d", t_cke));
+      sr_want = 1'b0;
+      for (int guard = 0; guard < 2000 && sr_ack; guard++) @(negedge clk);
+      if (sr_ack) error($sformatf("no self-refresh exit at tCKE %0d", t_cke));
+      run(20);
+    end
+    t_cke = 8;
+  endtask
+
   task automatic start();
     pack_cfg();
     rst_n = 1'b0;
@@ -556,6 +585,7 @@ module tb_pwr;
     pd_en = 1'b0;
     pd_idle = 64;
     t_xs = 0;
+    t_cke = 8;
     gap_max = 4;
     miss_pct = 0;
     foreach (busy[rank]) begin
@@ -569,6 +599,7 @@ module tb_pwr;
       act_left[rank] = 0;
       row_open[rank] = 1'b0;
       last_ref[rank] = 0;
+      cke_fell[rank] = 0;
       credit_reported[rank] = 1'b0;
       zqc_at[rank] = 0;
     end
@@ -583,6 +614,7 @@ module tb_pwr;
       "ref_off_claim": test_ref_off_claim();
       "pd_requests_at_entry": test_pd_requests_at_entry();
       "sr_ack_after_txs": test_sr_ack_after_txs();
+      "sr_exit_tcke": test_sr_exit_tcke();
       default: error($sformatf("no test named %s", test_name));
     endcase
     if (errors == 0) $display("PASS");
