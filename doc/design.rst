@@ -2481,7 +2481,10 @@ rises or bst_rank_quiet falls for its rank, which catches the bursts of
 commands that pv_sch picked before the claim. The claim then falls, a PREA
 already decided still issues, and the idle count starts again from zero. A
 request that reaches que_rank_pend after the decision finds the rank in
-power-down, and it leaves with PDX once tCKE has run out.
+power-down, and it leaves with PDX once tCKE has run out. An SRE loads the
+same tCKE timer, and the SRX of the rank waits for it, because the SoC may
+lower pwr_sr_req as soon as the acknowledge rises, a few cycles after the last
+SRE.
 
 Both sequencers of pv_pwr, init and refresh, decide a command in the cycle
 before pwr_cmd_next rises, so the command is on pwr_cmd_valid two cycles after

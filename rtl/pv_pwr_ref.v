@@ -411,9 +411,11 @@ module pv_pwr_ref (
         end
       end
 
-      // Ranks that never entered are skipped, which covers a request dropped during entry.
+      // Ranks that never entered are skipped, which covers a request dropped during entry. The
+      // SRX of a rank that did waits for its tCKE, because the request can fall as soon as the
+      // acknowledge rises, a few cycles after the last SRE.
       ST_SRX: begin
-        if (!in_sr_q[rank_q] || issue_ok) begin
+        if (!in_sr_q[rank_q] || (issue_ok && !rank_timer_busy[rank_q])) begin
           issue      = in_sr_q[rank_q];
           issue_op   = PV_OP_SRX;
           rank_next  = rank_q + 1'b1;
@@ -646,7 +648,8 @@ module pv_pwr_ref (
         timer_next[rank] = t_rfc;
       end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_SRX)) begin
         timer_next[rank] = t_xs;
-      end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDE)) begin
+      end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) &&
+                   ((issue_op == PV_OP_PDE) || (issue_op == PV_OP_SRE))) begin
         timer_next[rank] = t_cke;
       end else if (issue && (rank_q == rank[PV_RANK_W-1:0]) && (issue_op == PV_OP_PDX)) begin
         timer_next[rank] = t_xp;
