@@ -665,8 +665,9 @@ module pv_pwr_ref (
   // SELF-REFRESH EXIT WAIT
   // The rank timers count from the decision, which keeps pv_pwr's own spacing, but the
   // acknowledge is seen against the DFI, where the SRX lands three cycles after its decision.
-  // The exit wait therefore starts XS_LEAD above tXS, and ST_SR_XS ends at 4 nCK or less
-  // because pwr_sr_ack falls a cycle after the state.
+  // The exit wait is loaded at the end of the decision cycle, two cycles before the SRX is on
+  // the DFI, so it starts XS_LEAD above tXS. ST_SR_XS ends at 4 nCK or less because pwr_sr_ack
+  // falls a cycle after the state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xs_wait_q <= {TIMER_W{1'b0}};
