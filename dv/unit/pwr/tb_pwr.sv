@@ -32,6 +32,7 @@ module tb_pwr;
 
   // DUT
   logic                     sr_want = 1'b0;
+  logic                     upd_stop = 1'b0;
   logic                     init_done = 1'b1;
   logic [     PV_RANKS-1:0] rank_zqc = '0;
   logic [     PV_RANKS-1:0] rank_closed;
@@ -52,7 +53,7 @@ module tb_pwr;
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_cfg          (reg_cfg),
-      .reg_upd_stop     (1'b0),
+      .reg_upd_stop     (upd_stop),
       .pwr_init_done     (init_done),
       .pwr_init_rank_last(rank_zqc),
       .pwr_sr_want      (sr_want),
@@ -111,7 +112,7 @@ module tb_pwr;
       if (act_left[rank] > 0) act_left[rank] <= act_left[rank] - 1;
       if (gap_left[rank] > 0) begin
         gap_left[rank] <= gap_left[rank] - 1;
-      end else if (rank_pend[rank] && !rank_block[rank] && rst_n) begin
+      end else if (rank_pend[rank] && !rank_block[rank] && !upd_stop && rst_n) begin
         row_open[rank] <= 1'b1;
         if (!row_open[rank] || $urandom_range(99, 0) < miss_pct) act_left[rank] <= RC_CYCLES;
         burst_left[rank] <= BURST_CYCLES;
@@ -132,10 +133,13 @@ module tb_pwr;
   longint pde_times[PV_RANKS][$];
   longint last_ref[PV_RANKS];
   longint last_busy[PV_RANKS];  // last cycle with a request queued or a burst pending
+  longint busy_before[PV_RANKS];  // last_busy of the cycle before
   int held[PV_RANKS];  // cycles before this one with the rank claimed throughout
   longint last_srx;
   longint sr_ack_fell;
   longint cke_fell[PV_RANKS];  // cycle of the rank's last PDE or SRE
+  bit sr_seen[PV_RANKS];  // between the rank's SRE and SRX
+  logic upd_stop_q = 1'b0;
 
   task automatic error(string msg);
     errors++;
@@ -176,8 +180,16 @@ module tb_pwr;
       for (int rank = 0; rank < PV_RANKS; rank++) begin
         held[rank] <= rank_block[rank] ? held[rank] + 1 : 0;
         if (rank_pend[rank] || !rank_quiet[rank]) last_busy[rank] <= cycle;
+        busy_before[rank] <= last_busy[rank];
       end
-      if (cmd_valid && cmd_op == PV_OP_SRX) last_srx <= cycle;
+      if (cmd_valid && cmd_op == PV_OP_SRE) sr_seen[cmd_rank] <= 1'b1;
+      if (cmd_valid && cmd_op == PV_OP_SRX) begin
+        last_srx           <= cycle;
+        last_ref[cmd_rank] <= cycle;
+        sr_seen[cmd_rank]  <= 1'b0;
+      end
+      if (upd_stop_q && cmd_next) error("command decided while the update stop was up");
+      upd_stop_q <= upd_stop;
       if (cmd_valid && (cmd_op == PV_OP_PDE || cmd_op == PV_OP_SRE)) cke_fell[cmd_rank] <= cycle;
       if (cmd_valid && (cmd_op == PV_OP_PDX || cmd_op == PV_OP_SRX) &&
           (cycle - cke_fell[cmd_rank]) * PV_PHASES < t_cke)
@@ -197,13 +209,13 @@ module tb_pwr;
       // The PDE was decided two cycles before it is here, and a request that arrives after that
       // cannot stop it, so the idle run is checked up to the decision.
       if (cmd_valid && cmd_op == PV_OP_PDE) begin
-        if (last_busy[cmd_rank] >= cycle - 2 - pd_idle)
+        if (busy_before[cmd_rank] >= cycle - 2 - pd_idle)
           error($sformatf("PDE to rank %0d, which had a request or a burst in cycle %0d",
-                          cmd_rank, last_busy[cmd_rank]));
+                          cmd_rank, busy_before[cmd_rank]));
         pde_times[cmd_rank].push_back(cycle);
       end
       for (int rank = 0; rank < PV_RANKS; rank++)
-      if (reg_cfg[PV_CFG_REF_EN] && cycle - last_ref[rank] == gap_limit() + 1)
+      if (reg_cfg[PV_CFG_REF_EN] && !sr_seen[rank] && cycle - last_ref[rank] == gap_limit() + 1)
         error($sformatf(
               "rank %0d not refreshed since cycle %0d, past 9 x tREFI", rank, last_ref[rank]));
     end
@@ -547,6 +559,100 @@ module tb_pwr;
     t_cke = 8;
   endtask
 
+  // Traffic, REF_EN, PD_EN, self-refresh, update stops and the timing fields under them all change
+  // at random times, so they meet every step of every sequence. The monitor checks the claim of
+  // each command, tCKE and the stop.
+  bit random_on;
+  int op_counts[1 << PV_OP_W];
+
+  task automatic random_traffic();
+    while (random_on) begin
+      run($urandom_range(60, 5));
+      if ($urandom_range(3, 0) == 0) busy[$urandom_range(PV_RANKS - 1, 0)] = $urandom_range(1, 0);
+      else batch_left[$urandom_range(PV_RANKS - 1, 0)] = $urandom_range(3, 1);
+    end
+  endtask
+
+  task automatic random_ref_en();
+    while (random_on) begin
+      run($urandom_range(1500, 100));
+      @(negedge clk);
+      reg_cfg[PV_CFG_REF_EN] = !reg_cfg[PV_CFG_REF_EN];
+      if (reg_cfg[PV_CFG_REF_EN]) foreach (last_ref[rank]) last_ref[rank] = cycle;
+    end
+  endtask
+
+  task automatic random_pd_en();
+    while (random_on) begin
+      run($urandom_range(800, 30));
+      @(negedge clk);
+      reg_cfg[PV_CFG_PD_EN] = !reg_cfg[PV_CFG_PD_EN];
+    end
+  endtask
+
+  task automatic random_sr();
+    while (random_on) begin
+      run($urandom_range(2000, 200));
+      @(negedge clk);
+      sr_want = 1'b1;
+      for (int guard = 0; guard < 4000 && !sr_ack; guard++) @(negedge clk);
+      if (!sr_ack) error("no self-refresh acknowledge");
+      run($urandom_range(60, 0));
+      @(negedge clk);
+      sr_want = 1'b0;
+      for (int guard = 0; guard < 4000 && sr_ack; guard++) @(negedge clk);
+      if (sr_ack) error("no self-refresh exit");
+    end
+  endtask
+
+  // The timing fields change only under the stop, as through CTRL.UPDATE
+  task automatic random_stop();
+    while (random_on) begin
+      run($urandom_range(400, 30));
+      @(negedge clk);
+      upd_stop = 1'b1;
+      if ($urandom_range(1, 0)) begin
+        reg_cfg[PV_CFG_TRFC+:12] = 12'($urandom_range(80, 8));
+        reg_cfg[PV_CFG_TXS+:12] = 12'($urandom_range(90, 8));
+        reg_cfg[PV_CFG_TXP+:8] = 8'($urandom_range(20, 1));
+      end
+      run($urandom_range(16, 1));
+      @(negedge clk);
+      upd_stop = 1'b0;
+    end
+  endtask
+
+  task automatic test_claim_random();
+    t_refi = 300;
+    t_rfc = 58;
+    t_cke = 48;
+    pd_en = 1'b1;
+    pd_idle = 12;
+    gap_max = 8;
+    miss_pct = 30;
+    start();
+    random_on = 1'b1;
+    fork
+      random_traffic();
+      random_ref_en();
+      random_pd_en();
+      random_sr();
+      random_stop();
+    join_none
+    run(60000);
+    random_on = 1'b0;
+    wait fork;
+    $display("MEASURE claim_random: %0d REF, %0d PREA, %0d PDE, %0d PDX, %0d SRE, %0d SRX",
+             op_counts[PV_OP_REF], op_counts[PV_OP_PREA], op_counts[PV_OP_PDE],
+             op_counts[PV_OP_PDX], op_counts[PV_OP_SRE], op_counts[PV_OP_SRX]);
+    foreach (op_counts[op])
+      if (op inside {PV_OP_REF, PV_OP_PREA, PV_OP_PDE, PV_OP_PDX, PV_OP_SRE, PV_OP_SRX} &&
+          op_counts[op] == 0)
+        error($sformatf("no command of opcode %0d", op));
+  endtask
+
+  always @(posedge clk) if (rst_n && random_on && cmd_valid) op_counts[cmd_op]++;
+
   task automatic start();
     pack_cfg();
     rst_n = 1'b0;
@@ -594,12 +700,14 @@ module tb_pwr;
       burst_left[rank] = 0;
       batch_left[rank] = 0;
       last_busy[rank] = -1;
+      busy_before[rank] = -1;
       held[rank] = 0;
       pre_left[rank] = 0;
       act_left[rank] = 0;
       row_open[rank] = 1'b0;
       last_ref[rank] = 0;
       cke_fell[rank] = 0;
+      sr_seen[rank] = 1'b0;
       credit_reported[rank] = 1'b0;
       zqc_at[rank] = 0;
     end
@@ -615,6 +723,7 @@ module tb_pwr;
       "pd_requests_at_entry": test_pd_requests_at_entry();
       "sr_ack_after_txs": test_sr_ack_after_txs();
       "sr_exit_tcke": test_sr_exit_tcke();
+      "claim_random": test_claim_random();
       default: error($sformatf("no test named %s", test_name));
     endcase
     if (errors == 0) $display("PASS");

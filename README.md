@@ -56,7 +56,7 @@ The tree contains:
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
 - the top-level testbench with 333 tests in `dv/tests/top.list`, six unit
-  benches with 94 tests, the bound checkers of every unit, the proofs of
+  benches with 95 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
