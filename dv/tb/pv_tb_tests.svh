@@ -2328,8 +2328,8 @@ class pv_tests;
   // REFRESH ROTATION
   // Ranks 0 and 1 stay idle, so their refreshes need no PREA, while ranks 2 and 3 carry traffic
   task test_pwr_ref_rotation();
-    tm.trefi = 128;
     tm.trfc = 8;
+    tm.trefi = 146;                                  // lowest legal for tRFC, tRP and tRAS
     tm.txs = 16;
     watchdog_limit = 600000;
     tb_start();

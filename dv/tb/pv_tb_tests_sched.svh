@@ -616,7 +616,7 @@
   endtask
 
   task test_race_ref_dense();
-    tm.trefi = 120 + 40 * (seed % 3);
+    tm.trefi = 160 + 40 * ((seed - 1) % 3);
     tm.trfc = 16;
     tm.txs = 24;
     tm.txp = 6;
