@@ -556,8 +556,9 @@ current mode is to the latched row, or when the request for the other row has
 reached the age cap. An age-capped request does not replace a mask latched
 for another age-capped request, nor precharge the row opened with that mask,
 or opened for another age-capped request with no mask latched, before a RD or
-WR has been issued to the bank, unless it is the one request whose wait for
-room in the activation window holds back the other ACTs of its rank. Two rows
+WR has been issued to the bank, as long as a request of the current mode can
+be served from that row as it stands. The one exception is the request whose
+wait for room in the activation window holds back the other ACTs of its rank. Two rows
 that wait on one closed bank therefore never trade PREs. Starting from row C
 open, with reads to rows A and B queued before the first PRE, the bank sees
 one PRE for A and, once A has been served, one for B.
