@@ -1312,19 +1312,18 @@ pass without checking anything, because their narrow reads filled the whole
 queue and the 8-sector read never entered. Their fill levels now follow the
 queue depth, and both fail when the wide read finds no free entry.
 
-The logic on the other side of a unit's ports sits on the same clock tree, so
-in layout the port delays of ``syn/unit.sdc`` are taken from a virtual clock
-with a source latency, ``PNR_IO_LATENCY``. It is 300 ps, the insertion delay
-of pv_phy's tree (227 to 397 ps at SS). The small units pv_pwr, pv_bst and
-pv_reg build trees of only about 130 to 160 ps at SS. On the chip they hang
-from the same tree as their neighbours, so their own clock gets a source
-latency (``PNR_CLK_LATENCY_<unit>``) of 300 ps less the insertion delay of
-their tree at SS as laid out, which clocks their flops with their neighbours'.
-One figure serves both corners, and at FF their flops are then clocked about
-70 ps early, which only the outputs' hold sees. Timing repair in the flow aims
-30 ps past zero for setup and hold (``PNR_SETUP_MARGIN`` and
-``PNR_HOLD_MARGIN``), because the parasitics extracted after routing are a
-little worse than the estimates that repair works from.
+On the chip every unit hangs from one clock tree, balanced across all its
+leaves, so the logic on the other side of a port is clocked when the unit's
+own flops are, at either corner, within the 20 ps of skew that the minimum
+delays allow. The port delays of ``syn/unit.sdc`` therefore start from the
+clock's arrival at one flop of the unit, its reference pin (the first flop
+clock pin of that clock by name). Before the tree is built this is the ideal
+clock edge. After it, it is the propagated arrival at that pin, at the corner
+being timed, so a unit's own tree and its neighbours' speed up together at FF.
+Timing repair in the flow aims 30 ps past zero for setup and hold
+(``PNR_SETUP_MARGIN`` and ``PNR_HOLD_MARGIN``), because the parasitics
+extracted after routing are a little worse than the estimates that repair
+works from.
 
 Some units have more pins than the edge of a die holds on one pair of layers
 at the common 40% utilization. pv_bnk (4,822 pins) is placed at 34%. pv_que
@@ -1334,7 +1333,7 @@ is placed at 30% for routing room between its nine macros.
 
 A unit laid out only to placement (``PNR_STAGE=place``) is timed by
 ``syn/place_sta.tcl`` in OpenROAD, from the placement's estimated parasitics
-with its clock still ideal and set to the port latency. Setup repair in the
+with its clock still ideal. Setup repair in the
 flow runs only after clock tree synthesis, so this figure comes before it.
 
 The layouts below ran under the interface split with the earlier hold
