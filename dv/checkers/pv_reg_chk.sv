@@ -11,6 +11,7 @@ module pv_reg_chk (
     input wire [11:0] xaddr,
     input wire xwrite,
     input wire [31:0] xwdata,
+    input wire [3:0] xstrb,
     input wire xack,
     input wire [31:0] xrdata,
     input wire xerr,
@@ -20,6 +21,7 @@ module pv_reg_chk (
     input wire apb_xack,
     input wire apb_linked,
     input wire file_xreq,
+    input wire file_req_seen,
     input wire file_access
 );
 
@@ -91,6 +93,21 @@ module pv_reg_chk (
     end
   end
 
+  // The write enables read the request payload without a synchronizer, so it must hold from
+  // the clk edge that first sees the request to the access that takes it. An APB reset puts
+  // the pclk side back to idle while the clk side can still take the request.
+  logic [48:0] seen_payload;
+
+  always @(posedge clk) begin
+    if (xreq && !file_req_seen) begin
+      seen_payload <= {xaddr, xwrite, xwdata, xstrb};
+    end
+  end
+
+  a_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      file_access |-> ({xaddr, xwrite, xwdata, xstrb} == seen_payload));
+
   // One register access for each request
   logic served;
 
@@ -121,6 +138,7 @@ bind pv_reg pv_reg_chk u_reg_chk (
     .xaddr         (xaddr),
     .xwrite        (xwrite),
     .xwdata        (xwdata),
+    .xstrb         (xstrb),
     .xack          (xack),
     .xrdata        (xrdata),
     .xerr          (xerr),
@@ -130,5 +148,6 @@ bind pv_reg pv_reg_chk u_reg_chk (
     .apb_xack      (u_apb.xack),
     .apb_linked    (u_apb.linked),
     .file_xreq     (u_file.xreq),
+    .file_req_seen (u_file.u_req_sync.sync_stage_q[0]),
     .file_access   (u_file.access)
 );

@@ -2448,6 +2448,7 @@ class pv_tests;
       "reset_apb":             test_reset_apb();
       "reset_cross_core":      test_reset_cross_core();
       "reset_cross_apb":       test_reset_cross_apb();
+      "reset_apb_short":       test_reset_apb_short();
       "latency":               test_latency();
       "perf_seq":              test_perf_seq();
       "perf_act":              test_perf_act();

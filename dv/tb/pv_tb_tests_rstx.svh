@@ -122,3 +122,53 @@
     reg_write(PV_REG_QOS, tm.reg_value(PV_REG_QOS));
     settle();
   endtask
+
+  // A presetn pulse shorter than a pclk period falls just after the clk side has taken a write
+  // request into its synchronizer, and the master starts a read as soon as presetn is high. In
+  // the aligned rounds the read's setup reaches pclk before the clk side takes the write, and
+  // the write's address, data and strobes must still hold then (a_payload_held in pv_reg_chk).
+  task test_reset_apb_short();
+    bit [31:0] value;
+    bit err, lost;
+    int aligned = 0;
+    realtime request_at, seen_at;
+    tb_start();
+
+    for (int round = 0; round < 40; round++) begin
+      bit [31:0] qos_old = 32'(round);
+      bit [31:0] qos_new = 32'h300 + 32'(round);
+      reg_write(PV_REG_QOS, qos_old);
+      repeat (4 + round % 7) @(posedge vif.pclk);
+
+      // Write request, then the pulse right after the clk edge that takes it
+      @(negedge vif.pclk);
+      vif.apb_psel = 1;
+      vif.apb_penable = 0;
+      vif.apb_pwrite = 1;
+      vif.apb_paddr = PV_REG_QOS;
+      vif.apb_pwdata = qos_new;
+      @(posedge vif.pclk);
+      request_at = $realtime;
+      @(posedge vif.clk);
+      seen_at = $realtime;
+      #(200ps);
+      vif.presetn = 0;
+      #(500ps);
+      vif.presetn = 1;
+      if (seen_at - request_at > 1.2 && seen_at - request_at < 2.4) aligned++;
+
+      // The master gives up the write and starts its next access at once
+      @(negedge vif.pclk);
+      apb_access(0, PV_REG_QOS, 0, value, err, lost, 1);
+      if (err || lost)
+        tb_fail("test", $sformatf("round %0d: read after a short presetn: PSLVERR %0d, lost %0d", round, err, lost));
+      else if (value != qos_old && value != qos_new)
+        tb_fail("test", $sformatf("round %0d: QOS %08x, expected %08x or %08x", round, value, qos_old, qos_new));
+      reg_expect(PV_REG_CTRL, tm.ctrl_value());
+      reg_expect(PV_REG_TIM0, tm.reg_value(PV_REG_TIM0));
+    end
+    $display("MEASURE reset_apb_short 40 rounds, %0d with the read's setup ahead of the clk-side access", aligned);
+    if (aligned == 0) tb_fail("test", "no round put the read's setup ahead of the clk-side access");
+    reg_write(PV_REG_QOS, tm.reg_value(PV_REG_QOS));
+    settle();
+  endtask
