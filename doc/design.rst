@@ -1716,13 +1716,18 @@ register write enables read changes between edges of its own clock.
   By then the clk side holds no acknowledge and no older request, whatever the
   clock ratio. The clk side takes a request only while it sees the link, so an
   access is taken once or not at all.
+- The address, data and strobes of a request load only with the request and
+  hold until the next one. An APB reset returns the state machine to idle
+  while the clk side can still take the request in its synchronizer, and the
+  link keeps the next load back until that side has let the request go.
 - The read data and error of the response have no reset. They keep their value
   through a core reset, because the pclk side can still take them in the two
   cycles before it sees that reset.
 
 ``pv_reg_chk`` asserts that the inputs of the state machine and of the write
-enables change only at an edge of their own clock, and that each request makes
-at most one register access.
+enables change only at an edge of their own clock, that an access takes the
+payload its request was raised with, and that each request makes at most one
+register access.
 
 ``pwr_sr_req`` enters through ``pv_sync``. Every other input is synchronous to
 its own clock.

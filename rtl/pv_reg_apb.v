@@ -171,19 +171,23 @@ module pv_reg_apb (
   end
 
   // REQUEST LEVEL
+  wire xfer_start = (state_q == ST_IDLE) && apb_psel && core_up && xfer_up && !xack;
+
   always @(posedge pclk or negedge xfer_rst_n) begin
     if (!xfer_rst_n) begin
       reg_xreq <= 1'b0;
-    end else if ((state_q == ST_IDLE) && apb_psel && core_up && xfer_up && !xack) begin
+    end else if (xfer_start) begin
       reg_xreq <= 1'b1;
     end else if (xack) begin
       reg_xreq <= 1'b0;
     end
   end
 
-  // Held from the request until the acknowledge, which the clk side samples late.
+  // The payload loads only with a new request and holds until the next one. An APB reset
+  // returns the state machine to idle while the clk side can still take the request in its
+  // synchronizer, and the link keeps the next load back until that side has let it go.
   always @(posedge pclk) begin
-    if ((state_q == ST_IDLE) && apb_psel) begin
+    if (xfer_start) begin
       reg_xaddr  <= apb_paddr;
       reg_xwrite <= apb_pwrite;
       reg_xwdata <= apb_pwdata;
