@@ -974,7 +974,7 @@ signals                                 from      to                        S (p
 ``rdp_free_slot``, ``rdp_cfifo_ready``  pv_rdp    pv_que                    580     1,670   98      500
 ``rdp_scrub_valid``                     pv_rdp    pv_que                    580     1,670   89      359
 ``rdp_scrub_*``                         pv_rdp    pv_que                    1,120   1,130   93      105
-``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_wdp                    1,530   720     917     41
+``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_que, pv_wdp            1,530   720     917     41
 ``rdp_fill_mask``                       pv_rdp    pv_wdp                    1,530   720     402     41
 ``rdp_fill_*``                          pv_rdp    pv_que, pv_wdp            1,000   1,250   415     598
 ``rdp_skip_rd``                         pv_rdp    pv_sch                    190     2,060   89      -
@@ -1030,6 +1030,11 @@ misses by 13 ps and every other row of the port closes.
 The rows of pv_pwr's ports were measured again on the netlist of
 ``make -C syn unit-pv_pwr`` after its gates to pv_sch became flops. No input
 of pv_pwr reaches an output any more, and the gates now take s + 100 ps.
+
+pv_que takes ``rdp_fill_ue`` at the 1,530 ps share of its row. There it feeds
+only the scrub-word flops of the write queue through a few gates. The r of the
+row is still that of pv_wdp, because pv_que has not been measured with this
+port.
 
 The pick of pv_sch took 1,914 to 2,067 ps from any input that gates a
 candidate, when the relation codes of the column command were selected at
