@@ -503,7 +503,9 @@ class pv_scoreboard;
           model.lost_fill(key, partial, certain, error_cycle + FLUSH_MARGIN);
           rmw_lost = 1;
         end
-        if (rmw_lost) merged_fills(burst, n, pos);
+        // A lost burst that no AXI read can own is the RMW or scrub read of a write entry,
+        // which completes the entry's other partial words as well
+        if (rmw_lost || !maybe_axi(burst)) merged_fills(burst, n, pos);
       end
     end
   endfunction

@@ -198,6 +198,132 @@
     settle(500);
   endtask
 
+  // Index of the first RD of a line from first on that reads a word of words, or -1
+  function int line_read_of(bit [34:0] line, bit [7:0] words, int first);
+    for (int i = first; i < burst_log.size(); i++)
+      if (burst_log[i].is_read && burst_log[i].line == line[34:6] && (burst_log[i].mask & words) != 0)
+        return i;
+    return -1;
+  endfunction
+
+  // SCRUB WORDS THAT JOIN A RE-READ IN FLIGHT
+  // Word 5 of the line holds a single-bit error in DRAM, and an AXI read of it asks for a scrub
+  // that joins the line's write entry. Kinds 0 and 1 open that entry with a scrub of word 3,
+  // whose re-read comes back uncorrectable (0) or loses its beat (1). Kind 2 opens it with a
+  // partial write of word 1, whose RMW read loses its beat. Word 5 keeps its error only when
+  // the lost read carried it, and is written back clean otherwise.
+  task scrub_join_round(input bit [34:0] line, input int kind, input int delay, output bit in_flight);
+    bit [31:0] key3 = {line[34:6], 3'd3};
+    bit [31:0] key5 = {line[34:6], 3'd5};
+    bit [71:0] stored5;
+    bit [63:0] data;
+    int start = burst_log.size();
+    int dropped = phy.dropped;
+    int first_rd, join_rd, bad_rd;
+    bit drop_set = 0;
+    pv_axi_txn read, write;
+    in_flight = 0;
+
+    dev.inject(line[34:6], 5, 72'd1 << 20);
+    stored5 = dev.load(key5);
+    if (kind < 2) begin
+      phy.flip_word(line[34:6], 3, 0, 72'd1 << 13);
+      if (kind == 0) phy.flip_word(line[34:6], 3, 1, (72'd1 << 3) | (72'd1 << 40));
+      send(word_read(1, line, 8'h08));
+      wait_line_read(line, start, first_rd);
+      if (first_rd < 0) begin
+        tb_fail("test", $sformatf("no RD of word 3 of line %09x", line));
+        return;
+      end
+      repeat (delay) @(posedge vif.clk);
+      send(word_read(2, line, 8'h20));
+    end else begin
+      send(word_read(2, line, 8'h20));
+    end
+
+    // The read of word 5, then the loss armed for the line's next RD
+    for (int waited = 0; waited < 2000; waited++) begin
+      join_rd = line_read_of(line, 8'h20, start);
+      if (join_rd >= 0) break;
+      @(posedge vif.clk);
+    end
+    if (join_rd < 0) begin
+      tb_fail("test", $sformatf("no RD of word 5 of line %09x", line));
+      return;
+    end
+    if (kind > 0 && line_read_of(line, 8'hFF, join_rd + 1) < 0) begin
+      phy.drop_beat(0, 0);
+      drop_set = 1;
+    end
+    if (kind == 2) begin
+      repeat (delay) @(posedge vif.clk);
+      write = line_write(0, line, 64'hF0 << 8, FILL_D1);
+      send(write);
+    end
+    wait_idle();
+    settle(1500);
+
+    // The read that came back bad: the second one of word 3, or the one that lost its beat
+    if (kind == 0) bad_rd = line_read_of(line, 8'h08, first_rd + 1);
+    else bad_rd = drop_set ? line_read_of(line, 8'hFF, join_rd + 1) : -1;
+    if (drop_set && phy.dropped != dropped + 1)
+      tb_fail("test", $sformatf("%0d beats dropped, expected 1", phy.dropped - dropped));
+    if (!drop_set && kind > 0) tb_note("test", $sformatf("line %09x: the entry's read went out before word 5's", line));
+    // An estimate: the scrub of word 5 reaches the write queue about seven cycles after its data,
+    // and the bad read's fill about three cycles after its own
+    if (bad_rd >= 0 && (burst_log[bad_rd].mask & 8'h20) == 0 &&
+        burst_log[bad_rd].cycle >= burst_log[join_rd].cycle + 4 &&
+        burst_log[bad_rd].cycle <= burst_log[join_rd].first_pos / 8 + 7)
+      in_flight = 1;
+
+    // DRAM after the round
+    if (kind < 2 && (ecc_decode(dev.load(key3), data) != 0 || data != pattern_word(3)))
+      tb_fail("test", $sformatf("line %09x: word 3 stored as %018x", line, dev.load(key3)));
+    if (kind > 0 && bad_rd >= 0 && (burst_log[bad_rd].mask & 8'h20) != 0) begin
+      if (dev.load(key5) != stored5)
+        tb_fail("test", $sformatf("line %09x: word 5 written after its re-read was lost, %018x", line, dev.load(key5)));
+    end else if (ecc_decode(dev.load(key5), data) != 0 || data != pattern_word(5)) begin
+      tb_fail("test", $sformatf("line %09x kind %0d delay %0d: word 5 not written back, %018x", line, kind, delay,
+                                dev.load(key5)));
+    end
+
+    // A read that still meets the error asks for a scrub, which must finish before the next round
+    read = word_read(3, line, 8'hFF);
+    do_txn(read);
+    settle(500);
+    tb_note("test", $sformatf("line %09x kind %0d delay %0d: RD of word 5 in cycle %0d, bad read %02x in cycle %0d, %s",
+                              line, kind, delay, burst_log[join_rd].cycle, bad_rd >= 0 ? burst_log[bad_rd].mask : 8'h00,
+                              bad_rd >= 0 ? burst_log[bad_rd].cycle : -1, in_flight ? "joined in flight" : "not in flight"));
+    reg_write(PV_REG_IRQ_STAT, 32'hF);
+  endtask
+
+  // Every kind with the second request sent 0 to 22 cycles after the first one's RD, in steps of
+  // two, each on a line of its own. RDLAT is CL + 32, which widens the flight window.
+  task test_scrub_join_bad();
+    bit [34:0] lines[$];
+    int joined[3] = '{0, 0, 0};
+    tm.pred_en = 0;
+    tm.scrub_en = 1;
+    tm.set_latency(8, 0);
+    tb_start();
+    set_ports(100, 100, 0);
+    for (int k = 0; k < 36; k++) lines.push_back(addr_of(k % 4, (k / 4) % 4, k % 3, 300 + k, 40 + k));
+    foreach (lines[k]) send(line_write(k % 4, lines[k], ALL_BYTES, FILL_P));
+    wait_idle();
+    settle(1500);
+
+    foreach (lines[k]) begin
+      bit in_flight;
+      scrub_join_round(lines[k], k % 3, 2 * (k / 3), in_flight);
+      joined[k % 3] += in_flight;
+    end
+    $display("MEASURE scrub_join_bad 36 rounds, word 5 joined in flight: %0d uncorrectable, %0d lost scrub, %0d lost RMW",
+             joined[0], joined[1], joined[2]);
+    if (joined[0] == 0 || joined[1] == 0 || joined[2] == 0)
+      tb_fail("test", "a kind never had word 5 join while the entry's read was in flight");
+    settle(500);
+  endtask
+
   // Two full-line row hits of rank 2 in bank groups 0 and 1, in flight together. The first loses
   // beat 0, the second beat 7, and an unexpected beat follows in the cycle after the second's last.
   task test_phy_cnt_flush();
@@ -276,6 +402,7 @@
       "rmw_lost_merge":  test_rmw_lost_merge();
       "rmw_lost_random": test_rmw_lost_random();
       "scrub_reread_ue": test_scrub_reread_ue();
+      "scrub_join_bad":  test_scrub_join_bad();
       "phy_cnt_flush":   test_phy_cnt_flush();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase

@@ -27,7 +27,7 @@ UNIT_CHK_rdp := dv/checkers/pv_rdp_chk.sv
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
                   rmw_fill_vs_merge rmw_fill_vs_reuse copy_vs_merge_and_reuse one_entry_per_line \
-                  scrub_vs_newer_write scrub_reread_bad pred_beside_write join_target_picked \
+                  scrub_vs_newer_write scrub_reread_bad scrub_join_in_flight pred_beside_write join_target_picked \
                   join_on_predicted rq_last_entry pick_dropped random_traffic join_after_out \
                   merge_after_out merge_every_cycle view_word_races
 UNIT_TESTS_rdp := decode_corrected decode_double_and_poison line_assembly_by_mask cpl_latency \

@@ -62,6 +62,7 @@ module tb_que;
   logic                   rdp_cfifo_ready;
   logic                   rdp_fill_valid;
   logic [WQ_W-1:0]        rdp_fill_entry;
+  logic [PV_MASK_W-1:0]   rdp_fill_mask;
   logic [PV_MASK_W-1:0]   rdp_fill_ue;
   logic                   rdp_fill_phyerr;
   logic                   rdp_scrub_valid;
@@ -241,6 +242,8 @@ module tb_que;
   bit         scrub_now;  // a directed scrub in the next cycle
   bit [28:0]  scrub_now_line;
   bit [7:0]   scrub_now_mask;
+  bit         phyerr_next;  // the next fill is lost
+  bit [7:0]   wr_words[bit [28:0]];  // words a WR has written, per line
 
   function automatic bit [7:0] word_full(int entry);
     bit [7:0] full;
@@ -471,6 +474,7 @@ module tb_que;
 
     // RMW fill reaching the write buffer stand-in
     rdp_fill_valid = 1'b0;
+    rdp_fill_mask = 8'd0;
     rdp_fill_ue = 8'd0;
     rdp_fill_phyerr = 1'b0;
     wdp_wr_stall = 1'b0;
@@ -480,7 +484,9 @@ module tb_que;
       fill_now_valid = 1'b1;
       rdp_fill_valid = 1'b1;
       rdp_fill_entry = fill_now.dest;
-      rdp_fill_phyerr = $urandom_range(99, 0) < phyerr_percent;
+      rdp_fill_mask = fill_now.mask;
+      rdp_fill_phyerr = ($urandom_range(99, 0) < phyerr_percent) || phyerr_next;
+      phyerr_next = 1'b0;
       for (int w = 0; w < PV_WORDS; w++)
         rdp_fill_ue[w] = fill_now.mask[w] &&
                          (fill_now.poison[w] || $urandom_range(99, 0) < fill_ue_percent);
@@ -963,6 +969,7 @@ module tb_que;
           end
           dram_data[line] = data;
           dram_poison[line] = poison;
+          wr_words[line] = (wr_words.exists(line) ? wr_words[line] : 8'd0) | any;
           wb_picked[e] = 1'b1;
           wb_live[e] = 1'b0;
         end
@@ -1201,6 +1208,7 @@ module tb_que;
     rdp_cfifo_ready = 1'b0;
     rdp_fill_valid = 1'b0;
     rdp_fill_entry = '0;
+    rdp_fill_mask = '0;
     rdp_fill_ue = '0;
     rdp_fill_phyerr = 1'b0;
     rdp_scrub_valid = 1'b0;
@@ -1394,6 +1402,74 @@ module tb_que;
     end
   endtask
 
+  // SCRUB WORDS JOINING A READ IN FLIGHT
+  // A scrub of another word joins the line's entry while the entry's RMW read is in flight, and
+  // that read comes back bad. Round 0 re-reads the poisoned word 2 of a scrub entry, round 1
+  // loses the re-read of a clean word, and round 2 loses the RMW read of a partial write. The
+  // joined word was not part of the read, so it must be read and written afterwards.
+  task automatic scrub_join_in_flight();
+    write_req_t request;
+    bit [28:0] line = lines[0];
+    bit [7:0] first_words[3] = '{8'h04, 8'h02, 8'h00};
+    bit [7:0] join_words[3] = '{8'h20, 8'h40, 8'h10};
+    int start;
+    scrub_percent = 0;
+    fill_ue_percent = 0;
+    phyerr_percent = 0;
+    fill_latency_min = 30;
+    fill_latency_max = 30;
+    request.line = line;
+    request.strb = '0;
+    request.strb[8*2+:8] = 8'hFF;
+    request.data = random_data();
+    request.poison = 1'b1;
+    request.qos = 4'd0;
+    write_offer[0].push_back(request);
+    finish_traffic(2000);
+
+    for (int round = 0; round < 3; round++) begin
+      int entry = -1;
+      bit joined = 1'b0;
+      wr_words[line] = 8'd0;
+      if (round < 2) begin
+        scrub_now = 1'b1;
+        scrub_now_line = line;
+        scrub_now_mask = first_words[round];
+      end else begin
+        request.strb = '0;
+        request.strb[8*0+:8] = 8'h0F;
+        request.data = random_data();
+        request.poison = 1'b0;
+        write_offer[1].push_back(request);
+      end
+
+      // The entry's read goes out, then the second scrub follows it
+      start = cycle;
+      while (entry < 0 && cycle - start < 200) begin
+        step();
+        for (int e = 0; e < WQ_DEPTH; e++) if (wb_rmw_out[e] && wb_line[e] == line) entry = e;
+      end
+      if (entry < 0) begin
+        fail($sformatf("round %0d: no RMW read of the line", round));
+        continue;
+      end
+      phyerr_next = round > 0;
+      scrub_now = 1'b1;
+      scrub_now_line = line;
+      scrub_now_mask = join_words[round];
+      start = cycle;
+      while (!joined && cycle - start < 20) begin
+        step();
+        joined = (u_que.u_wq.que_wq_scrub_q[8*entry+:8] & join_words[round]) != 8'd0;
+      end
+      if (!joined || !wb_rmw_out[entry])
+        fail($sformatf("round %0d: the scrub did not join entry %0d while its read was in flight", round, entry));
+      finish_traffic(2000);
+      if ((wr_words[line] & join_words[round]) == 8'd0)
+        fail($sformatf("round %0d: scrub word %02h was never written", round, join_words[round]));
+    end
+  endtask
+
   task automatic finish_traffic(int bound);
     int start = cycle;
     pick_read_percent = 50;
@@ -1566,6 +1642,9 @@ module tb_que;
         fill_latency_min = 6;
         fill_latency_max = 20;
       end
+      "scrub_join_in_flight": begin
+        line_count = 2;
+      end
       "pred_beside_write": begin
         line_count = 3;
         sig_count = 1;
@@ -1656,6 +1735,7 @@ module tb_que;
     fork
       if (test_name == "rq_last_entry") fill_read_queue();
       else if (test_name == "merge_every_cycle") merge_every_cycle();
+      else if (test_name == "scrub_join_in_flight") scrub_join_in_flight();
       else if (test_name == "scrub_reread_bad") begin
         run_traffic(6000, 40);
         scrub_reread_poisoned();
