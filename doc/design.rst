@@ -975,7 +975,7 @@ signals                                 from      to                        S (p
 ``rdp_scrub_valid``                     pv_rdp    pv_que                    580     1,670   89      359
 ``rdp_scrub_*``                         pv_rdp    pv_que                    1,120   1,130   93      105
 ``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_que, pv_wdp            1,530   720     917     41
-``rdp_fill_mask``                       pv_rdp    pv_wdp                    1,530   720     402     41
+``rdp_fill_mask``                       pv_rdp    pv_que, pv_wdp            1,530   720     402     41
 ``rdp_fill_*``                          pv_rdp    pv_que, pv_wdp            1,000   1,250   415     598
 ``rdp_skip_rd``                         pv_rdp    pv_sch                    190     2,060   89      -
 ``rdp_skip_next``                       pv_rdp    pv_sch                    430     1,820   326     -
@@ -1031,10 +1031,10 @@ The rows of pv_pwr's ports were measured again on the netlist of
 ``make -C syn unit-pv_pwr`` after its gates to pv_sch became flops. No input
 of pv_pwr reaches an output any more, and the gates now take s + 100 ps.
 
-pv_que takes ``rdp_fill_ue`` at the 1,530 ps share of its row. There it feeds
-only the scrub-word flops of the write queue through a few gates. The r of the
-row is still that of pv_wdp, because pv_que has not been measured with this
-port.
+pv_que takes ``rdp_fill_ue`` and ``rdp_fill_mask`` at the 1,530 ps share of
+their rows. There they feed only the scrub-word flops of the write queue
+through a few gates. The r of both rows is still that of pv_wdp, because
+pv_que has not been measured with these ports.
 
 The pick of pv_sch took 1,914 to 2,067 ps from any input that gates a
 candidate, when the relation codes of the column command were selected at
@@ -2063,11 +2063,13 @@ later.
 
 A word with no valid byte takes no fill data that is uncorrectable or lost, so
 a scrub word whose re-read fails stays empty and is never written. pv_que
-takes rdp_fill_ue and rdp_fill_phyerr as well and drops such words from the
-entry's scrub words, so they are not read again. A fill that leaves its entry
-with no valid byte frees it without a write. A lost fill completes every
-partial word of the entry poisoned, also one merged after its RMW read was
-picked, so the entry drains with full words only.
+takes rdp_fill_mask, rdp_fill_ue and rdp_fill_phyerr as well and drops such
+words from the entry's scrub words, so they are not read again. A scrub word
+that joined the entry after its read went out was not read, so it stays, also
+when the read was lost. A fill that leaves its entry with no valid byte and no
+scrub word frees it without a write. A lost fill completes every partial word
+of the entry poisoned, also one merged after its RMW read was picked, so the
+entry drains with full words only.
 
 Queue view, pv_que to pv_sch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -51,6 +51,7 @@ module pv_que (
     wdp_wr_stall,
     rdp_fill_valid,
     rdp_fill_entry,
+    rdp_fill_mask,
     rdp_fill_ue,
     rdp_fill_phyerr,
     rdp_scrub_valid,
@@ -163,6 +164,7 @@ module pv_que (
   input wire wdp_wr_stall;
   input wire rdp_fill_valid;
   input wire [WQ_W-1:0] rdp_fill_entry;
+  input wire [PV_MASK_W-1:0] rdp_fill_mask;
   input wire [PV_MASK_W-1:0] rdp_fill_ue;
   input wire rdp_fill_phyerr;
   output wire que_scrub_drop;
@@ -506,6 +508,7 @@ module pv_que (
       .wdp_fill_done_entry (wdp_fill_done_entry),
       .rdp_fill_valid      (rdp_fill_valid),
       .rdp_fill_entry      (rdp_fill_entry),
+      .rdp_fill_mask       (rdp_fill_mask),
       .rdp_fill_ue         (rdp_fill_ue),
       .rdp_fill_phyerr     (rdp_fill_phyerr),
       .que_wq_valid        (que_wq_valid),

@@ -33,6 +33,7 @@ module pv_que_wq (
     wdp_fill_done_entry,
     rdp_fill_valid,
     rdp_fill_entry,
+    rdp_fill_mask,
     rdp_fill_ue,
     rdp_fill_phyerr,
     que_wq_valid,
@@ -98,6 +99,7 @@ module pv_que_wq (
   input wire [WQ_W-1:0] wdp_fill_done_entry;
   input wire rdp_fill_valid;
   input wire [WQ_W-1:0] rdp_fill_entry;
+  input wire [PV_MASK_W-1:0] rdp_fill_mask;
   input wire [PV_MASK_W-1:0] rdp_fill_ue;
   input wire rdp_fill_phyerr;
   output wire [N-1:0] que_wq_valid;
@@ -146,12 +148,17 @@ module pv_que_wq (
   wire [PV_MASK_W-1:0] que_wq_done_bytes = wdp_word_any[wdp_fill_done_entry*PV_WORDS+:PV_WORDS] &
       {PV_WORDS{!que_wq_scrub_new_q[wdp_fill_done_entry]}};
 
-  // Words of a lost or uncorrectable fill
-  wire [PV_MASK_W-1:0] que_wq_fill_bad = rdp_fill_ue | {PV_MASK_W{rdp_fill_phyerr}};
+  // Words that a fill read and got back lost or uncorrectable
+  wire [PV_MASK_W-1:0] que_wq_fill_bad = rdp_fill_ue |
+      (rdp_fill_mask & {PV_MASK_W{rdp_fill_phyerr}});
 
-  // A fill that leaves its entry with no valid byte frees it, unless a merge arrives in the
-  // same cycle. Only a scrub-only entry whose re-read was lost or uncorrectable is left so.
+  // A fill that leaves its entry with no valid byte and no scrub word frees it, unless a merge
+  // arrives in the same cycle. Only a scrub-only entry whose re-read was lost or uncorrectable
+  // is left so. A scrub word that joined after the read went out keeps the entry, because it
+  // was not read.
+  wire [PV_MASK_W-1:0] que_wq_done_scrub = que_wq_scrub_q[wdp_fill_done_entry*PV_MASK_W+:PV_MASK_W];
   wire que_wq_drop = wdp_fill_done && (que_wq_done_bytes == {PV_MASK_W{1'b0}}) &&
+      (que_wq_done_scrub == {PV_MASK_W{1'b0}}) &&
       !(que_wq_go && !que_wq_go_alloc && (que_wq_go_entry == wdp_fill_done_entry));
   wire que_wq_alloc_now = que_wq_go && que_wq_go_alloc;
   wire [WQ_W:0] que_wq_rmw_count_d = que_wq_rmw_count_q + {{WQ_W{1'b0}}, que_wq_col_rmw} -
@@ -222,7 +229,8 @@ module pv_que_wq (
       end
 
       // A scrub word whose re-read is lost or uncorrectable is not read again, and pv_wdp
-      // leaves it empty. A merge in the fill's cycle adds only its own scrub words.
+      // leaves it empty. A word the fill did not read stays. A merge in the fill's cycle adds
+      // only its own scrub words.
       if (que_wq_alloc_dec[entry]) begin
         que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W] = que_wq_go_scrub_mask;
       end else begin

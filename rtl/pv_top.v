@@ -498,6 +498,7 @@ module pv_top (
       .wdp_wr_stall       (wdp_wr_stall),
       .rdp_fill_valid     (rdp_fill_valid),
       .rdp_fill_entry     (rdp_fill_entry),
+      .rdp_fill_mask      (rdp_fill_mask),
       .rdp_fill_ue        (rdp_fill_ue),
       .rdp_fill_phyerr    (rdp_fill_phyerr),
       .rdp_scrub_valid    (rdp_scrub_valid),

@@ -25,6 +25,7 @@ module pv_que_chk (
     wdp_wr_stall,
     rdp_fill_valid,
     rdp_fill_entry,
+    rdp_fill_mask,
     rdp_fill_ue,
     rdp_fill_phyerr,
     sch_col_valid,
@@ -102,6 +103,7 @@ module pv_que_chk (
   input logic wdp_wr_stall;
   input logic rdp_fill_valid;
   input logic [WQ_W-1:0] rdp_fill_entry;
+  input logic [PV_MASK_W-1:0] rdp_fill_mask;
   input logic [PV_MASK_W-1:0] rdp_fill_ue;
   input logic rdp_fill_phyerr;
   input logic sch_col_valid;
@@ -422,16 +424,25 @@ module pv_que_chk (
 
   // SCRUB WORDS OF A BAD FILL
   // A scrub word whose re-read is lost or uncorrectable is not read again. A scrub merged in
-  // the fill's cycle may ask for it anew.
+  // the fill's cycle may ask for it anew. A scrub word the fill did not read stays, and an
+  // entry that still holds one is not freed by the fill.
   logic [PV_MASK_W-1:0] fill_bad;
   logic [PV_MASK_W-1:0] fill_rescrub;
+  logic [PV_MASK_W-1:0] fill_unread;
 
-  assign fill_bad = rdp_fill_ue | {PV_MASK_W{rdp_fill_phyerr}};
+  assign fill_bad = rdp_fill_ue | (rdp_fill_mask & {PV_MASK_W{rdp_fill_phyerr}});
   assign fill_rescrub = (que_wi_go && (que_wi_go_entry == rdp_fill_entry)) ? que_wi_go_scrub_mask : '0;
+  assign fill_unread = wq_scrub[rdp_fill_entry*PV_MASK_W+:PV_MASK_W] & ~rdp_fill_mask;
 
   a_bad_scrub_dropped :
   assert property (rdp_fill_valid |=>
       (wq_scrub[$past(rdp_fill_entry)*PV_MASK_W+:PV_MASK_W] & $past(fill_bad & ~fill_rescrub)) == '0);
+  a_unread_scrub_kept :
+  assert property (rdp_fill_valid |=>
+      (wq_scrub[$past(rdp_fill_entry)*PV_MASK_W+:PV_MASK_W] & $past(fill_unread)) == $past(fill_unread));
+  a_scrub_entry_kept :
+  assert property (wdp_fill_done && (wq_scrub[wdp_fill_done_entry*PV_MASK_W+:PV_MASK_W] != '0) |=>
+      que_wq_valid[$past(wdp_fill_done_entry)]);
 
 endmodule
 
@@ -464,6 +475,7 @@ bind pv_que pv_que_chk #(
     .wdp_wr_stall       (wdp_wr_stall),
     .rdp_fill_valid     (rdp_fill_valid),
     .rdp_fill_entry     (rdp_fill_entry),
+    .rdp_fill_mask      (rdp_fill_mask),
     .rdp_fill_ue        (rdp_fill_ue),
     .rdp_fill_phyerr    (rdp_fill_phyerr),
     .sch_col_valid      (sch_col_valid),
