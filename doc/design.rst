@@ -1751,7 +1751,9 @@ Both models run even when the first fails. Neither model is part of CI.
   two ports, two read and two write entries, two buffer slots and at most two
   reads and two writes a run. It covers merging, forwarding through the copy
   FIFO, WAR, RMW fills, poison merging, scrubs, PHY errors on fills and
-  coalescing. Any message that a state does not expect is an error. It leaves
+  coalescing. A scrub word that an uncorrectable or lost re-read leaves empty
+  is not read again, and a fill frees an entry left with no valid byte and no
+  scrub word. Any message that a state does not expect is an error. It leaves
   out timing, PHY errors on normal reads, the predictor's training, QoS and
   the response order. A run at three reads and three writes passed 69 million
   states before the limit cut it, so the model stays at two.
@@ -1800,8 +1802,8 @@ Both models run even when the first fails. Neither model is part of CI.
 ================  ===========  ==========  ======
 model             states       time        result
 ================  ===========  ==========  ======
-pv_order          3,091,672    123 s       pass
-pv_insert         482,906      183 s       pass
+pv_order          3,032,917    76 s        pass
+pv_insert         482,906      107 s       pass
 ================  ===========  ==========  ======
 
 Times are wall-clock times for two threads, from one ``make model`` run on a

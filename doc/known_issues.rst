@@ -409,10 +409,14 @@ Verification not closed
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
 - ``make model`` passes both models on the current tree:
-  ``pv_order.m`` with 3,091,672 states in 123 s and ``pv_insert.m`` with
-  482,906 states in 183 s. ``pv_insert.m`` does not model a scrub word
-  dropped for an uncorrectable re-read. Neither models the widening pair or the row of a
-  latch. ``pv_insert.m`` models the out bits, the readiness compare and the
+  ``pv_order.m`` with 3,032,917 states in 76 s and ``pv_insert.m`` with
+  482,906 states in 107 s. ``pv_insert.m`` leaves out scrubs altogether, so
+  the drop of a scrub word after an uncorrectable or lost re-read is modelled
+  in ``pv_order.m`` only. Its weakened forms ``WEAK_SCRUB_DROP`` and
+  ``WEAK_FILL_POISON_ANY`` still fail with that rule in place. The model checks
+  data, not whether a scrub is written back, so a scrub word lost without a
+  re-read is not an error there. Neither models the widening pair or the row
+  of a latch. ``pv_insert.m`` models the out bits, the readiness compare and the
   rest rule, but not sectors, nor a write that waits a cycle while its entry
   is in the pick register. At two reads a run it never reaches a read that is
   turned away from a resting join target. That case is reached at three

@@ -723,14 +723,13 @@ ruleset ce : boolean; phy : boolean; w_ce : word_t do
       wq[e].inflight := false;
 
       if phy then
-        if entry_empty(e) & !WEAK_SCRUB_DROP then
-          clear_wq(e);
-        elsif WEAK_SCRUB_DROP & exists w : word_t do wq[e].scrub[w] end then
+        if WEAK_SCRUB_DROP & exists w : word_t do wq[e].scrub[w] end then
           clear_wq(e);
         else
-          -- partial words are written with their lost bytes poisoned
+          -- partial words are written with their lost bytes poisoned, and the
+          -- scrub words of the read are not read again
           for w : word_t do
-            wq[e].scrub[w] := false;
+            if rec.mask[w] then wq[e].scrub[w] := false; end;
             if word_part(e, w) then
               for b : byte_t do
                 if !wq[e].valid[w][b] then
@@ -746,7 +745,10 @@ ruleset ce : boolean; phy : boolean; w_ce : word_t do
         end;
       else
         for w : word_t do
-          if rec.mask[w] then
+          if rec.mask[w] & rec.bad[w] & !word_any(e, w) then
+            -- an empty scrub word takes no bad data and is not read again
+            wq[e].scrub[w] := false;
+          elsif rec.mask[w] then
             supplied := false;
             for b : byte_t do
               if !wq[e].valid[w][b] | WEAK_FILL_OVERWRITE then
@@ -761,6 +763,11 @@ ruleset ce : boolean; phy : boolean; w_ce : word_t do
             wq[e].scrub[w] := false;
           end;
         end;
+      end;
+
+      -- an entry left with nothing to write or read is freed
+      if wq[e].busy then
+        if entry_empty(e) & !rmw_wanted(e) then clear_wq(e); end;
       end;
     end;
   end;
