@@ -342,6 +342,19 @@ Verification not closed
   the write may merge before or after the read is picked.
 - ``scrub_reread_ue`` does not check DROP_CNT, which the specification now
   leaves unchanged for a scrub word whose re-read is uncorrectable.
+- ``reset_apb_short`` shows the payload hazard of the old front end only
+  through ``a_payload_held``, because in a zero-delay run the clk side takes
+  the new payload whole and every outcome it checks is allowed. Its aligned
+  rounds need a ``presetn`` pulse shorter than a pclk period and a master that
+  drives its setup on the falling pclk edge, as the bench does. At 100 MHz
+  with a master on the rising edge the old design could not reach the window.
+  The test has no random part, so its seed changes nothing.
+- ``scrub_join_bad`` counts the rounds whose second scrub joined while the
+  entry's read was in flight from the burst log, with an estimated scrub path
+  of seven cycles. On the old pv_que it failed with 23 errors. Every round it
+  counts is among the failures that the log prints, and so are the rounds of
+  kinds 0 and 1 at a delay of 12 cycles, which it does not count, so the count
+  is low. It has no random part either.
 
 - ``bank_timer_min`` and ``bank_timer_cross`` require each gap to equal its
   minimum only for timing values of 8 device clocks or more (tRTP of 16 or
