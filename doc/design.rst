@@ -2566,11 +2566,15 @@ lowest idle rank first.
 Ranks that fall due together must all be refreshed within one tREFI, so the
 forced path is shortened in three ways:
 
-- A forced rank whose gap claim is already ``PV_CLAIM_CYCLES`` old skips the
-  settle wait.
-- In a cycle in which the sequencer issues nothing, PREA goes to another
-  forced rank with an old enough claim, so the tRP of several ranks runs
-  together.
+- A forced rank is taken only once its gap claim is ``PV_CLAIM_CYCLES`` old
+  and the rank reads closed, so it skips the settle wait and holds the
+  sequencer for its REF alone. Until one can be taken, the sequencer starts
+  no other sequence but a PDX. A rank taken while still inside tRAS would
+  keep the ranks that are already closed waiting behind it.
+- In a cycle in which the sequencer issues nothing, PREA goes to a forced
+  rank with an old enough claim, so the tRP of several ranks runs together.
+  Early PREAs are off during self-refresh entry, and there the sequencer
+  takes a forced rank that can be precharged and sends the PREA itself.
 - The REF issues from the close state as soon as the rank reads closed.
 
 With these, four busy ranks that fall due in the same cycle stay within

@@ -226,13 +226,27 @@ module pv_pwr_ref (
   // Forced refreshes rotate from the rank after the last one refreshed. With a
   // short tREFI under traffic every rank can reach the gap limit at once, and a
   // fixed order then starves the highest rank.
+  // A forced rank is taken only once its gap claim has aged and the early PREA
+  // has closed it, and until then the sequencer starts nothing else. A rank
+  // taken inside its tRAS or tRP would hold the sequencer while other forced
+  // ranks are already closed, and with several ranks forced at the lowest
+  // tREFI their REFs then fall more than a tREFI behind. Early PREAs are off
+  // during self-refresh entry, so there the sequencer still precharges.
   reg     [PV_RANK_W-1:0] ref_next_q;  // first in line for a forced refresh
   reg     [PV_RANK_W-1:0] turn_rank;
   reg                     pick_valid;
   reg                     pick_ready;  // forced pick whose gap claim is already old enough
   reg     [    SEQ_W-1:0] pick_kind;
   reg     [PV_RANK_W-1:0] pick_rank;
+  reg     [ PV_RANKS-1:0] forced_go;
   integer                 turn;
+
+  always @(*) begin
+    for (rank = 0; rank < PV_RANKS; rank = rank + 1) begin
+      forced_go[rank] = gap_ready[rank] && (bnk_rank_closed[rank] ||
+          (sr_entry_q && bnk_rank_prea_ok[rank] && !early_prea_q[rank]));
+    end
+  end
 
   always @(*) begin
     pick_valid = 1'b0;
@@ -264,8 +278,14 @@ module pv_pwr_ref (
     for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
       turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
       if (rank_forced[turn_rank]) begin
+        pick_valid = 1'b0;
+      end
+    end
+    for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
+      turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
+      if (rank_forced[turn_rank] && forced_go[turn_rank]) begin
         pick_valid = 1'b1;
-        pick_ready = gap_ready[turn_rank];
+        pick_ready = 1'b1;
         pick_kind  = SEQ_REF;
         pick_rank  = turn_rank;
       end
