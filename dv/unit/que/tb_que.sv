@@ -242,6 +242,7 @@ module tb_que;
   bit         scrub_now;  // a directed scrub in the next cycle
   bit [28:0]  scrub_now_line;
   bit [7:0]   scrub_now_mask;
+  bit         scrub_hold;  // no random scrubs while the queues settle
   bit         phyerr_next;  // the next fill is lost
   bit [7:0]   wr_words[bit [28:0]];  // words a WR has written, per line
 
@@ -461,7 +462,7 @@ module tb_que;
       rdp_scrub_mask = scrub_now_mask;
       scrub_now = 1'b0;
       scrubs_asked++;
-    end else if ($urandom_range(99, 0) < scrub_percent) begin
+    end else if (!scrub_hold && $urandom_range(99, 0) < scrub_percent) begin
       rdp_scrub_valid = 1'b1;
       // Half the scrubs go to lines no write touches, which must allocate or drop
       if ($urandom_range(1, 0)) begin
@@ -1493,7 +1494,12 @@ module tb_que;
       $display("  %0d read entries, %0d write entries valid", $countones(que_rq_valid),
                $countones(que_wq_valid));
     end
+    // Random scrubs stop for the settling cycles. A scrub shows its allocation three cycles after
+    // the ask at the earliest, so one asked just before the count is not yet allocated or dropped.
+    scrub_hold = 1'b1;
     repeat (10) step();
+    scrub_hold = 1'b0;
+
     // Every write reached DRAM, every read was inserted once
     foreach (ref_data[line])
       if (((mem_data(dram_data, line) ^ ref_data[line]) &
