@@ -275,11 +275,8 @@ module pv_pwr_ref (
         pick_rank  = rank[PV_RANK_W-1:0];
       end
     end
-    for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
-      turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
-      if (rank_forced[turn_rank]) begin
-        pick_valid = 1'b0;
-      end
+    if (|rank_forced) begin
+      pick_valid = 1'b0;
     end
     for (turn = PV_RANKS - 1; turn >= 0; turn = turn - 1) begin
       turn_rank = ref_next_q + turn[PV_RANK_W-1:0];
