@@ -601,6 +601,18 @@ cap. It returns to read mode at the low watermark, or when no write can issue
 and reads wait. Age-capped requests, reads that hold back an aged write under
 the WAR rule, RMW reads and scrub re-reads are eligible in both modes.
 
+Back-to-back column commands of one direction keep reloading the turnaround to
+the other, so a rank hands the bus over by holds in pv_sch_rdy:
+
+- While an urgent read hits, its rank takes no new writes. An age-capped
+  write passes this hold once a read has been the rank's last column command.
+- While an age-capped write hits and a read has been its rank's last column
+  command, the rank takes no new reads. Without it, capped reads that hit in
+  turn would keep the capped write waiting until another capped request
+  closed its row.
+
+Capped reads and capped writes of one rank therefore take the bus in turn.
+
 Buffers and RAMs
 ----------------
 
