@@ -1689,7 +1689,8 @@ module tb_sch;
   // fixed stimulus gets the two waits alone, several times what any of them needs.
   function automatic int stimulus_cycles(string name);
     case (name)
-      "timing_random", "open_sector_random", "pred_random", "pick_model_random": return 20000;
+      "timing_random", "open_sector_random", "open_sector_capped_write", "pred_random",
+          "pick_model_random": return 20000;
       "fullrow_pre_mask": return 10000;
       "issue_gates", "act_window_full_masks", "two_ranks_starving": return 12000;
       "age_capped_read_under_writes": return 24000;
@@ -1708,6 +1709,9 @@ module tb_sch;
     automatic int cycle_limit;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "timing_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+
+    // The seed of this variant starved a capped write behind capped reads that hit, so it is fixed
+    if (test_name == "open_sector_capped_write") seed = 3125;
     void'($urandom(seed));
     timing_defaults();
     cycle_limit = stimulus_cycles(test_name) + 2 * ISSUE_BOUND;
@@ -1716,7 +1720,7 @@ module tb_sch;
       begin
         case (test_name)
           "timing_random": test_timing_random(1'b1, 1'b0);
-          "open_sector_random": test_timing_random(1'b0, 1'b1);
+          "open_sector_random", "open_sector_capped_write": test_timing_random(1'b0, 1'b1);
           "fullrow_pre_mask": test_fullrow_pre_mask();
           "issue_gates": test_issue_gates();
           "act_window_full_masks": test_act_window_full_masks();
