@@ -698,20 +698,27 @@ end in a unit.
 unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at SS
                                (ps)        (ps)        (ps)
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
-pv_port   58,788   7,802       131         0           36          ``rdp_lrd_ready`` to the release FIFO count
-pv_msk    40,752   5,588       151         0           31          ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    80,381   10,489      3           0           33          ``wdp_word_part`` to ``que_wq_rmw_mask``
-pv_wdp    56,508   8,931       101         0           26          ``wdp_word_any`` flop to its port
-pv_rdp    87,864   13,814      101         0           -2          ``rdp_skip_rd`` flop to its port
-pv_sch    325,895  35,290      -104        -5,622      35          ``bnk_act_now`` through the bundle
+pv_port   58,788   7,802       131         0           -26         ``rdp_lrd_ready`` to the release FIFO count
+pv_msk    40,752   5,588       151         0           -26         ``rdp_free_valid`` to ``msk_ar_ready``
+pv_que    79,087   10,399      1           0           -26         ``wdp_word_part`` to ``que_wq_rmw_mask``
+pv_wdp    56,626   8,946       101         0           -32         ``wdp_word_any`` flop to its port
+pv_rdp    87,864   13,814      101         0           -26         ``rdp_skip_rd`` flop to its port
+pv_sch    326,040  35,381      -60         -807        -17         ``bnk_col_now`` through the bundle
                                                                    stage to ``sch_cmd_addr``
-pv_bnk    42,187   5,321       95          0           37          ``sch_pre_row`` to ``bnk_lat_row``
-pv_act    49,873   5,484       14          0           28          ``sch_cmd_addr`` to ``act_fit_now``
-pv_bst    17,889   1,974       101         0           40          ``bst_rank_quiet`` flop to its port
-pv_phy    30,655   6,829       103         0           28          ``sch_col_phase`` to ``col_phase_q``
-pv_pwr    4,311    521         81          0           31          ``pwr_init_done`` flop to its port
-pv_reg    8,396    1,154       103         0           31          ``sched_q`` to ``reg_cfg``
+pv_bnk    42,187   5,321       95          0           -17         ``sch_pre_row`` to ``bnk_lat_row``
+pv_act    49,873   5,484       14          0           -26         ``sch_cmd_addr`` to ``act_fit_now``
+pv_bst    17,889   1,974       101         0           -26         ``bst_rank_quiet`` flop to its port
+pv_phy    30,285   6,819       103         0           -27         ``sch_col_phase`` to ``col_phase_q``
+pv_pwr    4,509    544         92          0           -26         ``pwr_init_done`` flop to its port
+pv_reg    8,424    1,149       89          0           -26         ``sch_quiet`` to ``reg_cfg``
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
+
+The table is from ``make synth`` (the unit mappings, not ``synth-top``) on
+the RTL before the last changes of pv_sch_st, pv_pwr_ref, pv_que and
+pv_reg_apb, which are small, and on the current RTL of the other eight
+units. Before placement the worst hold slack at FF of every unit is the
+removal check of its reset port over an ideal net, with no hold buffer yet.
+The layouts meet it (Layout, below).
 
 Every unit was mapped by ``make synth`` and timed under the interface split
 below. The figures near 100 ps are the margins built into the shares. On
@@ -720,14 +727,11 @@ to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
 that met their split, and it has not been listed again. pv_wdp keeps 130 ps
 from the column command since its drain clear is applied after the word
 reductions (it had 13 ps), pv_que
-3 ps from the word flags through to the write entry's masks, and pv_bnk 201 ps
+1 ps from the word flags through to the write entry's masks, and pv_bnk 201 ps
 from ``sch_cmd_*``. pv_port is instantiated four times. pv_sch misses its split
-on the new-entry path into its readiness and on the paths from pv_bnk's
-``_now`` codes through the bundle stage (see "Interface timing split"). Its
-row is of the current RTL, with the late PRE bit per candidate, the per-tier
-age order and the bundle stage that reads the winners' latches from
-pv_sch_st. With the bundle stage before it, pv_sch mapped to 295,633 cells
-with -372 ps. pv_bst drives its column codes from flops of their own
+on the paths from pv_bnk's ``_now`` codes through the bundle stage (see
+"Interface timing split"). With the bundle stage before the current one,
+pv_sch mapped to 295,633 cells with -372 ps. pv_bst drives its column codes from flops of their own
 since the share of ``bst_col_now`` fell from 410 to 300 ps.
 
 ``make -C syn synth-top`` maps pv_top whole, pv_sch included, to 1,037,695
@@ -1121,9 +1125,12 @@ but pv_sch_out, whose RTL is the same, mapped to 32,383 cells instead of
 37,641 and has -104 ps on it (TNS -5,622 ps, ``make -C syn unit-pv_sch``,
 325,895 cells, hold +35 ps at FF). A late select of precomputed ACT and PRE
 placements by pv_bnk's ACT code, tried in the same round, took -104 ps on
-this path and pushed ``bnk_pre_now`` to -56 ps, so it was not kept. pv_bnk
-forms its ``_now`` codes from its timers in logic. Registering them in pv_bnk
-would shorten the path.
+this path and pushed ``bnk_pre_now`` to -56 ps, so it was not kept. The
+latest mapping, on the RTL before the capped mark of pv_sch_st was kept across
+a PRE to the bank's row, has -60 ps (TNS -807 ps, 326,040 cells), now from
+``bnk_col_now`` through the bundle stage to ``sch_cmd_addr``. pv_bnk forms its
+``_now`` codes from its timers in logic. Registering them in pv_bnk would
+shorten the path.
 
 The pick meets its share. It had -209 ps in the clk group while the late PRE
 bit was looked up by the PRE winner's bank, and -8 ps from ``que_wq_rmw`` to
@@ -1353,6 +1360,39 @@ A unit laid out only to placement (``PNR_STAGE=place``) is timed by
 with its clock still ideal. Setup repair in the
 flow runs only after clock tree synthesis, so this figure comes before it.
 
+Under the current ``syn/unit.sdc`` (Interface timing split) ``make pnr``
+signs a unit off from ``syn/pnr_report.sh``, which reads setup and hold at
+both corners and fails the unit on any negative slack or DRC violation. The
+first three rows ran with the port delays taken from a virtual clock with a
+fixed latency of 300 ps, which stood for the chip's tree at both corners.
+The rows below them take the port delays from the reference pin. Each unit
+kept the settings of its last try in the table further down, and the run
+times were taken on a machine that also built and ran testbenches.
+
+========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
+unit      util   port      setup   TNS SS    hold SS   setup FF  hold FF   DRC  run    peak   result
+                 clock     SS (ps) (ps)      (ps)      (ps)      (ps)           (min)  (GB)
+========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
+pv_pwr    0.45   fixed     46      0         44        201       -41       0    11     3.1    missed
+pv_reg    0.47   fixed     48      0         54        202       -6        0    21     4.0    missed
+pv_bst    0.48   fixed     19      0         70        180       -21       0    91     5.9    missed
+pv_pwr    0.44   ref. pin  42      0         63        132       29        0    6      3.1    met
+pv_reg    0.46   ref. pin  43      0         51        167       26        0    12     4.5    met
+pv_msk    0.43   ref. pin  68      0         67        366       28        0    47     14.4   met
+pv_que    0.47   ref. pin  -26     -772      0         18        -10       0    41     10.1   missed
+========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
+
+With the fixed port clock each unit missed hold at FF only on outputs that
+leave a flop (``pwr_rank_block``, ``reg_cfg`` and ``bst_rank_quiet``),
+because the unit's own clock is 55 to 77 ps earlier at FF than at SS while
+the port clock was not. From the reference pin both sides move together, and
+the flow's hold repair then meets every port. The recovery and removal checks
+of the reset ports are met at both corners. pv_que, at 16 and 12 entries,
+misses only on the word flags that pass straight through it, by 26 ps of
+setup at SS from ``wdp_word_part`` to ``que_wq_rmw_mask`` and by 10 ps of
+hold at FF from ``wdp_word_any`` to ``que_wq_mask``. Its ports on those
+paths take no port buffers, so hold repair does not reach them.
+
 The layouts below ran under the interface split with the earlier hold
 budget (a minimum delay of +125 ps on every input and output) and with the
 reset ports false-pathed, one after another on a machine that also ran
@@ -1385,32 +1425,11 @@ pv_bnk    2      full     16,154    15,634    0.42   0       -70       -15,455  
 pv_port   1      full     20,066    19,448    0.44   0       -35       -7,147    37       0      91         19.9    routed
 ========  =====  =======  ========  ========  =====  ======  ========  ========  =======  =====  =========  ======  ============
 
-Under the current ``syn/unit.sdc`` (Interface timing split) three small
-units have been laid out, on their current RTL and with the settings of
-their last tries above. ``syn/pnr_report.sh`` now reads setup and hold at
-both corners and fails a unit on any negative slack or DRC violation.
-
-========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
-unit      util   setup SS  TNS SS     hold SS   setup FF  hold FF   DRC      run    peak       result
-                 (ps)      (ps)       (ps)      (ps)      (ps)               (min)  (GB)
-========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
-pv_pwr    0.45   46        0          44        201       -41       0        11     3.1        missed
-pv_reg    0.47   48        0          54        202       -6        0        21     4.0        missed
-pv_bst    0.48   19        0          70        180       -21       0        91     5.9        missed
-========  =====  ========  =========  ========  ========  ========  =======  =====  =========  ======
-
-Each misses hold at FF only on outputs that leave a flop (``pwr_rank_block``,
-``reg_cfg`` and ``bst_rank_quiet``), because the port latency of 300 ps
-stands for the chip's tree at both corners while the unit's own clock is 55
-to 77 ps earlier at FF. The recovery and removal checks of the reset ports
-are met at both corners, with at least +35 ps of removal at FF. The run times were taken on a machine that also built and ran seven
-testbenches.
-
 The first try of pv_pwr, pv_bst and pv_reg used the 300 ps port latency and
 no repair margin, the second their own latency and the margin, and the third
 of pv_pwr and pv_bst the clock latency of 150 and 155 ps with the port
-latency and the margin. pv_pwr, pv_bst, pv_reg and pv_msk meet their split
-at both corners with no DRC violation. pv_bst's third try was of its RTL before
+latency and the margin. Under those constraints pv_pwr, pv_bst, pv_reg and
+pv_msk met their split at both corners with no DRC violation. pv_bst's third try was of its RTL before
 the share of ``bst_col_now`` fell from 410 to 300 ps. Its fourth, of the RTL
 that holds the column codes in flops, under the 300 ps share and with the
 third try's settings, routed with no DRC violation, +23 ps of setup at SS

@@ -91,7 +91,14 @@ order free. It gives only per-rank rules (one REF every tREFI on average, no
 gap above 9 x tREFI, the forced refresh first). The row survives
 ``top_pwr_ref_rotation_s1`` and the seven tests of the pwr unit bench, and a
 trial bench with four mostly busy ranks at tREFI 128 to 200 found no broken
-rule, so we have no test from the specification that can fail it.
+rule, so we have no test from the specification that can fail it. That trial
+ran below the lowest tREFI of the specification for its timing. A later seed
+sweep of ``pwr_ref_rotation`` at 128 nCK broke the owed-refresh and 9 x tREFI
+rules at seeds 11 and 12, and at 146 nCK, the lowest legal figure, at 19 of
+seeds 1 to 24, because the sequence could wait on a forced rank still inside
+tRAS while other forced ranks were closed. The sequence now takes a forced
+rank only once it reads closed, and the test runs at 146 nCK and passes
+seeds 1 to 24.
 
 Row 2 (the read-entry reservation of pv_que also made without a read in the
 entry-write stage) is killed by ``unit_que_rq_last_entry``, which fills the
@@ -222,23 +229,20 @@ units into a sender and a receiver share of the period less 250 ps of wire
   comes before the budget, so the timing work on pv_sch's split took the cells
   it needed: the late PRE bit per candidate (13,210 more), the per-tier age
   order (3,744 fewer) and the bundle stage that reads the winners' status and
-  places every command one-hot (17,804 more). The unit now maps to 322,763
-  cells on its own (``make -C syn unit-pv_sch``) and is 291,480 generic cells
+  places every command one-hot (17,804 more). The unit now maps to 326,040
+  cells on its own (``make -C syn unit-pv_sch``, on its RTL before the capped
+  mark was kept across a PRE to the bank's row) and is 293,737 generic cells
   on the current RTL (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
-  attempts at the bundle stage, by -104 ps of setup at SS (TNS -5,622 ps,
-  ``make -C syn unit-pv_sch``, 325,895 cells, hold +35 ps at FF), from
-  ``bnk_act_now`` through the ACT's placement to ``sch_cmd_addr``. The best
-  figure was -68 ps (TNS -2,612 ps) before the ACT cost of a written entry
-  moved behind its count, which cleared the clk group (+87 ps) but left
-  pv_sch_out, with the same RTL, mapped to 5,258 fewer cells and 40 ps slower
-  on this path. The attempts before had
-  -124 ps, -372 ps and -1,060 ps. The pick and every other output of the
-  bundle meet their shares. Every other unit meets its split on
-  its own, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps (``design.rst``,
-  Interface timing split).
+  attempts at the bundle stage, by -60 ps of setup at SS (TNS -807 ps,
+  ``make -C syn unit-pv_sch``, 326,040 cells), from ``bnk_col_now`` through
+  the command's placement to ``sch_cmd_addr``. The mapping before had -104 ps
+  from ``bnk_act_now`` on the same stage, and the attempts before that -68,
+  -124, -372 and -1,060 ps. The pick and every other output of the bundle
+  meet their shares. Every other unit meets its split on its own, pv_que by
+  1 ps and pv_act by 14 ps (``design.rst``, Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
@@ -250,33 +254,34 @@ units into a sender and a receiver share of the period less 250 ps of wire
   against its first figure of 12,037, which is its budget. The class timers
   now load from tables of stepped sums, so that the issued command reaches
   them through a decode and a select, which the late bundle stage needs.
-- pv_top meets the clock before placement but has not been laid out. Mapped
-  whole with pv_sch inside (``make -C syn synth-top``, 1,002,884 cells), its
-  clk group has +83 ps of setup slack at SS, on the paths from the pick
-  register of pv_sch through the bundle stage into the PRE timers of pv_bnk,
-  and -1.7 ps of hold at FF on the write stage of pv_rdp into a read-buffer
-  macro, which hold repair after clock tree synthesis is left to fix. The
-  mappings before had -1,448, -716 and -311 ps. The reset nets are
-  unbuffered before placement, so the asynchronous group is not timed, and
-  wires between units are not modelled, so the figure holds only with the
-  units placed close to their neighbours.
-- No unit meets the sign-off of ``make pnr`` under the current constraints of
-  ``syn/unit.sdc``, which give a unit's inputs a minimum delay of zero, its
-  outputs one of -20 ps, and its reset ports the delays of a synchronizer
-  flop in pv_top. pv_pwr, pv_reg and pv_bst, on their current RTL, routed at
-  the first try with no DRC violation, no negative setup slack at SS or FF
-  and no negative hold slack at SS, but miss hold at FF on outputs that leave
-  a flop: pv_pwr by 41 ps (``pwr_rank_block``), pv_bst by 21 ps
-  (``bst_rank_quiet``) and pv_reg by 6 ps (``reg_cfg``). The SDC clocks the
-  logic beyond a port at the 300 ps insertion delay of the chip's tree at
-  both corners, while the unit's own tree is 55 to 77 ps faster at FF, so its
-  outputs change before the neighbour's edge plus the 20 ps skew. The flow's
-  hold repair reported these ports and inserted no buffer on them. We have
-  not found why, and the small sender shares of these outputs (190 to 250 ps)
-  leave little setup margin for a buffer. A
-  latency of the neighbours' clock per corner would model the chip, but the
-  flow reads one SDC for both corners. The other nine units have not been
-  laid out under these constraints, for lack of machine time.
+- pv_top met the clock before placement on an earlier RTL but has not been
+  laid out. Mapped whole with pv_sch inside (``make -C syn synth-top``,
+  1,037,695 cells, before the last change of pv_wdp and every change since),
+  its clk group had +303 ps of setup slack at SS and -1.7 ps of hold at FF
+  on the write stage of pv_rdp into a read-buffer macro, which hold repair
+  after clock tree synthesis is left to fix. The mappings before had -1,448,
+  -716 and -311 ps. Wires between units are not modelled, so the figure holds
+  only with the units placed close to their neighbours. ``synth-top`` has not
+  run on the current RTL or with the reset release timed.
+- ``make pnr`` has signed off only pv_pwr, pv_reg and pv_msk under the
+  current ``syn/unit.sdc``, with no negative setup or hold slack at SS or FF
+  and no DRC violation (``design.rst``, Layout). pv_que at 16 and 12 entries,
+  on its current RTL and at its first attempt under these constraints, routed
+  with no DRC violation but missed setup at SS by 26 ps (TNS -772 ps) and
+  hold at FF by 10 ps, both on the word flags that pass straight through it
+  (``wdp_word_part`` to ``que_wq_rmw_mask`` and ``wdp_word_any`` to
+  ``que_wq_mask``). The split leaves such a path 80 ps for setup, and for
+  hold it needs 20 ps of delay from a gate that the layout keeps free of
+  port buffers, so hold repair does not reach it.
+- pv_bst has had one attempt under these constraints, with the port delays
+  taken from a virtual clock of fixed latency, and missed hold at FF by
+  21 ps on ``bst_rank_quiet``. pv_pwr and pv_reg missed in the same way at
+  their first attempt (41 and 6 ps) and met at their second, from the
+  reference pin. pv_bst's second attempt has not run.
+- pv_act, pv_bnk, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been
+  laid out under the current constraints, because layouts run one at a time
+  and take 45 to 105 minutes each. Their figures below are from the earlier
+  constraints.
 - The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
   lines and pv_msk with no negative slack, ran under the earlier constraints,
   with minimum input and output delays of +125 ps, where the sender's and
@@ -313,6 +318,29 @@ units into a sender and a receiver share of the period less 250 ps of wire
 
 Verification not closed
 -----------------------
+
+- An update stop holds every command, the forced PREA and REF of pv_pwr
+  included, so a stop inside the forced-refresh window adds its whole length
+  to the forced refresh. The lowest tREFI of the specification has 64 nCK of
+  margin, and a stop of 40 cycles is 160 nCK. A random run of the pwr bench
+  at tREFI 225 missed 9 x tREFI by 3 cycles with such stops, so
+  ``unit_pwr_claim_random`` keeps its stops to 16 cycles. The specification
+  does not say how update stops count against the refresh rules, and the
+  length of the drain before a stop is not bounded.
+- When an UPDATE raises tXS during the self-refresh exit wait, the wait keeps
+  the old value and ``a_sr_ack_xs`` would check the new one. The
+  specification does not say which applies, and no test covers it.
+- pv_phy flags a burst as lost when its last beat shares a DFI cycle with an
+  error in another burst's lanes, or when it is the third burst held back a
+  cycle. Whether that fits "has not received its last beat" is open, and no
+  test covers it.
+- A write merged into a scrub entry while the entry's scrub re-read is in
+  flight has its partial words stored poisoned when that read is lost,
+  although the read did not carry them. This follows the rule for a lost RMW
+  read, and the reference model expects it.
+- In a sweep of 270 seeds, ``guard_release`` at AGE_CAP 128 came to 2,043
+  cycles from handshake to response at seed 166, against the test's own
+  bound of 2,202. The specification gives no bound for that load.
 
 - ``reset_cross_core`` and ``reset_cross_apb`` failed on the crossing of
   pv_reg before its resets were synchronized only through the assertions of

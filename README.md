@@ -56,22 +56,22 @@ The tree contains:
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
 - the top-level testbench with 335 tests in `dv/tests/top.list`, six unit
-  benches with 97 tests, the bound checkers of every unit, the proofs of
+  benches with 98 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
 
 Every figure below names the make target that measured it. pv_top mapped
-whole meets 400 MHz at the slow corner before placement (`make -C syn
-synth-top`, +303 ps), on the RTL before the last changes of pv_sch, pv_wdp,
-pv_que, pv_pwr, pv_phy and pv_reg and under the earlier constraints. The tree
-does not meet three of the requirements' release criteria, and
-`doc/known_issues.rst` gives each with its best figure: pv_sch is over its
-cell budget and misses its side of the interface split on its own, `make pnr`
-has not taken any unit to a routed layout with no negative setup or hold
-slack at both corners under the constraints of `syn/unit.sdc`, and `make
-gls` has not run on a netlist of the current RTL. The mapped pv_top of an
-earlier RTL passed the check from unknown values and the smoke test.
+whole met 400 MHz at the slow corner before placement (`make -C syn
+synth-top`, +303 ps) on an earlier RTL and under the earlier constraints, and
+has not been mapped again. The tree does not meet three of the requirements'
+release criteria, and `doc/known_issues.rst` gives each with its best figure:
+pv_sch is over its cell budget and misses its side of the interface split on
+its own, `make pnr` has signed off only three of the twelve units under
+the constraints of `syn/unit.sdc` (the others have not been laid out under
+them), and `make gls` has not run on a netlist of the current RTL. The mapped
+pv_top of an earlier RTL passed the check from unknown values and the smoke
+test.
 
 ## Running
 
@@ -120,13 +120,13 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | pv_top mapped whole (1,037,695 cells, on the RTL before the last changes of pv_sch, pv_wdp, pv_que, pv_pwr, pv_phy and pv_reg) has +303 ps at SS before placement, from the pick register of pv_sch to its readiness registers. 11 of 12 units meet their share of the interface split on their own, on the same RTL. pv_sch misses it by -104 ps from `bnk_act_now` through the bundle (TNS -5,622 ps, was -68 ps, -372 ps and -34,212 ps) | `make synth` (`make -C syn unit-pv_sch`, `make -C syn synth-top`) |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 325,895 mapped alone and 327,716 inside pv_top on the RTL before its last change, 291,480 generic cells on the current RTL | `make -C syn unit-pv_sch`, `make -C syn synth-top`, `make -C syn generic-pv_sch` |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +1 ps (pv_que). pv_sch misses it by -60 ps from `bnk_col_now` through the bundle to `sch_cmd_addr` (TNS -807 ps, was -104, -68 and -372 ps), on its RTL before the last change of pv_sch_st. pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn synth-top` |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 326,040 mapped alone on the RTL before its last change, 293,737 generic cells on the current RTL | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
-| clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg and pv_bst routed with no DRC violation and no negative setup slack at either corner, but miss hold at FF on outputs that leave a flop by 41, 6 and 21 ps. The other units have not been laid out under these constraints. Their earlier layouts under a weaker hold budget and false-pathed resets are in `doc/design.rst`, Layout, and `doc/known_issues.rst` | `make pnr` |
+| clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg and pv_msk routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +26 ps of hold at FF). pv_que at 16 and 12 entries misses by 26 ps of setup at SS and 10 ps of hold at FF on the word flags that pass through it. pv_bst missed hold at FF by 21 ps at its only attempt, under the earlier port clock of fixed latency. The other seven units have not been laid out under these constraints (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
 
 ## Continuous integration
 
@@ -166,8 +166,8 @@ Their last results, from 2026-12-22 and 2026-12-23:
 | `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the current RTL, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 123 s) and `pv_insert.m` passes (482,906 states, 183 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register or a scrub word dropped for an uncorrectable re-read |
-| `make synth` | not rerun on the current RTL or constraints. On the RTL before the last changes of pv_sch, pv_wdp, pv_que, pv_pwr, pv_phy and pv_reg, every unit on its own under the interface split of `syn/unit.sdc`: all but pv_sch meet 2.5 ns at SS, pv_bst by 101 ps, pv_bnk by 95 ps and pv_que by 3 ps. pv_sch maps to 325,895 cells against its budget of 200,000, with -104 ps from `bnk_act_now` through the command bundle, TNS -5,622 ps, hold +35 ps (`doc/design.rst`, Interface timing split). pv_top mapped whole (`make -C syn synth-top`, before the last change of pv_wdp) is 1,037,695 cells, 327,716 of them in pv_sch, with +303 ps at SS and -1.7 ps of hold at FF before placement. pv_sch was not mapped at its layout depths on the current RTL |
-| `make pnr` | under the current `syn/unit.sdc`: pv_pwr, pv_reg and pv_bst routed with no DRC violation, setup met at SS and FF and hold met at SS, and missing hold at FF by 41, 6 and 21 ps on outputs that leave a flop. The other units were not laid out again. Under the earlier constraints pv_pwr, pv_bst, pv_reg, pv_msk, pv_que at 16 and 12 entries and pv_rdp at 32 lines had routed with no negative slack, pv_act, pv_port and pv_bnk missed setup, pv_phy reached global routing, and pv_wdp and pv_sch were not laid out (`doc/design.rst`, Layout, and `doc/known_issues.rst`) |
+| `make synth` | the unit mappings ran on the RTL before the last changes of pv_sch_st, pv_pwr_ref, pv_que and pv_reg_apb, and on the current RTL of the other eight units: all but pv_sch meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_que by 1 ps, pv_act by 14 ps and every other unit by 89 ps or more. pv_sch maps to 326,040 cells against its budget of 200,000, with -60 ps from `bnk_col_now` through the command bundle, TNS -807 ps (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
+| `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min) and pv_msk (+68, +28, 47 min) routed with no DRC violation and no negative slack at either corner. pv_que at 16 and 12 entries missed by -26 ps of setup at SS and -10 ps of hold at FF (41 min). With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_act, pv_bnk, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch were not laid out under these constraints. Run times are on a machine that also ran CI and testbenches |
 | `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
