@@ -1386,7 +1386,7 @@ With the fixed port clock each unit missed hold at FF only on outputs that
 leave a flop (``pwr_rank_block``, ``reg_cfg`` and ``bst_rank_quiet``),
 because the unit's own clock is 55 to 77 ps earlier at FF than at SS while
 the port clock was not. From the reference pin both sides move together, and
-the flow's hold repair then meets every port. The recovery and removal checks
+the flow's hold repair then meets every port of pv_pwr, pv_reg and pv_msk. The recovery and removal checks
 of the reset ports are met at both corners. pv_que, at 16 and 12 entries,
 misses only on the word flags that pass straight through it, by 26 ps of
 setup at SS from ``wdp_word_part`` to ``que_wq_rmw_mask`` and by 10 ps of
