@@ -700,23 +700,21 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 pv_port   58,788   7,802       131         0           -26         ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           -26         ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    79,087   10,399      1           0           -26         ``wdp_word_part`` to ``que_wq_rmw_mask``
+pv_que    79,922   10,444      -20         -39         -26         ``wdp_word_part`` to ``que_wq_rmw_mask``
 pv_wdp    56,626   8,946       101         0           -32         ``wdp_word_any`` flop to its port
 pv_rdp    87,864   13,814      101         0           -26         ``rdp_skip_rd`` flop to its port
-pv_sch    326,040  35,381      -60         -807        -17         ``bnk_col_now`` through the bundle
-                                                                   stage to ``sch_cmd_addr``
+pv_sch    331,245  35,921      -39         -999        -17         ``bnk_col_now`` through the bundle
+                                                                   stage to ``sch_act_valid``
 pv_bnk    42,187   5,321       95          0           -17         ``sch_pre_row`` to ``bnk_lat_row``
 pv_act    49,873   5,484       14          0           -26         ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,889   1,974       101         0           -26         ``bst_rank_quiet`` flop to its port
 pv_phy    30,285   6,819       103         0           -27         ``sch_col_phase`` to ``col_phase_q``
-pv_pwr    4,509    544         92          0           -26         ``pwr_init_done`` flop to its port
-pv_reg    8,424    1,149       89          0           -26         ``sch_quiet`` to ``reg_cfg``
+pv_pwr    4,574    547         64          0           -26         ``pwr_cmd_next`` flop to its port
+pv_reg    8,374    1,136       89          0           -26         ``sch_quiet`` to ``reg_cfg``
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 The table is from ``make synth`` (the unit mappings, not ``synth-top``) on
-the RTL before the last changes of pv_sch_st, pv_pwr_ref, pv_que and
-pv_reg_apb, which are small, and on the current RTL of the other eight
-units. Before placement the worst hold slack at FF of every unit is the
+the current RTL. Before placement the worst hold slack at FF of every unit is the
 removal check of its reset port over an ideal net, with no hold buffer yet.
 The layouts meet it (Layout, below).
 
@@ -726,9 +724,10 @@ the mapping before the retiming described below, the worst path from a flop
 to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
 that met their split, and it has not been listed again. pv_wdp keeps 130 ps
 from the column command since its drain clear is applied after the word
-reductions (it had 13 ps), pv_que
-1 ps from the word flags through to the write entry's masks, and pv_bnk 201 ps
-from ``sch_cmd_*``. pv_port is instantiated four times. pv_sch misses its split
+reductions (it had 13 ps), and pv_bnk 201 ps
+from ``sch_cmd_*``. pv_port is instantiated four times. pv_que misses its
+split by 20 ps on the word flags that pass through it to the write entry's
+masks, which had 1 to 3 ps at the mappings before, and pv_sch misses its split
 on the paths from pv_bnk's ``_now`` codes through the bundle stage (see
 "Interface timing split"). With the bundle stage before the current one,
 pv_sch mapped to 295,633 cells with -372 ps. pv_bst drives its column codes from flops of their own
@@ -1126,9 +1125,8 @@ but pv_sch_out, whose RTL is the same, mapped to 32,383 cells instead of
 325,895 cells, hold +35 ps at FF). A late select of precomputed ACT and PRE
 placements by pv_bnk's ACT code, tried in the same round, took -104 ps on
 this path and pushed ``bnk_pre_now`` to -56 ps, so it was not kept. The
-latest mapping, on the RTL before the capped mark of pv_sch_st was kept across
-a PRE to the bank's row, has -60 ps (TNS -807 ps, 326,040 cells), now from
-``bnk_col_now`` through the bundle stage to ``sch_cmd_addr``. pv_bnk forms its
+latest mapping has -39 ps (TNS -999 ps, 331,245 cells), now from
+``bnk_col_now`` through the bundle stage to ``sch_act_valid``. pv_bnk forms its
 ``_now`` codes from its timers in logic. Registering them in pv_bnk would
 shorten the path.
 

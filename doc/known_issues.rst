@@ -229,20 +229,26 @@ units into a sender and a receiver share of the period less 250 ps of wire
   comes before the budget, so the timing work on pv_sch's split took the cells
   it needed: the late PRE bit per candidate (13,210 more), the per-tier age
   order (3,744 fewer) and the bundle stage that reads the winners' status and
-  places every command one-hot (17,804 more). The unit now maps to 326,040
-  cells on its own (``make -C syn unit-pv_sch``, on its RTL before the capped
-  mark was kept across a PRE to the bank's row) and is 293,737 generic cells
-  on the current RTL (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
+  places every command one-hot (17,804 more). The unit now maps to 331,245
+  cells on its own (``make -C syn unit-pv_sch``). It was 293,737 generic
+  cells before its last change, which added the read hold of pv_sch_rdy
+  (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
-  attempts at the bundle stage, by -60 ps of setup at SS (TNS -807 ps,
-  ``make -C syn unit-pv_sch``, 326,040 cells), from ``bnk_col_now`` through
-  the command's placement to ``sch_cmd_addr``. The mapping before had -104 ps
-  from ``bnk_act_now`` on the same stage, and the attempts before that -68,
-  -124, -372 and -1,060 ps. The pick and every other output of the bundle
-  meet their shares. Every other unit meets its split on its own, pv_que by
-  1 ps and pv_act by 14 ps (``design.rst``, Synthesis).
+  attempts at the bundle stage, by -39 ps of setup at SS (TNS -999 ps,
+  ``make -C syn unit-pv_sch``, 331,245 cells), from ``bnk_col_now`` through
+  the command's placement to ``sch_act_valid``. The mappings before had -60
+  and -104 ps on the same stage, and the attempts before that -68, -124, -372
+  and -1,060 ps. The pick and every other output of the bundle meet their
+  shares.
+- pv_que misses its side of the split on its own by -20 ps (TNS -39 ps,
+  ``make -C syn unit-pv_que``, 79,922 cells), from ``wdp_word_part`` through
+  to ``que_wq_rmw_mask``, a path that the split leaves 80 ps. It had +1 and
+  +3 ps at the two mappings before, and its layout misses on the same paths
+  (below). This is its first miss, so it has had one attempt. Every other
+  unit meets its split on its own, pv_act by 14 ps (``design.rst``,
+  Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
