@@ -96,9 +96,9 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make test-depths` | pv_que, pv_rdp and pv_sch at the layout depths of their `PNR_PARAMS_<unit>` lines in `syn/Makefile`: Verilator `-Wall` and slang lint of each unit as the top, then its unit bench rebuilt in `build/unit_depths` and run, with logs named `depth_*` in `build/results`. Three sch tests that need the product's read queue are left out, and `dv/unit/unit.mk` gives the reason for each |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
-| `make coverage` | on the current RTL, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 123 s) and `pv_insert.m` passes (482,906 states, 183 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register or a scrub word dropped for an uncorrectable re-read |
+| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn ports DESIGN=<unit>` | the sender and receiver figure of every port group of a mapped unit, from which the interface split of `syn/unit.sdc` was chosen |
@@ -123,7 +123,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | clock at the slow ASAP7 corner | 400 MHz | 10 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act). pv_sch misses it by -39 ps from `bnk_col_now` through the bundle to `sch_act_valid` (TNS -999 ps, was -60, -104 and -68 ps), and pv_que by -20 ps (TNS -39 ps) on the word flags that pass through it (+1 ps at the mapping before). pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn synth-top` |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 331,245 mapped alone, 293,737 generic cells before its last change | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
-| mutant table | every row killed or proved equivalent, at most two waived | 80 rows: 71 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
+| mutant table | every row killed or proved equivalent, at most two waived | 89 rows: 80 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
 | clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg and pv_msk routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +26 ps of hold at FF). pv_que at 16 and 12 entries misses by 26 ps of setup at SS and 10 ps of hold at FF on the word flags that pass through it. pv_bst missed hold at FF by 21 ps at its only attempt, under the earlier port clock of fixed latency. The other seven units have not been laid out under these constraints (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
@@ -164,8 +164,8 @@ Their last results, from 2026-12-22 and 2026-12-23:
 | target | last result |
 |---|---|
 | `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | on the current RTL, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the current tree, `pv_order.m` passes (3,091,672 states, 123 s) and `pv_insert.m` passes (482,906 states, 183 s) on a loaded machine. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it does not model a write that waits while its entry sits in the pick register or a scrub word dropped for an uncorrectable re-read |
+| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | the unit mappings ran on the current RTL: all but pv_sch and pv_que meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch maps to 331,245 cells against its budget of 200,000, with -39 ps from `bnk_col_now` through the command bundle, TNS -999 ps, and pv_que misses by 20 ps on its through paths (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
 | `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min) and pv_msk (+68, +28, 47 min) routed with no DRC violation and no negative slack at either corner. pv_que at 16 and 12 entries missed by -26 ps of setup at SS and -10 ps of hold at FF (41 min). With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_act, pv_bnk, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch were not laid out under these constraints. Run times are on a machine that also ran CI and testbenches |
 | `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
@@ -197,31 +197,33 @@ The requirements aim CI at half an hour. We hold `.ci/run` to 90 minutes on
 two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
-`HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` on a clean clone of
-the tree before its last document and test-comment commits, while the other
-six cores ran layouts of pv_reg and pv_msk, `make formal`, `make coverage`
-and `make model`. It took 64.7 minutes and ended with 579 passed and 0
-failed: lint, elab, 93 unit tests, 332 top-level tests, the lint and unit
-tests at the layout depths, the runner and the 80 rows of the mutant table
-(71 killed, 7 proved equivalent, 2 waived, none surviving). The tree before
-took 42.4 minutes beside a layout and a mapping, and an earlier tree with 73
-rows took 65.7 minutes on two cores with nothing else running, so we keep the
-90-minute limit. On all eight cores an earlier tree took 25.1 minutes. The
-figures come from `build/ci_times.txt`. Processor time is user plus system
-time. Lint, elab, the depth checks and the two bench builds run side by side,
-so their wall times overlap.
+`HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone of the tree
+before its last RTL simplification of pv_pwr_ref, the read hold of
+pv_sch_rdy with its unit test, a bench fix of the que bench and the document
+commits, while the other six cores ran layouts, unit mappings and
+testbenches. It took 49.4 minutes and ended with 597 passed and 0 failed:
+lint, elab, 97 unit tests, 335 top-level tests, the lint and unit tests at the
+layout depths, the runner and the 89 rows of the mutant table (80 killed, 7
+proved equivalent, 2 waived, none surviving). The changes after it were
+checked by `make test` (433 passed, 0 failed), `make test-depths`, the proof
+of row 47 and the mutant rows on pv_sch_rdy and pv_pwr_ref (10 killed, 1
+waived). An earlier tree with 73 rows took 65.7 minutes on two cores with
+nothing else running, so we keep the 90-minute limit. On all eight cores an
+earlier tree took 25.1 minutes. The figures come from `build/ci_times.txt`.
+Processor time is user plus system time. Lint, elab, the depth checks and
+the two bench builds run side by side, so their wall times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 2.8 min | 1.0 min |
+| lint | 2.5 min | 0.8 min |
 | elab | 1.7 min | 0.7 min |
-| unit benches, build | 10.2 min | 7.5 min |
-| layout depths, lint, build and tests | 15.5 min | 8.8 min |
-| top-level bench, build | 13.4 min | 7.7 min |
-| unit tests | 4.8 min | 5.0 min |
-| top-level tests | 9.0 min | 17.5 min |
-| mutants (80 rows) | 40.4 min | 72.4 min |
-| whole run | 64.7 min | |
+| unit benches, build | 8.0 min | 6.2 min |
+| layout depths, lint, build and tests | 13.0 min | 7.2 min |
+| top-level bench, build | 9.8 min | 6.2 min |
+| unit tests | 2.9 min | 3.3 min |
+| top-level tests | 7.9 min | 14.1 min |
+| mutants (89 rows) | 30.0 min | 47.8 min |
+| whole run | 49.4 min | |
 
 ### Mutant table
 
@@ -235,8 +237,8 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 80 rows in 40.4
-minutes, 71 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
+The whole table ran in the two-core CI measurement above: 89 rows in 30.0
+minutes, 80 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
 read join, and each is killed by a unit test written for that rule. Rows 90
