@@ -97,7 +97,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
 | `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
@@ -163,7 +163,7 @@ Their last results, from 2026-12-22 and 2026-12-23:
 
 | target | last result |
 |---|---|
-| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | the unit mappings ran on the current RTL: all but pv_sch and pv_que meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch maps to 331,245 cells against its budget of 200,000, with -39 ps from `bnk_col_now` through the command bundle, TNS -999 ps, and pv_que misses by 20 ps on its through paths (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
