@@ -749,9 +749,12 @@ refresh and then takes about one REF every tREFI. Independently of that
 credit, once 8 x tREFI have passed since a rank's last REF or SRX, the
 controller blocks the rank, precharges it and refreshes it ahead of every
 request. It has a whole tREFI left for that, provided tREFI is at least
-128 nCK and at least tRFC + tRP + max(tRAS, tRCD) + 64 nCK, which also leaves a rank
-under continuous traffic time to serve it between refreshes. Device values
-are several thousand nCK.
+128 nCK and at least tRFC + tRP + max(tRAS, tRCD, tRTP, CWL + 4 + tWR) +
+2 x max(RDLAT, WRLAT) + 64 nCK, which also leaves a rank under continuous
+traffic time to serve it between refreshes. The max term covers the last ACT,
+RD or WR before the forced PREA, and the RDLAT/WRLAT term an update stop
+before the PREA and another before the REF. Device values are several
+thousand nCK.
 
 A rank's credit and its first tREFI are counted from its own init ZQC, the
 last command that init sends it, and not from the end of init. The rank's ZQC
@@ -948,7 +951,8 @@ A core reset (``rst_n``) alone clears every queue, buffer, register, counter,
 log and the predictor, and drops every AXI transaction in flight. No AXI ready
 is high until two cycles after ``rst_n`` rises. Meanwhile the APB front end
 completes every access with PSLVERR and no effect, and an access in flight
-when the core reset is asserted completes the same way. The DRAM is not
+when the core reset is asserted completes the same way, unless the core had
+already answered it (below). The DRAM is not
 refreshed while the core is in reset, so its contents are lost and software
 must run init again. A request offered in the first cycle after the reset ends
 waits for its ready and then completes normally.

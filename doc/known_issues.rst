@@ -326,13 +326,20 @@ Verification not closed
 -----------------------
 
 - An update stop holds every command, the forced PREA and REF of pv_pwr
-  included, so a stop inside the forced-refresh window adds its whole length
-  to the forced refresh. The lowest tREFI of the specification has 64 nCK of
-  margin, and a stop of 40 cycles is 160 nCK. A random run of the pwr bench
-  at tREFI 225 missed 9 x tREFI by 3 cycles with such stops, so
-  ``unit_pwr_claim_random`` keeps its stops to 16 cycles. The specification
-  does not say how update stops count against the refresh rules, and the
-  length of the drain before a stop is not bounded.
+  included, so a stop inside the forced-refresh window adds its length to the
+  forced refresh. The specification's lowest tREFI allows one stop before the
+  PREA and one before the REF, of max(RDLAT, WRLAT) nCK each. The pwr bench
+  drives its stops itself, and ``unit_pwr_claim_random`` keeps them to 16
+  cycles, because stops of 40 cycles at tREFI 225 missed 9 x tREFI by 3
+  cycles. No test shows that a drain at the top stays within max(RDLAT,
+  WRLAT) nCK, nor that no third stop falls in the window.
+- Eleven top-level tests refresh at a tREFI below the specification's lowest
+  value for their timing, for more refresh load: ``pwr_ref_rotation`` (146
+  against 190 nCK), ``cov_ref_credit`` (240 against 282), ``ref_force_hit``,
+  ``race_ref_dense`` seed 1, ``rev2_refgap``, ``pwr_pd_refresh``,
+  ``pwr_self_refresh``, ``cov_pwr_update``, ``inv_ref_power``,
+  ``ref_en_clear_forced`` and ``capped_row_keep``. They pass, so their
+  9 x tREFI check asks more than the specification promises there.
 - When an UPDATE raises tXS during the self-refresh exit wait, the wait keeps
   the old value and ``a_sr_ack_xs`` would check the new one. The
   specification does not say which applies, and no test covers it.

@@ -2329,7 +2329,7 @@ class pv_tests;
   // Ranks 0 and 1 stay idle, so their refreshes need no PREA, while ranks 2 and 3 carry traffic
   task test_pwr_ref_rotation();
     tm.trfc = 8;
-    tm.trefi = 146;                                  // lowest legal for tRFC, tRP and tRAS
+    tm.trefi = 146;                                  // below the lowest legal (190 nCK) for more load
     tm.txs = 16;
     watchdog_limit = 600000;
     tb_start();

@@ -39,9 +39,9 @@
   endtask
 
   // Refresh credit at both ends. Idle ranks pull refreshes in while one busy rank, whose tRFC
-  // takes a large share of tREFI, postpones them. The set keeps tREFI at the specification's
-  // lowest value for the reset tRAS and tRP and this tRFC, so every gap stays within 9 x tREFI
-  // and the busy rank still serves its traffic between refreshes.
+  // takes a large share of tREFI, postpones them. tREFI is below the specification's lowest
+  // value for this set (282 nCK), and every gap still stays within 9 x tREFI while the busy
+  // rank serves its traffic between refreshes.
   task test_cov_ref_credit();
     tm.trefi = 240;
     tm.trfc = 100;
