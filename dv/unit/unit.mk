@@ -23,6 +23,7 @@ UNIT_CHK_sch := dv/checkers/pv_sch_chk.sv dv/checkers/pv_bnk_chk.sv dv/checkers/
                 dv/checkers/pv_bst_chk.sv
 UNIT_CHK_bst := dv/checkers/pv_bst_chk.sv
 UNIT_CHK_rdp := dv/checkers/pv_rdp_chk.sv
+UNIT_CHK_pwr := dv/checkers/pv_pwr_chk.sv
 
 # Tests of each testbench, run with +TEST=name +SEED=$(UNIT_SEED)
 UNIT_TESTS_que := read_write_order raw_full_and_partial war_same_cycle merge_into_picked \
@@ -47,7 +48,7 @@ UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates 
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy all_busy_gap pd_short_wait pd_long_wait \
-                  staggered_init ref_off_claim pd_requests_at_entry sr_ack_after_txs \
+                  staggered_init ref_off_claim pd_requests_at_entry pd_idle_raised sr_ack_after_txs \
                   sr_exit_tcke claim_random
 
 # Plusargs of single tests, as <bench>.<test>=<plusarg>

@@ -75,6 +75,30 @@ module tb_pwr;
 
   wire [PV_OP_W-1:0] cmd_op = cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
 
+  // Bound checker of pv_pwr, with the init sequence done and pv_pwr's quiet flag left low
+  pv_pwr_chk u_pwr_chk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_cfg       (reg_cfg),
+      .que_rank_pend (rank_pend),
+      .bst_rank_quiet(rank_quiet),
+      .pwr_cmd_valid (cmd_valid),
+      .pwr_cmd_rank  (cmd_rank),
+      .pwr_cmd_addr  (cmd_addr),
+      .pwr_cmd_next  (cmd_next),
+      .pwr_rank_block(rank_block),
+      .pwr_block_next(block_next),
+      .pwr_cke       (~cke_off),
+      .pwr_init_done (init_done),
+      .pwr_sr_ack    (sr_ack),
+      .pwr_sr_active (sr_active),
+      .pwr_pd_rank   (pd_rank),
+      .reg_upd_stop  (upd_stop),
+      .pwr_quiet     (1'b0),
+      .init_cmd_valid(1'b0),
+      .ref_cmd_valid (cmd_valid)
+  );
+
   // RANK TRAFFIC
   // A busy rank has requests queued, issues a column command every cycle it is not claimed
   // and keeps its burst pending for BURST_CYCLES. Now and then its queue runs empty for
@@ -133,7 +157,8 @@ module tb_pwr;
   longint pde_times[PV_RANKS][$];
   longint last_ref[PV_RANKS];
   longint last_busy[PV_RANKS];  // last cycle with a request queued or a burst pending
-  longint busy_before[PV_RANKS];  // last_busy of the cycle before
+  bit pd_due[PV_RANKS];  // idle longer than the PD_IDLE then in force, at some cycle of the run
+  bit pd_due_before[PV_RANKS];  // pd_due of the cycle before
   int held[PV_RANKS];  // cycles before this one with the rank claimed throughout
   longint last_srx;
   longint sr_ack_fell;
@@ -179,8 +204,13 @@ module tb_pwr;
                         rank_block[cmd_rank] ? held[cmd_rank] : -1));
       for (int rank = 0; rank < PV_RANKS; rank++) begin
         held[rank] <= rank_block[rank] ? held[rank] + 1 : 0;
-        if (rank_pend[rank] || !rank_quiet[rank]) last_busy[rank] <= cycle;
-        busy_before[rank] <= last_busy[rank];
+        if (rank_pend[rank] || !rank_quiet[rank]) begin
+          last_busy[rank] <= cycle;
+          pd_due[rank] <= 1'b0;
+        end else if (cycle - last_busy[rank] > reg_cfg[PV_CFG_PD_IDLE+:16]) begin
+          pd_due[rank] <= 1'b1;
+        end
+        pd_due_before[rank] <= pd_due[rank];
       end
       if (cmd_valid && cmd_op == PV_OP_SRE) sr_seen[cmd_rank] <= 1'b1;
       if (cmd_valid && cmd_op == PV_OP_SRX) begin
@@ -207,11 +237,12 @@ module tb_pwr;
         last_ref[cmd_rank] <= cycle;
       end
       // The PDE was decided two cycles before it is here, and a request that arrives after that
-      // cannot stop it, so the idle run is checked up to the decision.
+      // cannot stop it, so the idle run is checked up to the decision. PD_IDLE can change while
+      // the sequence runs, and the run must have passed the value in force at some cycle of it.
       if (cmd_valid && cmd_op == PV_OP_PDE) begin
-        if (busy_before[cmd_rank] >= cycle - 2 - pd_idle)
-          error($sformatf("PDE to rank %0d, which had a request or a burst in cycle %0d",
-                          cmd_rank, busy_before[cmd_rank]));
+        if (!pd_due_before[cmd_rank])
+          error($sformatf("PDE to rank %0d, idle since cycle %0d, never longer than PD_IDLE",
+                          cmd_rank, last_busy[cmd_rank]));
         pde_times[cmd_rank].push_back(cycle);
       end
       for (int rank = 0; rank < PV_RANKS; rank++)
@@ -502,6 +533,52 @@ module tb_pwr;
     end
   endtask
 
+  // Rank 0 wakes for two reads and goes idle with its row open, so its PDE sequence takes a PREA
+  // and tRP. PD_IDLE is then raised from 40 to 545, a cycle later in each round, from before the
+  // pick of the sequence to its PDE. A sequence picked before the write still ends in its PDE,
+  // and a rank not yet picked waits for the new value.
+  task automatic test_pd_idle_raised();
+    localparam RAISED = 545;
+    longint quiet_at;
+    longint raised_at;
+    longint entry;
+    int under_way = 0;
+    int waited = 0;
+    t_refi  = 65535;
+    t_rfc   = 40;
+    pd_en   = 1'b1;
+    pd_idle = 40;
+    start();
+    run(1500);
+    if (pde_times[0].size() == 0) error("rank 0 never entered power-down");
+    for (int offset = pd_idle - 4; offset <= pd_idle + 20; offset++) begin
+      @(negedge clk);
+      batch_left[0] = 2;
+      @(negedge clk);
+      while (rank_pend[0] || !rank_quiet[0]) @(negedge clk);
+      quiet_at = cycle;
+      run(offset);
+      @(negedge clk);
+      reg_cfg[PV_CFG_PD_IDLE+:16] = 16'(RAISED);
+      raised_at = cycle;
+      run(RAISED + 100);
+      if (pde_times[0].size() == 0 || pde_times[0][$] < raised_at) begin
+        error($sformatf("no PDE of rank 0 after PD_IDLE was raised in cycle %0d", raised_at));
+      end else begin
+        entry = pde_times[0][$];
+        $display("MEASURE raise %0d cycles into the idle run: PDE %0d cycles after the write, idle %0d",
+                 raised_at - quiet_at, entry - raised_at, entry - quiet_at);
+        if (entry - quiet_at < RAISED) under_way++;
+        else waited++;
+      end
+      @(negedge clk);
+      reg_cfg[PV_CFG_PD_IDLE+:16] = 16'(pd_idle);
+      run(50);
+    end
+    if (under_way == 0) error("no round raised PD_IDLE while a PDE sequence was under way");
+    if (waited == 0) error("no round raised PD_IDLE before the pick");
+  endtask
+
   // Self-refresh entry and exit at each tXS. The SRX reaches the DFI a cycle after the bundle,
   // and the acknowledge may fall only tXS after the last one.
   task automatic test_sr_ack_after_txs();
@@ -700,7 +777,8 @@ module tb_pwr;
       burst_left[rank] = 0;
       batch_left[rank] = 0;
       last_busy[rank] = -1;
-      busy_before[rank] = -1;
+      pd_due[rank] = 1'b0;
+      pd_due_before[rank] = 1'b0;
       held[rank] = 0;
       pre_left[rank] = 0;
       act_left[rank] = 0;
@@ -721,6 +799,7 @@ module tb_pwr;
       "staggered_init": test_staggered_init();
       "ref_off_claim": test_ref_off_claim();
       "pd_requests_at_entry": test_pd_requests_at_entry();
+      "pd_idle_raised": test_pd_idle_raised();
       "sr_ack_after_txs": test_sr_ack_after_txs();
       "sr_exit_tcke": test_sr_exit_tcke();
       "claim_random": test_claim_random();
