@@ -2521,7 +2521,9 @@ bst_rank_quiet high in the pick cycle and ``PWR.PD_IDLE`` idle cycles before
 it. It is dropped at any step before the PDE is decided when que_rank_pend
 rises or bst_rank_quiet falls for its rank, which catches the bursts of
 commands that pv_sch picked before the claim. The claim then falls, a PREA
-already decided still issues, and the idle count starts again from zero. A
+already decided still issues, and the idle count starts again from zero.
+``PWR.PD_IDLE`` is read only at the pick, so a write that lands while a
+sequence runs applies from the next sequence. A
 request that reaches que_rank_pend after the decision finds the rank in
 power-down, and it leaves with PDX once tCKE has run out. An SRE loads the
 same tCKE timer, and the SRX of the rank waits for it, because the SoC may

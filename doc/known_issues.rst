@@ -333,9 +333,10 @@ Verification not closed
   ``unit_pwr_claim_random`` keeps its stops to 16 cycles. The specification
   does not say how update stops count against the refresh rules, and the
   length of the drain before a stop is not bounded.
-- When an UPDATE raises tXS during the self-refresh exit wait, the wait keeps
-  the old value and ``a_sr_ack_xs`` would check the new one. The
-  specification does not say which applies, and no test covers it.
+- When an UPDATE changes tXS during the self-refresh exit, the wait keeps the
+  value in force when the last SRX was decided, and ``a_sr_ack_xs`` checks
+  that value (``unit_pwr_txs_raised_in_exit``). The specification does not say
+  which value applies to the acknowledge.
 - pv_phy flags a burst as lost when its last beat shares a DFI cycle with an
   error in another burst's lanes, or when it is the third burst held back a
   cycle. Whether that fits "has not received its last beat" is open, and no

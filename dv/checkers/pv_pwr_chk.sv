@@ -114,45 +114,65 @@ module pv_pwr_chk (
 
   // POWER-DOWN ENTRY
   // Cycles in a row with no request queued and no burst of the rank, up to the cycle before.
-  // A PDE is decided two cycles before it is on pwr_cmd_valid, and PD_IDLE such cycles must end
-  // with the decision.
+  // A PDE is decided two cycles before it is on pwr_cmd_valid, and the idle run up to the
+  // decision must be longer than PD_IDLE. PD_IDLE can be written while the sequence runs, and
+  // pv_pwr compares it only at the pick. The check therefore asks for a cycle of the run, up to
+  // the decision, in which the run was already longer than the PD_IDLE of that cycle.
   localparam CALM_W = PV_T16_W + 1;
   logic [CALM_W-1:0] calm_q[PV_RANKS];
-  logic [CALM_W-1:0] calm_before_q[PV_RANKS];  // calm_q of the cycle before
+  logic [PV_RANKS-1:0] pd_due_q;  // such a cycle seen in the current run, up to the cycle before
+  logic [PV_RANKS-1:0] pd_due_before_q;  // pd_due_q of the cycle before
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int rank = 0; rank < PV_RANKS; rank++) begin
-        calm_q[rank] <= '0;
-        calm_before_q[rank] <= '0;
-      end
+      for (int rank = 0; rank < PV_RANKS; rank++) calm_q[rank] <= '0;
+      pd_due_q <= '0;
+      pd_due_before_q <= '0;
     end else begin
       for (int rank = 0; rank < PV_RANKS; rank++) begin
-        if (que_rank_pend[rank] || !bst_rank_quiet[rank]) calm_q[rank] <= '0;
-        else if (calm_q[rank] != '1) calm_q[rank] <= calm_q[rank] + 1'b1;
-        calm_before_q[rank] <= calm_q[rank];
+        if (que_rank_pend[rank] || !bst_rank_quiet[rank]) begin
+          calm_q[rank]   <= '0;
+          pd_due_q[rank] <= 1'b0;
+        end else begin
+          if (calm_q[rank] != '1) calm_q[rank] <= calm_q[rank] + 1'b1;
+          if (calm_q[rank] >= CALM_W'(reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W])) pd_due_q[rank] <= 1'b1;
+        end
       end
+      pd_due_before_q <= pd_due_q;
     end
   end
 
   a_pde_idle :
-  assert property (pwr_cmd_valid && op == PV_OP_PDE |->
-      calm_before_q[pwr_cmd_rank] > CALM_W'(reg_cfg[PV_CFG_PD_IDLE+:PV_T16_W]));
+  assert property (pwr_cmd_valid && op == PV_OP_PDE |-> pd_due_before_q[pwr_cmd_rank]);
 
   // SELF-REFRESH EXIT
-  // pv_phy puts the bundle on the DFI a cycle later, and tXS runs from there
+  // pv_phy puts the bundle on the DFI a cycle later, and tXS runs from there. pv_pwr loads the
+  // wait when it decides the SRX, two cycles before pwr_cmd_valid, so the check takes the tXS of
+  // that cycle. An update can land in between or before the acknowledge falls.
   localparam SRX_AGE_W = 12;
   logic [SRX_AGE_W-1:0] srx_age_q;  // cycles since the last SRX on pwr_cmd_valid, saturating
+  logic [PV_T12_W-1:0] txs_before_q[2];  // tXS one and two cycles back
+  logic [PV_T12_W-1:0] srx_txs_q;  // tXS when the last SRX was decided
+
+  always_ff @(posedge clk) begin
+    txs_before_q[0] <= reg_cfg[PV_CFG_TXS+:PV_T12_W];
+    txs_before_q[1] <= txs_before_q[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) srx_age_q <= '1;
-    else if (pwr_cmd_valid && op == PV_OP_SRX) srx_age_q <= SRX_AGE_W'(1);
-    else if (srx_age_q != '1) srx_age_q <= srx_age_q + 1'b1;
+    if (!rst_n) begin
+      srx_age_q <= '1;
+      srx_txs_q <= '0;
+    end else if (pwr_cmd_valid && op == PV_OP_SRX) begin
+      srx_age_q <= SRX_AGE_W'(1);
+      srx_txs_q <= txs_before_q[1];
+    end else if (srx_age_q != '1) begin
+      srx_age_q <= srx_age_q + 1'b1;
+    end
   end
 
   a_sr_ack_xs :
-  assert property ($fell(pwr_sr_ack) |->
-      PV_PHASES * (int'(srx_age_q) - 1) >= int'(reg_cfg[PV_CFG_TXS+:PV_T12_W]));
+  assert property ($fell(pwr_sr_ack) |-> PV_PHASES * (int'(srx_age_q) - 1) >= int'(srx_txs_q));
 
   c_sre : cover property (pwr_cmd_valid && op == PV_OP_SRE);
   c_pde : cover property (pwr_cmd_valid && op == PV_OP_PDE);

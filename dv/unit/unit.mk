@@ -49,7 +49,7 @@ UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_bea
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy all_busy_gap pd_short_wait pd_long_wait \
                   staggered_init ref_off_claim pd_requests_at_entry pd_idle_raised sr_ack_after_txs \
-                  sr_exit_tcke claim_random
+                  sr_exit_tcke txs_raised_in_exit claim_random
 
 # Plusargs of single tests, as <bench>.<test>=<plusarg>
 UNIT_ARGS := sch.timing_random=+SCH_DROP_LIMIT_PCT=1

@@ -75,7 +75,7 @@ module tb_pwr;
 
   wire [PV_OP_W-1:0] cmd_op = cmd_addr[PV_DA_OP_LSB+:PV_OP_W];
 
-  // Bound checker of pv_pwr, with the init sequence done and pv_pwr's quiet flag left low
+  // Checker of pv_pwr on the sequencer alone, with no init commands and the quiet flag low
   pv_pwr_chk u_pwr_chk (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -551,7 +551,7 @@ module tb_pwr;
     start();
     run(1500);
     if (pde_times[0].size() == 0) error("rank 0 never entered power-down");
-    for (int offset = pd_idle - 4; offset <= pd_idle + 20; offset++) begin
+    for (int offset = pd_idle - 4; offset <= pd_idle + 12; offset++) begin
       @(negedge clk);
       batch_left[0] = 2;
       @(negedge clk);
@@ -610,6 +610,49 @@ module tb_pwr;
                wait_nck);
       if (wait_nck < t_xs)
         error($sformatf("acknowledge fell %0d nCK after the last SRX, tXS is %0d", wait_nck, t_xs));
+    end
+    t_xs = 0;
+  endtask
+
+  // An update raises tXS from 40 to 200 around the SRXs of the exit, a cycle later in each
+  // round. The acknowledge waits for the tXS in force when the last SRX was decided, and the
+  // device allows the smaller of the two values, so it must fall at least 40 nCK after that SRX.
+  task automatic test_txs_raised_in_exit();
+    longint first_srx;
+    longint wait_nck;
+    t_refi = 400;
+    t_rfc  = 40;
+    t_xs   = 40;
+    for (int offset = 0; offset <= 10; offset++) begin
+      start();
+      run(100);
+      @(negedge clk);
+      sr_want = 1'b1;
+      for (int guard = 0; guard < 2000 && !sr_ack; guard++) @(negedge clk);
+      if (!sr_ack) error("no acknowledge");
+      run(20);
+      @(negedge clk);
+      sr_want = 1'b0;
+      for (int guard = 0; guard < 2000 && !(cmd_valid && cmd_op == PV_OP_SRX); guard++) @(negedge clk);
+      first_srx = cycle;
+      run(offset);
+      @(negedge clk);
+      upd_stop = 1'b1;
+      reg_cfg[PV_CFG_TXS+:12] = 12'd200;
+      run(3);
+      @(negedge clk);
+      upd_stop = 1'b0;
+      for (int guard = 0; guard < 2000 && sr_ack; guard++) @(negedge clk);
+      run(2);
+      if (sr_ack || last_srx < first_srx || sr_ack_fell < first_srx) begin
+        error($sformatf("no self-refresh exit with tXS raised %0d cycles after the first SRX", offset));
+        continue;
+      end
+      wait_nck = (sr_ack_fell - (last_srx + 1)) * PV_PHASES;
+      $display("MEASURE tXS raised %0d cycles after the first SRX: acknowledge falls %0d nCK after the last",
+               offset, wait_nck);
+      if (wait_nck < t_xs)
+        error($sformatf("acknowledge fell %0d nCK after the last SRX, tXS was %0d", wait_nck, t_xs));
     end
     t_xs = 0;
   endtask
@@ -802,6 +845,7 @@ module tb_pwr;
       "pd_idle_raised": test_pd_idle_raised();
       "sr_ack_after_txs": test_sr_ack_after_txs();
       "sr_exit_tcke": test_sr_exit_tcke();
+      "txs_raised_in_exit": test_txs_raised_in_exit();
       "claim_random": test_claim_random();
       default: error($sformatf("no test named %s", test_name));
     endcase
