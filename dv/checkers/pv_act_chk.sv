@@ -286,16 +286,25 @@ module pv_act_chk (
   endgenerate
 
   // STARVATION GUARD
-  // The guard of each rank follows its naming by one cycle.
+  // The guard of each rank follows its naming by one cycle. A hold waits for ACTs that leave the
+  // window at their own tFAW, so its bound takes the largest tFAW of the rank's ACTs whose window
+  // reaches into the hold, and the current one. An update can lower tFAW during a hold.
   logic [PV_RANKS-1:0] starve_named;
   int hold_cycles_q[PV_RANKS];
-  int hold_limit;
+  int hold_limit[PV_RANKS];
 
   always_comb begin
     for (int rank = 0; rank < PV_RANKS; rank++) begin
+      int hold_faw;
       starve_named[rank] = sch_starve[rank];
+      hold_faw = t_faw;
+      for (int slot = 0; slot < PV_ACT_BUDGET; slot++) begin
+        if ((win_cost_q[rank][slot] != 0) && (win_faw_q[rank][slot] > hold_faw) &&
+            (win_time_q[rank][slot] + win_faw_q[rank][slot] > PV_PHASES * (cycle_q - hold_cycles_q[rank])))
+          hold_faw = win_faw_q[rank][slot];
+      end
+      hold_limit[rank] = (hold_faw + PV_PHASES - 1) / PV_PHASES + 4;
     end
-    hold_limit = (t_faw + PV_PHASES - 1) / PV_PHASES + 4;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,7 +331,7 @@ module pv_act_chk (
       a_hold_named :
       assert property (act_hold[gr] |-> $past(starve_named[gr]));
       a_hold_bounded :
-      assert property (hold_cycles_q[gr] <= hold_limit);
+      assert property (hold_cycles_q[gr] <= hold_limit[gr]);
     end
   endgenerate
 

@@ -188,10 +188,13 @@ module pv_top_checker
     else tb_fail("checker", $sformatf("dfi_wrdata_en %02x, issued masks want %02x", dfi_wrdata_en, wr_due_now));
 
   // SECTOR ACTIVATIONS IN tFAW
+  // Each ACT keeps the tFAW it was issued under, and a window that straddles an update is
+  // checked with the smaller of that and the current value.
   logic [7:0]  latch_mask[64];
   logic        latch_valid[64];
   longint      act_time[4][$];
   int          act_cost[4][$];
+  int          act_faw[4][$];
   logic [3:0]  faw_over;
 
   always @(posedge clk or negedge rst_n) begin
@@ -201,6 +204,7 @@ module pv_top_checker
       for (int r = 0; r < 4; r++) begin
         act_time[r].delete();
         act_cost[r].delete();
+        act_faw[r].delete();
       end
     end else begin
       automatic logic [3:0] over = 0;
@@ -221,14 +225,18 @@ module pv_top_checker
           PV_OP_ACT: begin
             automatic int sum = latch_valid[bank] ? popcount8(latch_mask[bank]) : 8;
             automatic int cost = sum;
-            while (act_time[rank].size() > 0 && act_time[rank][0] <= t - longint'(reg_cfg[PV_CFG_TFAW+:8])) begin
+            automatic int faw = int'(reg_cfg[PV_CFG_TFAW+:8]);
+            while (act_time[rank].size() > 0 && act_time[rank][0] <= t - act_faw[rank][0]) begin
               void'(act_time[rank].pop_front());
               void'(act_cost[rank].pop_front());
+              void'(act_faw[rank].pop_front());
             end
-            foreach (act_cost[rank][i]) sum += act_cost[rank][i];
+            foreach (act_cost[rank][i])
+              if (act_time[rank][i] > t - ((act_faw[rank][i] < faw) ? act_faw[rank][i] : faw)) sum += act_cost[rank][i];
             if (sum > PV_ACT_BUDGET) over[rank] = 1'b1;
             act_time[rank].push_back(t);
             act_cost[rank].push_back(cost);
+            act_faw[rank].push_back(faw);
           end
           default: ;
         endcase

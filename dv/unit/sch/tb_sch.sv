@@ -1757,6 +1757,7 @@ module tb_sch;
           "pair_capped_alone": test_pair_capped_alone();
           "latch_other_row": test_latch_other_row();
           "guard_write_held": test_guard_write_held();
+          "guard_faw_lowered": test_guard_faw_lowered();
           "capped_unlatched_row": test_capped_unlatched_row();
           "capped_row_widened": test_capped_row_widened();
           default: fail($sformatf("unknown test %s", test_name));
@@ -2562,6 +2563,56 @@ module tb_sch;
       $display("round %0d: read of the guarded write's line issued %0d cycles after the merge",
                round, cycle - start);
       wait_write(write, "guarded write");
+      for (int n = 0; n < 4; n++) wait_issued(fill[n], "read that filled the window");
+    end
+    drain(ISSUE_BOUND);
+  endtask
+
+  // Four 8-sector ACTs fill a rank's window at tFAW 200, and a capped 8-sector read becomes the
+  // guard. An update then lowers tFAW to 16 while the guard holds the rank, a cycle later in each
+  // round. The ACTs in the window keep their own tFAW, so the hold lasts up to about 50 cycles,
+  // and the guard's ACT must still come once they leave it.
+  task automatic test_guard_faw_lowered();
+    model_on = 1'b0;
+    qos_random = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      int rank = round % 4;
+      int bank = rank * 16 + 4;
+      int fill[4];
+      int guard, acts, start, held_from;
+      t_faw = 200;
+      reset_dut();
+      repeat (4) step();
+      acts = act_seen[rank * 16 + 11];
+      for (int n = 0; n < 4; n++) fill[n] = add_predicted(rank * 16 + 8 + n, 16'h100, 7'd4, 8'h01, 8'd0);
+      start = cycle;
+      while (act_seen[rank * 16 + 11] == acts && cycle - start < 400) step();
+      guard = add_read(bank, 16'h40 + 16'(round), 7'd6, 8'hFF);
+      rq[guard].capped = 1'b1;
+      start = cycle;
+      while (!act_hold[rank] && cycle - start < 400) step();
+      if (!act_hold[rank]) begin
+        fail($sformatf("round %0d: the capped 8-sector read did not become the guard", round));
+        break;
+      end
+      held_from = cycle;
+
+      // Update under the stop
+      repeat (2 * round) step();
+      reg_upd_stop = 1'b1;
+      repeat (2) step();
+      t_faw = 16;
+      reg_cfg[PV_CFG_TFAW+:8] = 8'(t_faw);
+      repeat (2) step();
+      reg_upd_stop = 1'b0;
+      if (!act_hold[rank])
+        fail($sformatf("round %0d: the hold fell under the stop, %0d cycles after it rose", round,
+                       cycle - held_from));
+      start = cycle;
+      while (act_hold[rank] && cycle - start < 400) step();
+      $display("round %0d: hold of rank %0d lasted %0d cycles, tFAW lowered %0d cycles in", round,
+               rank, cycle - held_from, 2 * round + 2);
+      wait_issued(guard, "guarded read");
       for (int n = 0; n < 4; n++) wait_issued(fill[n], "read that filled the window");
     end
     drain(ISSUE_BOUND);
