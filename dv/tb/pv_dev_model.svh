@@ -35,6 +35,7 @@ class pv_dev_model;
   longint    wr_end_bg[4][4];
   longint    act_time[4][$];
   int        act_cost[4][$];
+  int        act_faw[4][$];        // tFAW each ACT was issued under
   longint    rank_ready[4];
   string     rank_ready_rule[4];
   bit        power_down[4];
@@ -106,6 +107,7 @@ class pv_dev_model;
       end
       act_time[r].delete();
       act_cost[r].delete();
+      act_faw[r].delete();
       rank_ready[r] = 0;
       power_down[r] = 0;
       self_refresh[r] = 0;
@@ -349,16 +351,20 @@ class pv_dev_model;
       if (g != bg && t - t_act_bg[rank][g] < tm.trrd_s)
         violation("tRRD_S", $sformatf("ACT at %0d, ACT at %0d, rank %0d bg %0d", t, t_act_bg[rank][g], rank, g));
     end
-    while (act_time[rank].size() > 0 && act_time[rank][0] <= t - tm.tfaw) begin
+    // A window that straddles an update counts each ACT for the smaller of its tFAW and the current one
+    while (act_time[rank].size() > 0 && act_time[rank][0] <= t - act_faw[rank][0]) begin
       void'(act_time[rank].pop_front());
       void'(act_cost[rank].pop_front());
+      void'(act_faw[rank].pop_front());
     end
-    foreach (act_cost[rank][i]) window += act_cost[rank][i];
+    foreach (act_cost[rank][i])
+      if (act_time[rank][i] > t - ((act_faw[rank][i] < tm.tfaw) ? act_faw[rank][i] : tm.tfaw)) window += act_cost[rank][i];
     if (window > act_window_max[rank]) act_window_max[rank] = window;
     if (window > PV_ACT_BUDGET)
       violation("tFAW", $sformatf("rank %0d would have %0d sector activations in tFAW at %0d", rank, window, t));
     act_time[rank].push_back(t);
     act_cost[rank].push_back(cost);
+    act_faw[rank].push_back(tm.tfaw);
     bank_open[b] = 1;
     bank_row[b] = row;
     bank_sectors[b] = bank_latch_valid[b] ? bank_latch[b] : 8'hFF;

@@ -2102,6 +2102,39 @@ class pv_tests;
     settle();
   endtask
 
+  // Full-row reads to rank 0 miss their rows, so 8-sector ACTs come as fast as tRRD allows under
+  // tFAW 16. An update then raises tFAW to 200 with those ACTs still inside the new window. The
+  // ACTs before the update leave it at their own tFAW, and a window that straddles the update
+  // is checked with the smaller value.
+  task test_timing_faw_raised();
+    pv_timing next = new();
+    int acts_before;
+    tm.tfaw = 16;
+    tm.fullrow = 1;
+    tb_start();
+    set_ports(100, 100, 0);
+    rank_lo = 0;
+    rank_hi = 0;
+    row_span = 256;
+    fork
+      rand_traffic(800, 0, 12);
+    join_none
+    repeat (400) @(posedge vif.clk);
+    next.copy(tm);
+    next.tfaw = 200;
+    reg_write(PV_REG_TIM1, next.reg_value(PV_REG_TIM1));
+    acts_before = dev.act_count;
+    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 400);
+    tm.tfaw = next.tfaw;
+    tb_note("test", $sformatf("tFAW raised in cycle %0d after %0d ACTs", now_cycle, acts_before));
+    wait fork;
+    wait_idle(200000);
+    if (dev.act_window_max[0] < PV_ACT_BUDGET)
+      tb_fail("test", $sformatf("rank 0 never filled its window, at most %0d sectors", dev.act_window_max[0]));
+    settle();
+  endtask
+
   // RDLAT is programmed one cycle past the PHY delay, then the PHY is moved a cycle either side of it
   task test_timing_phy_offset();
     bit [31:0] count;
@@ -2478,6 +2511,7 @@ class pv_tests;
       "coal_demand":           test_coal_demand();
       "coal_stall":            test_coal_stall();
       "timing_update":         test_timing_update();
+      "timing_faw_raised":     test_timing_faw_raised();
       "timing_phy_offset":     test_timing_phy_offset();
       "pred_train":            test_pred_train();
       "pred_rand":             test_pred_rand();
