@@ -340,9 +340,16 @@ Verification not closed
   ``pwr_self_refresh``, ``cov_pwr_update``, ``inv_ref_power``,
   ``ref_en_clear_forced`` and ``capped_row_keep``. They pass, so their
   9 x tREFI check asks more than the specification promises there.
-- When an UPDATE raises tXS during the self-refresh exit wait, the wait keeps
-  the old value and ``a_sr_ack_xs`` would check the new one. The
-  specification does not say which applies, and no test covers it.
+- When an UPDATE changes tXS during the self-refresh exit, the wait keeps the
+  value in force when the last SRX was decided, and ``a_sr_ack_xs`` checks
+  that value (``unit_pwr_txs_raised_in_exit``). The specification does not say
+  which value applies to the acknowledge.
+- The device model keeps its own tFAW for every ACT, but it checks tRRD, tRC,
+  tRP, tRFC and the other timing rules of a command pair that straddles an
+  update with the new value, where the specification gives the smaller one.
+  It also takes the new timing as soon as the latencies match. A test that
+  raises one of those values across an update can therefore fail in the
+  device model alone, and no test does so yet.
 - pv_phy flags a burst as lost when its last beat shares a DFI cycle with an
   error in another burst's lanes, or when it is the third burst held back a
   cycle. Whether that fits "has not received its last beat" is open, and no
