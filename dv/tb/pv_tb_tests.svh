@@ -2404,6 +2404,7 @@ class pv_tests;
 `include "pv_tb_tests_starve.svh"
 `include "pv_tb_tests_lost.svh"
 `include "pv_tb_tests_pwrfix.svh"
+`include "pv_tb_tests_pwrreg.svh"
 
   task run_test(input string name);
     case (name)
@@ -2545,6 +2546,8 @@ class pv_tests;
       "guard_release":         test_guard_release();
       "guard_release_seq":     test_guard_release_seq();
       "capped_row_keep":       test_capped_row_keep();
+      "pd_idle_raise":         test_pd_idle_raise();
+      "reg_live_rand":         test_reg_live_rand();
       "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
       "rmw_lost_merge", "rmw_lost_random", "scrub_reread_ue", "scrub_join_bad", "phy_cnt_flush":
         run_lost_test(name);
