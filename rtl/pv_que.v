@@ -228,6 +228,7 @@ module pv_que (
   wire [PV_RANKS-1:0] que_rq_rank_busy;
   wire [PV_RANKS-1:0] que_wq_rank_busy;
   wire [WQ_DEPTH-1:0] que_wq_capped_all;
+  wire [WQ_DEPTH-1:0] que_wq_scrub_new;
 
   // READ INSERTION STAGE
   wire que_ri_alloc;
@@ -269,22 +270,6 @@ module pv_que (
 
   reg [PV_RANKS-1:0] que_rank_pend_q;
 
-  // WORD STATE
-  // A scrub allocates without a merge, and the write buffer may show the entry's
-  // old words until the allocation is in the view, so they are ignored for a cycle.
-  wire [WQ_DEPTH-1:0] que_wq_scrub_new;
-  reg [WQ_DEPTH*PV_WORDS-1:0] que_word_keep;
-  integer entry;
-
-  always @(*) begin
-    for (entry = 0; entry < WQ_DEPTH; entry = entry + 1) begin
-      que_word_keep[entry*PV_WORDS+:PV_WORDS] = {PV_WORDS{!que_wq_scrub_new[entry]}};
-    end
-  end
-
-  wire [WQ_DEPTH*PV_WORDS-1:0] que_word_full = wdp_word_full & que_word_keep;
-  wire [WQ_DEPTH*PV_WORDS-1:0] que_word_part = wdp_word_part & que_word_keep;
-
   pv_que_rins #(
       .RQ_DEPTH(RQ_DEPTH),
       .WQ_DEPTH(WQ_DEPTH)
@@ -317,13 +302,14 @@ module pv_que (
       .que_rq_free_any     (que_rq_free_any),
       .que_rq_free_entry   (que_rq_free_entry),
       .que_wq_valid        (que_wq_valid),
+      .que_wq_scrub_new    (que_wq_scrub_new),
       .que_wi_last_valid   (que_wi_last_valid),
       .que_wi_last_entry   (que_wi_last_entry),
       .que_wi_go           (que_wi_go),
       .que_wi_go_line      (que_wi_go_line),
       .que_wi_go_entry     (que_wi_go_entry),
-      .wdp_word_full       (que_word_full),
-      .wdp_word_part       (que_word_part),
+      .wdp_word_full       (wdp_word_full),
+      .wdp_word_part       (wdp_word_part),
       .rdp_free_valid      (rdp_free_valid),
       .rdp_free_slot       (rdp_free_slot),
       .rdp_port_room       (rdp_port_room),

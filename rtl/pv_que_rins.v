@@ -28,6 +28,7 @@ module pv_que_rins (
     que_rq_free_any,
     que_rq_free_entry,
     que_wq_valid,
+    que_wq_scrub_new,
     que_wi_last_valid,
     que_wi_last_entry,
     que_wi_go,
@@ -106,6 +107,7 @@ module pv_que_rins (
   input wire que_rq_free_any;
   input wire [RQ_W-1:0] que_rq_free_entry;
   input wire [WQ_DEPTH-1:0] que_wq_valid;
+  input wire [WQ_DEPTH-1:0] que_wq_scrub_new;  // allocated by a scrub in the previous cycle
   input wire que_wi_last_valid;  // a write was inserted in the previous cycle
   input wire [WQ_W-1:0] que_wi_last_entry;
   input wire que_wi_go;  // a write is inserted in this cycle
@@ -221,6 +223,10 @@ module pv_que_rins (
   wire [WQ_W-1:0] que_ri_wq_entry = que_ri_last_hit ? que_wi_last_entry : que_ri_hit_entry_s3;
   wire que_ri_wq_hit = (que_ri_last_hit || que_ri_hit_s3) && que_wq_valid[que_ri_wq_entry];
 
+  // A scrub allocates without a merge, and the write buffer may show the entry's old words
+  // until the allocation is in the view, so they are ignored for a cycle.
+  wire que_ri_wq_words = que_ri_wq_hit && !que_wq_scrub_new[que_ri_wq_entry];
+
   // FORWARDING CHECK
   // A predicted word that the write covers in part is dropped, so that a prediction never
   // makes the read wait. Predicted words from DRAM are dropped too when every demand word
@@ -228,9 +234,9 @@ module pv_que_rins (
   // when some demand word needs DRAM, so the words written into it and shown in the view
   // leave that term out, which keeps the wide OR off the view path.
   wire [PV_MASK_W-1:0] que_ri_full = wdp_word_full[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
-      {PV_WORDS{que_ri_wq_hit}};
+      {PV_WORDS{que_ri_wq_words}};
   wire [PV_MASK_W-1:0] que_ri_part = wdp_word_part[que_ri_wq_entry*PV_WORDS+:PV_WORDS] &
-      {PV_WORDS{que_ri_wq_hit}};
+      {PV_WORDS{que_ri_wq_words}};
   wire [PV_MASK_W-1:0] que_ri_overlap = que_ri_mask_s3 & que_ri_part;
   wire [PV_MASK_W-1:0] que_ri_dram_demand = que_ri_mask_s3 & ~que_ri_full;
   wire que_ri_need_dram = |que_ri_dram_demand;

@@ -137,7 +137,10 @@ module pv_que_wq (
 
   // VIEW REGISTERS
   reg [N-1:0] que_wq_ready_pre_q;  // live, not held, words shown
-  reg [N-1:0] que_wq_rmw_pre_q;  // live, with room for an RMW read
+  reg [N-1:0] que_wq_ready_scrub_q;  // ready_pre, with scrub words
+  reg [N-1:0] que_wq_rmw_pre_q;  // live, words shown, with room for an RMW read
+  reg [N-1:0] que_wq_rmw_scrub_q;  // rmw_pre, with scrub words
+  reg [N-1:0] que_wq_rmw_new_q;  // new scrub entry that wants its RMW read
   reg [N*PV_MASK_W-1:0] que_wq_scrub_keep_q;  // scrub words wanted unless full
   reg [N*PV_MASK_W-1:0] que_wq_scrub_all_q;  // scrub words of a new scrub entry
   reg [N-1:0] que_wq_capped_view_q;
@@ -192,9 +195,9 @@ module pv_que_wq (
 
   reg [N-1:0] que_wq_rd_match;
   reg [PV_MASK_W-1:0] que_wq_words;
-  reg [PV_MASK_W-1:0] que_wq_part_eff;
+  reg [PV_MASK_W-1:0] que_wq_full;
+  reg [PV_MASK_W-1:0] que_wq_part;
   reg [PV_MASK_W-1:0] que_wq_scrub_want;
-  reg [PV_MASK_W-1:0] que_wq_want;
   reg [PV_LINE_W-1:0] que_wq_line;
   integer entry;
 
@@ -204,6 +207,7 @@ module pv_que_wq (
   reg [N*PV_MASK_W-1:0] que_wq_scrub_d;
   reg [N-1:0] que_wq_capped_d;
   reg [N*PV_MASK_W-1:0] que_wq_keep_words;
+  reg [N-1:0] que_wq_scrub_any_d;
   wire [N-1:0] que_wq_scrub_new_d = que_wq_alloc_dec & {N{que_wq_go_scrub}};
   wire [N-1:0] que_wq_keep_d = ~que_wq_scrub_new_d;
 
@@ -239,12 +243,22 @@ module pv_que_wq (
             (que_wq_go_scrub_mask & {PV_MASK_W{que_wq_go_dec[entry]}});
       end
       que_wq_keep_words[entry*PV_MASK_W+:PV_MASK_W] = {PV_MASK_W{que_wq_keep_d[entry]}};
+      que_wq_scrub_any_d[entry] = |que_wq_scrub_d[entry*PV_MASK_W+:PV_MASK_W];
 
       // Age cap
       que_wq_capped_d[entry] = !que_wq_alloc_dec[entry] && que_wq_valid_q[entry] &&
           (que_wq_age_q[entry*PV_AGE_W+:PV_AGE_W] >= que_wq_age_cap);
     end
   end
+
+  // View terms of the next cycle
+  wire [N-1:0] que_wq_ready_pre_d = que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold &
+      que_wq_keep_d;
+  wire [N-1:0] que_wq_rmw_pre_d = que_wq_valid_d & ~que_wq_pend_d & que_wq_keep_d &
+      {N{que_wq_rmw_free_d}};
+  // A new scrub entry is live with no read in flight, so only the room and its words count.
+  wire [N-1:0] que_wq_rmw_new_d = que_wq_scrub_new_d &
+      {N{que_wq_rmw_free_d && (que_wq_go_scrub_mask != {PV_MASK_W{1'b0}})}};
 
   // ENTRY UPDATE
   always @(posedge clk or negedge rst_n) begin
@@ -297,14 +311,20 @@ module pv_que_wq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       que_wq_ready_pre_q   <= {N{1'b0}};
+      que_wq_ready_scrub_q <= {N{1'b0}};
       que_wq_rmw_pre_q     <= {N{1'b0}};
+      que_wq_rmw_scrub_q   <= {N{1'b0}};
+      que_wq_rmw_new_q     <= {N{1'b0}};
       que_wq_scrub_keep_q  <= {(N * PV_MASK_W) {1'b0}};
       que_wq_scrub_all_q   <= {(N * PV_MASK_W) {1'b0}};
       que_wq_capped_view_q <= {N{1'b0}};
       que_wq_rmw_room_q    <= 1'b1;
     end else begin
-      que_wq_ready_pre_q   <= que_wq_valid_d & ~que_wq_pend_d & ~que_wq_war_hold & que_wq_keep_d;
-      que_wq_rmw_pre_q     <= que_wq_valid_d & ~que_wq_pend_d & {N{que_wq_rmw_free_d}};
+      que_wq_ready_pre_q   <= que_wq_ready_pre_d;
+      que_wq_ready_scrub_q <= que_wq_ready_pre_d & que_wq_scrub_any_d;
+      que_wq_rmw_pre_q     <= que_wq_rmw_pre_d;
+      que_wq_rmw_scrub_q   <= que_wq_rmw_pre_d & que_wq_scrub_any_d;
+      que_wq_rmw_new_q     <= que_wq_rmw_new_d;
       que_wq_scrub_keep_q  <= que_wq_scrub_d & que_wq_keep_words;
       que_wq_scrub_all_q   <= que_wq_scrub_d & ~que_wq_keep_words;
       que_wq_capped_view_q <= que_wq_capped_d & que_wq_valid_d;
@@ -359,21 +379,36 @@ module pv_que_wq (
   assign que_wq_free_any = ~&que_wq_valid_q;
 
   // SCHEDULER VIEW
-  // The words of an entry allocated by a scrub in the previous cycle are left out.
+  // The words of an entry allocated by a scrub in the previous cycle are left out, and such an
+  // entry wants exactly its scrub words. The word flags of pv_wdp arrive late, so every mask bit
+  // has gates of its own, and the ready and RMW bits reduce the flags again beside them. The
+  // partial words and the open scrub words are reduced as two terms, each gated by a flop of its
+  // own, because the area mapping chains one reduction over all sixteen into four slow gates.
   always @(*) begin
     que_wq_rank_busy = {PV_RANKS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       que_wq_line = que_wq_line_q[entry*PV_LINE_W+:PV_LINE_W];
       que_wq_words = wdp_word_any[entry*PV_WORDS+:PV_WORDS];
-      que_wq_part_eff = wdp_word_part[entry*PV_WORDS+:PV_WORDS] & {PV_WORDS{!que_wq_scrub_new_q[entry]}};
-      que_wq_scrub_want = que_wq_scrub_all_q[entry*PV_MASK_W+:PV_MASK_W] |
-          (que_wq_scrub_keep_q[entry*PV_MASK_W+:PV_MASK_W] & ~wdp_word_full[entry*PV_WORDS+:PV_WORDS]);
-      que_wq_want = que_wq_part_eff | que_wq_scrub_want;
-      que_wq_ready[entry] = que_wq_ready_pre_q[entry] && (que_wq_want == {PV_MASK_W{1'b0}}) &&
-          (que_wq_words != {PV_MASK_W{1'b0}});
-      que_wq_rmw[entry] = que_wq_rmw_pre_q[entry] && (que_wq_want != {PV_MASK_W{1'b0}});
-      que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_want;
-      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] = que_wq_words & {PV_WORDS{!que_wq_scrub_new_q[entry]}};
+      que_wq_full = wdp_word_full[entry*PV_WORDS+:PV_WORDS];
+      que_wq_part = wdp_word_part[entry*PV_WORDS+:PV_WORDS];
+
+      // Masks
+      que_wq_rmw_mask[entry*PV_MASK_W+:PV_MASK_W] =
+          (que_wq_part & {PV_WORDS{!que_wq_scrub_new_q[entry]}}) |
+          que_wq_scrub_all_q[entry*PV_MASK_W+:PV_MASK_W] |
+          (que_wq_scrub_keep_q[entry*PV_MASK_W+:PV_MASK_W] & ~que_wq_full);
+      que_wq_mask[entry*PV_MASK_W+:PV_MASK_W] =
+          que_wq_words & {PV_WORDS{!que_wq_scrub_new_q[entry]}};
+
+      // Ready and RMW
+      que_wq_scrub_want = que_wq_scrub_q[entry*PV_MASK_W+:PV_MASK_W] & ~que_wq_full;
+      que_wq_ready[entry] = que_wq_ready_pre_q[entry] && (que_wq_part == {PV_MASK_W{1'b0}}) &&
+          (que_wq_words != {PV_MASK_W{1'b0}}) &&
+          !(que_wq_ready_scrub_q[entry] && (que_wq_scrub_want != {PV_MASK_W{1'b0}}));
+      que_wq_rmw[entry] = que_wq_rmw_new_q[entry] ||
+          (que_wq_rmw_pre_q[entry] && (que_wq_part != {PV_MASK_W{1'b0}})) ||
+          (que_wq_rmw_scrub_q[entry] && (que_wq_scrub_want != {PV_MASK_W{1'b0}}));
+
       que_wq_bank[entry*PV_BANK_W+:PV_BANK_W] = {
         que_wq_line[PV_LA_RANK_LSB+:PV_RANK_W],
         que_wq_line[PV_LA_BG_LSB+:PV_BG_W],
