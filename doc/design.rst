@@ -700,7 +700,7 @@ unit      cells    area (um2)  setup SS    TNS SS      hold FF     worst path at
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 pv_port   58,788   7,802       131         0           -26         ``rdp_lrd_ready`` to the release FIFO count
 pv_msk    40,752   5,588       151         0           -26         ``rdp_free_valid`` to ``msk_ar_ready``
-pv_que    79,922   10,444      -20         -39         -26         ``wdp_word_part`` to ``que_wq_rmw_mask``
+pv_que    79,779   10,512      18          0           -26         ``wdp_word_any`` to ``que_wq_mask``
 pv_wdp    56,626   8,946       101         0           -32         ``wdp_word_any`` flop to its port
 pv_rdp    87,864   13,814      101         0           -26         ``rdp_skip_rd`` flop to its port
 pv_sch    331,245  35,921      -39         -999        -17         ``bnk_col_now`` through the bundle
@@ -714,9 +714,10 @@ pv_reg    8,374    1,136       89          0           -26         ``sch_quiet``
 ========  =======  ==========  ==========  ==========  ==========  ==========================================
 
 The table is from ``make synth`` (the unit mappings, not ``synth-top``) on
-the current RTL. Before placement the worst hold slack at FF of every unit is the
-removal check of its reset port over an ideal net, with no hold buffer yet.
-The layouts meet it (Layout, below).
+the current RTL. The row of pv_que is from ``make -C syn unit-pv_que``, the
+same mapping of that unit alone. Before placement the worst hold slack at FF
+of every unit is the removal check of its reset port over an ideal net, with
+no hold buffer yet. The layouts meet it (Layout, below).
 
 Every unit was mapped by ``make synth`` and timed under the interface split
 below. The figures near 100 ps are the margins built into the shares. On
@@ -725,9 +726,9 @@ to a flop had between +581 ps (pv_act) and +1,895 ps (pv_reg) in the units
 that met their split, and it has not been listed again. pv_wdp keeps 130 ps
 from the column command since its drain clear is applied after the word
 reductions (it had 13 ps), and pv_bnk 201 ps
-from ``sch_cmd_*``. pv_port is instantiated four times. pv_que misses its
-split by 20 ps on the word flags that pass through it to the write entry's
-masks, which had 1 to 3 ps at the mappings before, and pv_sch misses its split
+from ``sch_cmd_*``. pv_port is instantiated four times. pv_que keeps 18 ps
+on the word flags that pass through it to the write entry's view, where the
+mapping before had -20 ps, and pv_sch misses its split
 on the paths from pv_bnk's ``_now`` codes through the bundle stage (see
 "Interface timing split"). With the bundle stage before the current one,
 pv_sch mapped to 295,633 cells with -372 ps. pv_bst drives its column codes from flops of their own
@@ -868,22 +869,25 @@ from 21,691 to 20,437. The queue view from the entry flops took pv_sch_st from
 34,621 to 30,589 cells, because its lookup no longer waits for a taken port,
 and pv_sch itself from 12,443 to 14,000 for the selects of the new-entry port.
 
-For pv_que, ``make -C syn generic-pv_que`` gives 71,349 cells, 9,840 of them
+For pv_que, ``make -C syn generic-pv_que`` gives 76,293 cells, 10,973 of them
 flops, counted per module as for pv_sch:
 
 ===========================  =============  =======
 pv_que submodule             generic cells  flops
 ===========================  =============  =======
-pv_que_rq                    40,934         5,504
-pv_que_wq                    23,155         2,846
-pv_que_wins                  4,337          1,357
-pv_que_rins                  1,318          81
+pv_que_rq                    41,407         5,504
+pv_que_wq                    27,896         3,855
+pv_que_wins                  4,643          1,417
+pv_que_rins                  1,558          145
 pv_msk_arb with pv_arb_rr    780            48
-pv_que itself                825            4
+pv_que itself                9              4
 ===========================  =============  =======
 
 Before the view came from the entry flops, pv_que had 74,797 cells, 44,709 of
-them in pv_que_rq.
+them in pv_que_rq. Before the ready and RMW bits reduced the word flags beside
+the write masks, it had 75,371 cells, 26,208 of them in pv_que_wq and 825 in
+pv_que itself, which gated the word flags of every entry for the read
+insertion.
 
 Interface timing split
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -989,8 +993,8 @@ signals                                 from      to                        S (p
 ``rdp_free_slot``, ``rdp_cfifo_ready``  pv_rdp    pv_que                    580     1,670   98      500
 ``rdp_scrub_valid``                     pv_rdp    pv_que                    580     1,670   89      359
 ``rdp_scrub_*``                         pv_rdp    pv_que                    1,120   1,130   93      105
-``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_que, pv_wdp            1,530   720     917     41
-``rdp_fill_mask``                       pv_rdp    pv_que, pv_wdp            1,530   720     402     41
+``rdp_fill_data``, ``rdp_fill_ue``      pv_rdp    pv_que, pv_wdp            1,530   720     917     357
+``rdp_fill_mask``                       pv_rdp    pv_que, pv_wdp            1,530   720     402     366
 ``rdp_fill_*``                          pv_rdp    pv_que, pv_wdp            1,000   1,250   415     598
 ``rdp_skip_rd``                         pv_rdp    pv_sch                    190     2,060   89      -
 ``rdp_skip_next``                       pv_rdp    pv_sch                    430     1,820   326     -
@@ -1047,9 +1051,10 @@ The rows of pv_pwr's ports were measured again on the netlist of
 of pv_pwr reaches an output any more, and the gates now take s + 100 ps.
 
 pv_que takes ``rdp_fill_ue`` and ``rdp_fill_mask`` at the 1,530 ps share of
-their rows. There they feed only the scrub-word flops of the write queue
-through a few gates. The r of both rows is still that of pv_wdp, because
-pv_que has not been measured with these ports.
+their rows. There they feed the scrub-word flops of the write queue and the
+view flops that note whether an entry has scrub words. The r of both rows is
+that of pv_que, 357 and 366 ps at SS (``make -C syn unit-pv_que``), against
+41 ps in pv_wdp.
 
 The pick of pv_sch took 1,914 to 2,067 ps from any input that gates a
 candidate, when the relation codes of the column command were selected at
@@ -1074,9 +1079,30 @@ leaves pv_que at 133 ps (770 ps before), ``que_wq_out`` at 129 ps (601 ps),
 ``que_wq_rmw_room`` and ``que_wq_capped`` at 89 ps (282 and 306 ps), and the
 word flags of pv_wdp leave their flops at 89 ps (242 and 255 ps).
 ``que_wq_ready``, ``que_wq_rmw``, ``que_wq_mask`` and ``que_wq_rmw_mask``
-leave pv_que 362, 378, 147 and 249 ps after its own flops, and 232, 224, 34
-and 77 ps after the word flags arrive, so their shares are set by that
-straight path from ``wdp_word_*``.
+leave pv_que 301, 284, 207 and 214 ps after its own flops, well within their
+shares, so the shares are set by the straight path from ``wdp_word_*``. The
+netlist of ``make -C syn unit-pv_que`` gives these figures for that path,
+timed with the unit SDC:
+
+=====================  =======  =======  ========  ========  ========
+output                 allowed  delay    setup SS  hold FF   setup SS
+                       (ps)     SS (ps)  (ps)      (ps)      before (ps)
+=====================  =======  =======  ========  ========  ========
+``que_wq_ready``       240      222      18        -1        3
+``que_wq_rmw``         240      195      45        3         10
+``que_wq_rmw_mask``    80       53       27        -11       -20
+``que_wq_mask``        40       22       18        -10       18
+=====================  =======  =======  ========  ========  ========
+
+Hold at FF needs at least 20 ps on each of these paths, which the layout's
+hold repair adds. Each bit of ``que_wq_rmw_mask`` is one complex gate from
+``wdp_word_part`` and an inverter more from ``wdp_word_full``, and each bit of
+``que_wq_mask`` one AND gate, and neither drives anything but its port. The
+mapping before had the mask gates shared with the read insertion and the
+reductions of ``que_wq_ready`` and ``que_wq_rmw``. These now reduce the
+partial words and the open scrub words apart, each gated by a flop of its
+own, because the area mapping chained a single reduction over all sixteen
+terms into four OR gates of 55 to 75 ps each, 46 ps over the share.
 
 The command bundle still misses the split, by less. pv_act took 1,408 ps from
 ``sch_cmd_addr`` to its tRRD timers, and with the late select it takes
@@ -1389,7 +1415,10 @@ of the reset ports are met at both corners. pv_que, at 16 and 12 entries,
 misses only on the word flags that pass straight through it, by 26 ps of
 setup at SS from ``wdp_word_part`` to ``que_wq_rmw_mask`` and by 10 ps of
 hold at FF from ``wdp_word_any`` to ``que_wq_mask``. Its ports on those
-paths take no port buffers, so hold repair does not reach them.
+paths take no port buffers, and hold repair cannot add delay where setup
+already fails. That layout was of the RTL before the write queue view was
+restructured (Interface timing split). The current RTL has not been laid
+out.
 
 The layouts below ran under the interface split with the earlier hold
 budget (a minimum delay of +125 ps on every input and output) and with the
@@ -2131,8 +2160,10 @@ from registers written with next values, so that little logic follows them:
   from the next age cap and valid bit.
 - que_wq_ready, que_wq_rmw and the two write masks combine the word flags of
   pv_wdp with entry terms that are registered from the next entry state: the
-  valid bit without an RMW read in flight, the WAR hold, the RMW room and
-  the scrub words. The word flags are the last gates.
+  valid bit without an RMW read in flight, the WAR hold, the RMW room, the
+  scrub words and whether the entry has any. The word flags are the last
+  gates. Each mask bit has gates of its own, and que_wq_ready and
+  que_wq_rmw reduce the word flags again beside the masks.
 
 pv_que_chk recomputes each of these fields from the entry flops and the word
 flags of the cycle and asserts that the registered form equals it

@@ -242,13 +242,14 @@ units into a sender and a receiver share of the period less 250 ps of wire
   and -104 ps on the same stage, and the attempts before that -68, -124, -372
   and -1,060 ps. The pick and every other output of the bundle meet their
   shares.
-- pv_que misses its side of the split on its own by -20 ps (TNS -39 ps,
-  ``make -C syn unit-pv_que``, 79,922 cells), from ``wdp_word_part`` through
-  to ``que_wq_rmw_mask``, a path that the split leaves 80 ps. It had +1 and
-  +3 ps at the two mappings before, and its layout misses on the same paths
-  (below). This is its first miss, so it has had one attempt. Every other
-  unit meets its split on its own, pv_act by 14 ps (``design.rst``,
-  Synthesis).
+- pv_que meets its side of the split on its own with 18 ps at SS
+  (``make -C syn unit-pv_que``, 79,779 cells), from ``wdp_word_any`` through
+  one AND gate to ``que_wq_mask``, a path that the split leaves 40 ps. At FF
+  the same path and the one to ``que_wq_rmw_mask`` are 10 and 11 ps short of
+  the 20 ps hold budget, which hold repair in the layout must add. The path
+  to ``que_wq_mask`` keeps only those 18 ps of setup for it, and a single
+  gate cannot be shortened in the RTL. Every unit but pv_sch meets its split
+  on its own, pv_act by 14 ps (``design.rst``, Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
@@ -272,13 +273,14 @@ units into a sender and a receiver share of the period less 250 ps of wire
 - ``make pnr`` has signed off only pv_pwr, pv_reg and pv_msk under the
   current ``syn/unit.sdc``, with no negative setup or hold slack at SS or FF
   and no DRC violation (``design.rst``, Layout). pv_que at 16 and 12 entries,
-  on its current RTL and at its first attempt under these constraints, routed
-  with no DRC violation but missed setup at SS by 26 ps (TNS -772 ps) and
-  hold at FF by 10 ps, both on the word flags that pass straight through it
-  (``wdp_word_part`` to ``que_wq_rmw_mask`` and ``wdp_word_any`` to
-  ``que_wq_mask``). The split leaves such a path 80 ps for setup, and for
-  hold it needs 20 ps of delay from a gate that the layout keeps free of
-  port buffers, so hold repair does not reach it.
+  on its RTL before the write queue view was restructured, at its first attempt
+  under these constraints, routed with no DRC violation but missed setup at
+  SS by 26 ps (TNS -772 ps) and hold at FF by 10 ps, both on the word flags
+  that pass straight through it (``wdp_word_part`` to ``que_wq_rmw_mask`` and
+  ``wdp_word_any`` to ``que_wq_mask``). For hold such a path needs 20 ps of
+  delay from gates that the layout keeps free of port buffers, and hold
+  repair cannot add it where setup already fails. The current RTL of pv_que
+  has not been laid out.
 - pv_bst has had one attempt under these constraints, with the port delays
   taken from a virtual clock of fixed latency, and missed hold at FF by
   21 ps on ``bst_rank_quiet``. pv_pwr and pv_reg missed in the same way at
