@@ -275,24 +275,44 @@ pick register the one single-cycle loop of the command path.
 
 Each of the 112 candidates keeps the status of its bank in flops in pv_sch_st:
 bank open, open in the candidate's row, the open sectors, latch valid, the
-latched mask, whether the latch was set for the candidate's row, and whether
-it was set for an age-capped request, or the bank opened for one with no mask
-latched, with no column command to the bank since.
+latched mask and whether the latch was set for the candidate's row.
 The status is written by one lookup of pv_bnk's state when the entry is new,
 with the commands of that cycle applied, and is then kept up to date by
 comparing every issued ACT, PRE, PREA, REF and SRE against the candidate's
-bank and row. pv_bnk does not keep the capped bit, so pv_sch_st keeps one per
-bank for the lookup, written from the capped bit of the PRE's request at every
-PRE and from that of the ACT's request at an ACT with no mask latched, and
-cleared by every column command. A PRE to the row the bank already holds, open
-or latched, keeps the bit set, because its mask carries that row's words as
-well. A plain request's widening PRE, alone or in a pair, or its sector-miss
-PRE of the open row, therefore leaves the row marked for the capped request.
-The lookup reads the bit only while the bank is open or latched, because a
-PREA, REF or SRE leaves it set. Only issued
-commands are applied, so a refused or dropped ACT leaves its request closed.
+bank and row. Only issued commands are applied, so a refused or dropped ACT
+leaves its request closed.
 The masks are kept rather than hit bits, so a join, a merge or the change from
 RMW read to write needs no new lookup.
+
+The capped mark of a bank says that its open or latched row belongs to an
+age-capped request and that no column command has gone to the bank since the
+row's PRE, or since its ACT with no mask latched. pv_bnk does not keep it, so
+pv_sch_st keeps one bit per bank, and the lookup and every entry read the bit
+of their bank. The mark is set in these cases:
+
+- a PRE whose request is capped,
+- an ACT with no mask latched whose request is capped,
+- a PRE to the row the bank already holds, open or latched, while the mark is
+  set, because its mask carries that row's words as well,
+- a queued capped request of the current mode fits the row, that is, it hits
+  the open sectors or is to the latched row within the latched mask, and no
+  column command has gone to the bank since the row's PRE or unlatched ACT.
+
+A column command to the bank clears it, and a PRE or an ACT with no mask
+latched writes it anew. A REF, PREA or SRE leaves it as it was, so it is read
+only while the bank is open or latched. A plain request's widening PRE, alone
+or in a pair, or its sector-miss PRE of the open row, therefore leaves the row
+marked for the capped request, and a request that reaches the cap after its
+row's PRE or ACT marks the row as well.
+
+The last case is an OR per bank over the 112 candidates, which shares the
+bank decode of the bank guard in pv_sch_rdy. It is formed from the queue view
+and each entry's status before the bundle, with no term of the bundle, so the
+mark that a request's cap sets is in the status that the readiness of the same
+cycle reads. A PRE or an unlatched ACT of the bundle can make a row fit a
+capped request that the OR has not seen yet. Such a bank is therefore not
+precharged for another capped request in the readiness of that cycle, and from
+the next cycle on the OR covers it.
 
 Each queue writes at most one entry a cycle, so one lookup port per queue
 serves every new entry without a wait. The read-queue port takes the bank and
@@ -388,7 +408,9 @@ Pick rules
 - An age-capped request does not replace a latch set for another age-capped
   request, nor close the row opened from it, or opened for another age-capped
   request with no mask latched, before a column command has gone to the bank,
-  while a request in the current mode wants that row. Capped requests to
+  while a request in the current mode wants that row. The capped mark above
+  applies this rule, also to a request that reaches the cap after its row's
+  PRE or ACT. Capped requests to
   different rows of one bank therefore take their ACTs and column commands in
   turn, also when tRAS is shorter than tRCD. A capped request may still
   replace a latch set for a request below the cap.
@@ -867,6 +889,10 @@ pv_sch itself from 7,771 to about 12,400 generic cells while pv_sch_out went
 from 21,691 to 20,437. The queue view from the entry flops took pv_sch_st from
 34,621 to 30,589 cells, because its lookup no longer waits for a taken port,
 and pv_sch itself from 12,443 to 14,000 for the selects of the new-entry port.
+The capped mark's OR per bank over the candidates and its select by each
+entry's bank took the unit from 295,977 to 326,953 generic cells, pv_sch_rdy
+from 60,428 to 83,436 and pv_sch_st from 33,363 to 41,331. The unit has not
+been mapped since.
 
 For pv_que, ``make -C syn generic-pv_que`` gives 71,349 cells, 9,840 of them
 flops, counted per module as for pv_sch:

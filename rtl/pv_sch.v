@@ -376,6 +376,9 @@ module pv_sch (
   wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   wire [CANDS-1:0] st_lat_own;
   wire [CANDS-1:0] st_lat_capped;
+  wire [CANDS-1:0] st_lat_new;
+  wire [CANDS-1:0] st_open_q;
+  wire [CANDS-1:0] st_row_open_q;
   wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
   wire [CANDS-1:0] st_lat_valid_q;
   wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
@@ -386,6 +389,7 @@ module pv_sch (
   wire [PV_MASK_W-1:0] st_new_open_mask;
   wire [1:0] st_port_lat_valid;
   wire [2*PV_MASK_W-1:0] st_port_lat_mask;
+  wire [PV_BANKS-1:0] rdy_bank_capped_fit;
 
   pv_sch_st #(
       .RQ_DEPTH(RQ_DEPTH),
@@ -418,6 +422,7 @@ module pv_sch (
       .pwr_cmd_valid (pwr_cmd_valid),
       .pwr_cmd_rank  (pwr_cmd_rank),
       .pwr_cmd_op    (pwr_cmd_addr[PV_DA_OP_LSB+:PV_OP_W]),
+      .bank_capped_fit(rdy_bank_capped_fit),
       .st_open       (st_open),
       .st_row_open   (st_row_open),
       .st_open_mask  (st_open_mask),
@@ -425,6 +430,9 @@ module pv_sch (
       .st_lat_mask   (st_lat_mask),
       .st_lat_own    (st_lat_own),
       .st_lat_capped (st_lat_capped),
+      .st_lat_new    (st_lat_new),
+      .st_open_q     (st_open_q),
+      .st_row_open_q (st_row_open_q),
       .st_open_mask_q(st_open_mask_q),
       .st_lat_valid_q(st_lat_valid_q),
       .st_lat_mask_q (st_lat_mask_q),
@@ -491,6 +499,13 @@ module pv_sch (
       .st_lat_mask      (st_lat_mask),
       .st_lat_own       (st_lat_own),
       .st_lat_capped    (st_lat_capped),
+      .st_lat_new       (st_lat_new),
+      .st_open_q        (st_open_q),
+      .st_row_open_q    (st_row_open_q),
+      .st_open_mask_q   (st_open_mask_q),
+      .st_lat_valid_q   (st_lat_valid_q),
+      .st_lat_mask_q    (st_lat_mask_q),
+      .st_lat_own_q     (st_lat_own_q),
       .st_kept_open_mask(st_kept_open_mask),
       .st_kept_lat_valid(st_kept_lat_valid),
       .st_kept_lat_mask (st_kept_lat_mask),
@@ -536,7 +551,8 @@ module pv_sch (
       .rdy_bank_guard   (rdy_bank_guard),
       .rdy_bank_open    (rdy_bank_open),
       .rdy_class_code   (rdy_class_code),
-      .rdy_read_code    (rdy_read_code)
+      .rdy_read_code    (rdy_read_code),
+      .rdy_bank_capped_fit(rdy_bank_capped_fit)
   );
 
   // The pick drops a request that pv_que changes in this cycle, and one whose kind or mask

@@ -23,6 +23,13 @@ module pv_sch_rdy (
     st_lat_mask,
     st_lat_own,
     st_lat_capped,
+    st_lat_new,
+    st_open_q,
+    st_row_open_q,
+    st_open_mask_q,
+    st_lat_valid_q,
+    st_lat_mask_q,
+    st_lat_own_q,
     st_kept_open_mask,
     st_kept_lat_valid,
     st_kept_lat_mask,
@@ -68,7 +75,8 @@ module pv_sch_rdy (
     rdy_bank_guard,
     rdy_bank_open,
     rdy_class_code,
-    rdy_read_code
+    rdy_read_code,
+    rdy_bank_capped_fit
 );
 
   `include "pv_cfg.vh"
@@ -122,6 +130,15 @@ module pv_sch_rdy (
   input wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   input wire [CANDS-1:0] st_lat_own;
   input wire [CANDS-1:0] st_lat_capped;
+  input wire [CANDS-1:0] st_lat_new;  // latched, or opened with no latch, by this cycle's bundle
+
+  // THE SAME BEFORE THIS CYCLE'S BUNDLE
+  input wire [CANDS-1:0] st_open_q;
+  input wire [CANDS-1:0] st_row_open_q;
+  input wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
+  input wire [CANDS-1:0] st_lat_valid_q;
+  input wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
+  input wire [CANDS-1:0] st_lat_own_q;
 
   // THE SAME FROM EACH ENTRY'S OWN STATUS AND FROM EACH LOOKUP PORT
   input wire [CANDS*PV_MASK_W-1:0] st_kept_open_mask;
@@ -182,6 +199,9 @@ module pv_sch_rdy (
   output reg [PV_BANKS-1:0] rdy_bank_open;
   output reg [PV_COL_CLASSES*PV_CODE_W-1:0] rdy_class_code;
   output reg [PV_BANKS*PV_CODE_W-1:0] rdy_read_code;  // bank code joined with the read class
+
+  // PER BANK, FROM FLOPS, FOR THE CAPPED MARK OF THIS CYCLE
+  output reg [PV_BANKS-1:0] rdy_bank_capped_fit;  // a capped request fits the open or latched row
 
   // TIMING FIELDS
   wire [PV_TIMER_W-1:0] cfg_trcd = {2'b00, reg_cfg[PV_CFG_TRCD+:PV_T_W]};
@@ -268,6 +288,26 @@ module pv_sch_rdy (
     end
   end
 
+  // CAPPED REQUESTS THAT FIT THEIR ROW
+  // Taken from this cycle's queue view and each entry's status before the bundle, with no term of
+  // the bundle, so that the per-bank OR below is formed from flops. An entry written in this
+  // cycle has no status yet.
+  reg [CANDS-1:0] capped_fit;
+  reg [PV_MASK_W-1:0] fit_mask;
+  integer fit_cand;
+
+  always @(*) begin
+    for (fit_cand = 0; fit_cand < CANDS; fit_cand = fit_cand + 1) begin
+      fit_mask = kept_mask[fit_cand*PV_MASK_W+:PV_MASK_W];
+      capped_fit[fit_cand] = cand_capped[fit_cand] && cand_elig[fit_cand] &&
+          !cand_alloc[fit_cand] && (st_open_q[fit_cand] ?
+          (st_row_open_q[fit_cand] &&
+           ((fit_mask & ~st_open_mask_q[fit_cand*PV_MASK_W+:PV_MASK_W]) == {PV_MASK_W{1'b0}})) :
+          (st_lat_valid_q[fit_cand] && st_lat_own_q[fit_cand] &&
+           ((fit_mask & ~st_lat_mask_q[fit_cand*PV_MASK_W+:PV_MASK_W]) == {PV_MASK_W{1'b0}})));
+    end
+  end
+
   // BANK DECODE
   // One decode of each entry's bank, shared by the bank and rank summaries. A request in the
   // current mode that hits its open row or is to the latched row of its closed bank is folded
@@ -276,6 +316,7 @@ module pv_sch_rdy (
   reg [CANDS-1:0] wanted_q;
   reg [PV_RANKS*CANDS-1:0] rank_hot;  // bit r*CANDS+c: request c is to rank r
   reg [PV_RRD_GROUPS*CANDS-1:0] group_wanted;  // by {rank, bg}, the request is wanted
+  reg [PV_RRD_GROUPS*CANDS-1:0] group_capped;  // by {rank, bg}, a capped request fits its row
   reg [PV_BANKS_PER_BG*CANDS-1:0] ba_hot;
   reg [PV_RANKS-1:0] rank_bits;
   reg [PV_BGS-1:0] group_bits;
@@ -299,6 +340,8 @@ module pv_sch_rdy (
       for (hot_idx = 0; hot_idx < PV_RRD_GROUPS; hot_idx = hot_idx + 1) begin
         group_wanted[hot_idx*CANDS+hot_cand] = wanted_q[hot_cand] &&
             rank_bits[hot_idx/PV_BGS] && group_bits[hot_idx%PV_BGS];
+        group_capped[hot_idx*CANDS+hot_cand] = capped_fit[hot_cand] &&
+            rank_bits[hot_idx/PV_BGS] && group_bits[hot_idx%PV_BGS];
       end
       for (hot_idx = 0; hot_idx < PV_BANKS_PER_BG; hot_idx = hot_idx + 1) begin
         ba_hot[hot_idx*CANDS+hot_cand] = ba_bits[hot_idx];
@@ -314,6 +357,9 @@ module pv_sch_rdy (
     for (agg_bank = 0; agg_bank < PV_BANKS; agg_bank = agg_bank + 1) begin
       bank_wanted[agg_bank] = |(group_wanted[(agg_bank/PV_BANKS_PER_BG)*CANDS+:CANDS] &
                                 ba_hot[(agg_bank%PV_BANKS_PER_BG)*CANDS+:CANDS]);
+      rdy_bank_capped_fit[agg_bank] =
+          |(group_capped[(agg_bank/PV_BANKS_PER_BG)*CANDS+:CANDS] &
+            ba_hot[(agg_bank%PV_BANKS_PER_BG)*CANDS+:CANDS]);
     end
   end
 
@@ -541,11 +587,13 @@ module pv_sch_rdy (
       // cap, so two rows never trade PREs. The pick applies that guard per bank. A capped
       // request leaves alone a latch set for another capped request, and the row opened from
       // it until a column command has gone to the bank, because two capped rows would
-      // otherwise trade PREs without an ACT or a column command in between.
+      // otherwise trade PREs without an ACT or a column command in between. A bank latched or
+      // opened by this cycle's bundle is left alone for one cycle, until a capped request that
+      // fits the new row has marked it.
       pre_d[cand] = ready && (st_open[cand] ? (sector_miss || row_conflict) :
                               (!pred_fits || !fits_latched));
       pre_closed_d[cand] = !st_open[cand];
-      pre_free_d[cand] = (cand_capped[cand] && !st_lat_capped[cand]) ||
+      pre_free_d[cand] = (cand_capped[cand] && !st_lat_capped[cand] && !st_lat_new[cand]) ||
           (st_open[cand] ? st_row_open[cand] : st_lat_own[cand]);
       pre_pred_d[cand] = fits_latched;
 

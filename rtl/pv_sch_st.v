@@ -27,6 +27,7 @@ module pv_sch_st (
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_op,
+    bank_capped_fit,
     st_open,
     st_row_open,
     st_open_mask,
@@ -34,6 +35,9 @@ module pv_sch_st (
     st_lat_mask,
     st_lat_own,
     st_lat_capped,
+    st_lat_new,
+    st_open_q,
+    st_row_open_q,
     st_open_mask_q,
     st_lat_valid_q,
     st_lat_mask_q,
@@ -100,6 +104,9 @@ module pv_sch_st (
   input wire [PV_RANK_W-1:0] pwr_cmd_rank;
   input wire [PV_OP_W-1:0] pwr_cmd_op;
 
+  // BANKS WHOSE OPEN OR LATCHED ROW A CAPPED REQUEST FITS, BEFORE THIS CYCLE'S BUNDLE
+  input wire [PV_BANKS-1:0] bank_capped_fit;
+
   // STATUS AFTER THIS CYCLE'S BUNDLE
   output wire [CANDS-1:0] st_open;  // bank open in any row
   output wire [CANDS-1:0] st_row_open;  // bank open in the request's row
@@ -108,8 +115,11 @@ module pv_sch_st (
   output wire [CANDS*PV_MASK_W-1:0] st_lat_mask;
   output wire [CANDS-1:0] st_lat_own;  // the latch was set for the request's row
   output wire [CANDS-1:0] st_lat_capped;  // latched or opened for a capped request, no column since
+  output wire [CANDS-1:0] st_lat_new;  // latched, or opened with no latch, by this cycle's bundle
 
-  // STATUS BEFORE THIS CYCLE'S BUNDLE, FOR THE PICKED COMMANDS
+  // STATUS BEFORE THIS CYCLE'S BUNDLE
+  output wire [CANDS-1:0] st_open_q;
+  output wire [CANDS-1:0] st_row_open_q;
   output wire [CANDS*PV_MASK_W-1:0] st_open_mask_q;
   output wire [CANDS-1:0] st_lat_valid_q;
   output wire [CANDS*PV_MASK_W-1:0] st_lat_mask_q;
@@ -176,10 +186,17 @@ module pv_sch_st (
 
   // CAPPED MARK PER BANK
   // pv_bnk does not keep whether a latch was set, or a bank opened with no latch, for a capped
-  // request, so the lookup reads it here. A REF, PREA or SRE leaves the bit as it was, so it is
-  // read only while pv_bnk has the bank open or latched. The PRE of a widening pair is written
-  // after its ACT and wins. The column command and the PRE of one bundle never share a bank.
+  // request, so the lookup and every entry read it here. A REF, PREA or SRE leaves the bit as it
+  // was, so it is read only while pv_bnk has the bank open or latched. The PRE of a widening pair
+  // is written after its ACT and wins. The column command and the PRE of one bundle never share
+  // a bank.
   reg [PV_BANKS-1:0] bank_lat_capped_q;
+  reg [PV_BANKS-1:0] bank_unused_q;  // no column command since the latch or the unlatched ACT
+
+  // A request that fits the row and reaches the cap after the row's PRE or ACT marks the bank as
+  // well, until the first column command. The fit is taken from this cycle's queue view and the
+  // status before the bundle, so the mark is in the status that this cycle's readiness reads.
+  wire [PV_BANKS-1:0] bank_mark = bank_lat_capped_q | (bank_unused_q & bank_capped_fit);
 
   // A PRE to the row the bank already holds, open or latched, carries that row's words with its
   // own, so the mark stays on for a capped request of the row. Otherwise a plain request's
@@ -189,20 +206,25 @@ module pv_sch_st (
       bnk_lat_row[out_pre_bank*PV_ROW_W+:PV_ROW_W];
   wire pre_same_row = (pre_bank_open || bnk_lat_valid[out_pre_bank]) &&
       (pre_bank_row == out_pre_row);
-  assign pre_capped_mark = out_pre_capped || (pre_same_row && bank_lat_capped_q[out_pre_bank]);
+  assign pre_capped_mark = out_pre_capped || (pre_same_row && bank_mark[out_pre_bank]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_lat_capped_q <= {PV_BANKS{1'b0}};
+      bank_unused_q <= {PV_BANKS{1'b0}};
     end else begin
+      bank_lat_capped_q <= bank_mark;
       if (out_col_valid) begin
         bank_lat_capped_q[out_col_bank] <= 1'b0;
+        bank_unused_q[out_col_bank] <= 1'b0;
       end
       if (out_act_valid && !bnk_lat_valid[out_act_bank]) begin
         bank_lat_capped_q[out_act_bank] <= out_act_capped;
+        bank_unused_q[out_act_bank] <= 1'b1;
       end
       if (out_pre_valid) begin
         bank_lat_capped_q[out_pre_bank] <= pre_capped_mark;
+        bank_unused_q[out_pre_bank] <= 1'b1;
       end
     end
   end
@@ -248,7 +270,7 @@ module pv_sch_st (
       wire open = bnk_open[bank];
       wire lat_valid = bnk_lat_valid[bank];
       wire [STATUS_W-1:0] found = {
-        (lat_valid || open) && bank_lat_capped_q[bank],
+        (lat_valid || open) && bank_mark[bank],
         lat_valid && (bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row),
         bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W],
         lat_valid,
@@ -263,17 +285,23 @@ module pv_sch_st (
   assign st_new_open_mask = port_status[ST_OPEN_MASK+:PV_MASK_W];
 
   // PER ENTRY
-  reg [STATUS_W-1:0] status_q[CANDS];
+  // Each entry keeps its own copy of the bank status but reads the capped mark from the bank.
+  reg [STATUS_W-2:0] status_q[CANDS];
+  reg [STATUS_W-1:0] status_now[CANDS];
   reg [STATUS_W-1:0] status_kept[CANDS];
   reg [STATUS_W-1:0] status_d[CANDS];
+  reg [PV_BANK_W-1:0] entry_bank;
   integer entry;
 
   always @(*) begin
     for (entry = 0; entry < CANDS; entry = entry + 1) begin
+      entry_bank = cand_bank[entry*PV_BANK_W+:PV_BANK_W];
+      status_now[entry] = {
+        (status_q[entry][ST_OPEN] || status_q[entry][ST_LAT_VALID]) && bank_mark[entry_bank],
+        status_q[entry]
+      };
       status_kept[entry] = status_apply(
-          status_q[entry],
-          cand_bank[entry*PV_BANK_W+:PV_BANK_W],
-          cand_row[entry*PV_ROW_W+:PV_ROW_W]
+          status_now[entry], entry_bank, cand_row[entry*PV_ROW_W+:PV_ROW_W]
       );
       if (cand_alloc[entry]) begin
         status_d[entry] = port_status[((entry<WQ_FIRST)?0 : 1)*STATUS_W+:STATUS_W];
@@ -288,11 +316,11 @@ module pv_sch_st (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (flop = 0; flop < CANDS; flop = flop + 1) begin
-        status_q[flop] <= {STATUS_W{1'b0}};
+        status_q[flop] <= {(STATUS_W - 1) {1'b0}};
       end
     end else begin
       for (flop = 0; flop < CANDS; flop = flop + 1) begin
-        status_q[flop] <= status_d[flop];
+        status_q[flop] <= status_d[flop][STATUS_W-2:0];
       end
     end
   end
@@ -300,6 +328,8 @@ module pv_sch_st (
   genvar ge;
   generate
     for (ge = 0; ge < CANDS; ge = ge + 1) begin : g_out
+      wire [PV_BANK_W-1:0] bank = cand_bank[ge*PV_BANK_W+:PV_BANK_W];
+
       assign st_open[ge] = status_d[ge][ST_OPEN];
       assign st_row_open[ge] = status_d[ge][ST_ROW_OPEN];
       assign st_open_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_OPEN_MASK+:PV_MASK_W];
@@ -307,6 +337,10 @@ module pv_sch_st (
       assign st_lat_mask[ge*PV_MASK_W+:PV_MASK_W] = status_d[ge][ST_LAT_MASK+:PV_MASK_W];
       assign st_lat_own[ge] = status_d[ge][ST_LAT_OWN];
       assign st_lat_capped[ge] = status_d[ge][ST_LAT_CAPPED];
+      assign st_lat_new[ge] = (out_pre_valid && (out_pre_bank == bank)) ||
+          (out_act_valid && !bnk_lat_valid[out_act_bank] && (out_act_bank == bank));
+      assign st_open_q[ge] = status_q[ge][ST_OPEN];
+      assign st_row_open_q[ge] = status_q[ge][ST_ROW_OPEN];
       assign st_open_mask_q[ge*PV_MASK_W+:PV_MASK_W] = status_q[ge][ST_OPEN_MASK+:PV_MASK_W];
       assign st_lat_valid_q[ge] = status_q[ge][ST_LAT_VALID];
       assign st_lat_mask_q[ge*PV_MASK_W+:PV_MASK_W] = status_q[ge][ST_LAT_MASK+:PV_MASK_W];

@@ -43,7 +43,7 @@ UNIT_TESTS_sch := timing_random open_sector_random fullrow_pre_mask issue_gates 
                   capped_rows_one_bank unlatched_act_hits join_widens_past_open \
                   merge_widens_past_open pair_phase_order pair_window_full pair_capped_alone \
                   latch_other_row guard_write_held capped_unlatched_row \
-                  capped_row_widened open_sector_capped_write
+                  capped_row_widened open_sector_capped_write capped_after_open
 UNIT_TESTS_bst := random_stream random_timing turnaround_and_rank_switch one_beat_bursts ahead_exact
 UNIT_TESTS_pred := lookup training decay lookup_vs_training back_to_back pred_en_off random_traffic
 UNIT_TESTS_pwr := busy_postpones idle_pulls_in owed_after_busy all_busy_gap pd_short_wait pd_long_wait \

@@ -439,6 +439,8 @@ module tb_sch;
   bit [7:0]  bank_lat_mask [PV_BANKS];
   bit [15:0] bank_lat_row  [PV_BANKS];  // row of the request the PRE was picked for
   bit        bank_lat_capped[PV_BANKS];  // latched or opened for a capped request, no column since
+  bit        bank_unused   [PV_BANKS];  // no column command since the latch or the unlatched ACT
+  int        bank_new_at   [PV_BANKS];  // cycle of the last PRE or unlatched ACT
   bit [15:0] model_pre_row = '0;  // row of the PRE in the pick register, from the pick model
   bit        model_pre_capped = 1'b0;  // its request was capped when the PRE issued
   bit        model_act_capped = 1'b0;  // the same for the ACT in the pick register
@@ -472,6 +474,8 @@ module tb_sch;
       bank_open[b] = 1'b0;
       bank_lat_valid[b] = 1'b0;
       bank_lat_capped[b] = 1'b0;
+      bank_unused[b] = 1'b0;
+      bank_new_at[b] = NEVER;
       bank_act_at[b] = NEVER;
       bank_close_at[b] = NEVER;
       bank_rd_at[b] = NEVER;
@@ -561,7 +565,11 @@ module tb_sch;
         if (!sch_act_valid || sch_act_mask != sectors)
           fail($sformatf("sch_act_valid %0b mask %02h, device opens %02h", sch_act_valid,
                          sch_act_mask, sectors));
-        if (!bank_lat_valid[bank]) bank_lat_capped[bank] = model_act_capped;
+        if (!bank_lat_valid[bank]) begin
+          bank_lat_capped[bank] = model_act_capped;
+          bank_unused[bank] = 1'b1;
+          bank_new_at[bank] = cycle;
+        end
         bank_open[bank] = 1'b1;
         bank_row[bank] = addr[23:8];
         bank_sectors[bank] = sectors;
@@ -583,6 +591,8 @@ module tb_sch;
         bank_lat_capped[bank] = model_pre_capped || (bank_lat_capped[bank] &&
             (bank_open[bank] ? bank_row[bank] == model_pre_row :
                                bank_lat_valid[bank] && bank_lat_row[bank] == model_pre_row));
+        bank_unused[bank] = 1'b1;
+        bank_new_at[bank] = cycle;
         if (bank_open[bank]) bank_close_at[bank] = time_at;
         bank_open[bank] = 1'b0;
         bank_lat_valid[bank] = 1'b1;
@@ -618,6 +628,7 @@ module tb_sch;
         end
         check_burst(time_at, rank, read, mask);
         bank_lat_capped[bank] = 1'b0;
+        bank_unused[bank] = 1'b0;
 
         // Against the queue entry it came from
         if (sch_col_valid && sch_col_kind == (read ? PV_KIND_RD : PV_KIND_WR)) begin
@@ -1008,8 +1019,9 @@ module tb_sch;
       // A PRE needs no bank guard for its own open or latched row, at the age cap, or for the
       // starvation guard. A capped request does not take a latch set for another row's capped
       // request, nor close the row opened from it, or opened for a capped request with no latch,
-      // before a column command has gone to the bank. The bank state is the device model's after
-      // the last bundle.
+      // before a column command has gone to the bank. A request that fits the row and reaches
+      // the cap later marks the bank as well, and a bank latched or opened in the last bundle is
+      // left alone for a cycle. The bank state is the device model's after the last bundle.
       pre_timed = u_sch.rdy_pre_closed[c] ? (!u_sch.rdy_pre_pred[c] || !bank_code[2]) :
                   u_sch.rdy_bank_pre_ok[bank];
       begin
@@ -1017,7 +1029,8 @@ module tb_sch;
         bit own = bank_open[bank] ? (bank_row[bank] == row) :
                   (bank_lat_valid[bank] && bank_lat_row[bank] == row);
         bit taken = (bank_lat_valid[bank] || bank_open[bank]) && bank_lat_capped[bank];
-        bit free = own || (model_capped[c] && !taken) || guarded;
+        bit fresh = bank_new_at[bank] == cycle - 1;
+        bit free = own || (model_capped[c] && !taken && !fresh) || guarded;
         pre_set[c] = usable && u_sch.rdy_pre[c] && pre_timed &&
                      (free || !u_sch.rdy_bank_guard[bank]);
       end
@@ -1131,6 +1144,33 @@ module tb_sch;
       model_class[WQ_FIRST+e] = (que_wq_qos[4*e+:4] >= class_thr);
       if (que_wq_alloc[e]) model_alloc[WQ_FIRST+e] = cycle;
     end
+    late_capped_marks();
+  endfunction
+
+  // A queued capped request that fits the open or latched row of its bank, as the bank stood
+  // before this cycle's bundle, marks a bank with no column command since its PRE or ACT. The
+  // bundle of this cycle is applied afterwards by the device model.
+  function automatic bit fits_bank(int bank, bit [15:0] row, bit [7:0] mask);
+    if (bank_open[bank]) return bank_row[bank] == row && (mask & ~bank_sectors[bank]) == 8'd0;
+    return bank_lat_valid[bank] && bank_lat_row[bank] == row &&
+           (mask & ~bank_lat_mask[bank]) == 8'd0;
+  endfunction
+
+  function automatic void late_capped_marks();
+    bit [PV_BANKS-1:0] fit = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      bit [7:0] mask = que_rq_mask[8*e+:8];
+      if (que_rq_valid[e] && que_rq_capped[e] && fits_bank(rq[e].bank, rq[e].row, mask))
+        fit[rq[e].bank] = 1'b1;
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      bit [7:0] mask = que_wq_rmw[e] ? que_wq_rmw_mask[8*e+:8] : que_wq_mask[8*e+:8];
+      bit present = que_wq_valid[e] && !que_wq_alloc[e] && (que_wq_rmw[e] || que_wq_ready[e]);
+      if (present && que_wq_capped[e] && fits_bank(wq[e].bank, wq[e].row, mask))
+        fit[wq[e].bank] = 1'b1;
+    end
+    for (int b = 0; b < PV_BANKS; b++)
+      if (bank_unused[b] && fit[b]) bank_lat_capped[b] = 1'b1;
   endfunction
 
   function automatic void model_reset();
@@ -1759,6 +1799,7 @@ module tb_sch;
           "guard_write_held": test_guard_write_held();
           "capped_unlatched_row": test_capped_unlatched_row();
           "capped_row_widened": test_capped_row_widened();
+          "capped_after_open": test_capped_after_open();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

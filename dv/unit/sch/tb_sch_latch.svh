@@ -359,3 +359,67 @@
       drain(400);
     end
   endtask
+
+  // ROW OF A READ CAPPED AFTER ITS PRE OR ACT
+  // A plain read of row 20 gets the bank's PRE, its ACT, or both, and reaches the age cap
+  // before its RD, which tRCD holds back. A capped read of row 30 then queues for the same bank
+  // and must leave row 20 alone until the RD has gone. The first kind opens an unlatched bank,
+  // the second latches row 20 and waits out a long tRP, and the third opens the latched row. In
+  // the odd rounds the capped read queues in the cycle the first read reaches the cap.
+  task automatic test_capped_after_open();
+    qos_random = 1'b0;
+    t_rcd = 60;
+    t_ras = 4;
+    t_rp = 120;
+    t_rc = t_ras + t_rp;
+    reset_dut();
+    repeat (4) step();
+    for (int round = 0; round < 6; round++) begin
+      int rank = 1 + round % 3;
+      int bank = rank * 16 + 2 * round + 1;
+      int kind = round % 3;
+      bit same_cycle = round % 2;
+      string what = (kind == 0) ? "unlatched ACT" : (kind == 1) ? "latching PRE" : "latched ACT";
+      int first, second, pres, acts, start, held;
+
+      if (kind != 0) open_row(bank, 16'h10);
+      watch_bank = bank;
+      bank_log.delete();
+      pres = pre_seen[bank];
+      acts = act_seen[bank];
+
+      // Plain read up to its PRE or ACT
+      first = add_predicted(bank, 16'h20, 7'd1, 8'h01, 8'd0);
+      start = cycle;
+      if (kind == 1) begin
+        while (pre_seen[bank] == pres && cycle - start < 400) step();
+      end else begin
+        while (act_seen[bank] == acts && cycle - start < 400) step();
+      end
+      if ((kind == 1) ? (pre_seen[bank] == pres || act_seen[bank] != acts) :
+                        (act_seen[bank] == acts) || !rq[first].valid) begin
+        fail($sformatf("round %0d: bank %0d did not reach the %s with the read waiting:%s",
+                       round, bank, what, bank_log_text()));
+        continue;
+      end
+
+      // Cap, then the capped read of another row
+      rq[first].capped = 1'b1;
+      if (!same_cycle) repeat (3) step();
+      held = pre_seen[bank];
+      second = add_predicted(bank, 16'h30, 7'd2, 8'h02, 8'd0);
+      rq[second].capped = 1'b1;
+      wait_issued(first, "read of row 20");
+      if (pre_seen[bank] != held)
+        fail($sformatf("round %0d: after the %s, bank %0d took %0d PREs before the RD of the row whose read reached the cap:%s",
+                       round, what, bank, pre_seen[bank] - held, bank_log_text()));
+      wait_issued(second, "capped read of row 30");
+      $display("round %0d: %s, %0d PREs and %0d ACTs to bank %0d:%s", round, what,
+               pre_seen[bank] - pres, act_seen[bank] - acts, bank, bank_log_text());
+      if (pre_seen[bank] - pres != 1 + (kind != 0) || act_seen[bank] - acts != 2)
+        fail($sformatf("round %0d: %0d PREs and %0d ACTs, expected %0d and 2", round,
+                       pre_seen[bank] - pres, act_seen[bank] - acts, 1 + (kind != 0)));
+      drain(400);
+    end
+    drain(ISSUE_BOUND);
+  endtask

@@ -291,6 +291,10 @@ written for its fix. None of the nine tests was in the table before, so CI
 gains both runs of each test, the one with no row chosen and the one with the
 row. The three benches were already built for other rows, so no build is added.
 
+Row 103 puts back the fault of a row whose request reaches the age cap after
+the row's PRE or ACT, which the capped mark then missed. We ran it on its own
+(`scripts/mutants.py run --rows 103`), and its new test killed it.
+
 | row | fault | test | killed by | run with the row, s | run with no row, s |
 |---|---|---|---|---|---|
 | 94 | starvation guard present from the queue's valid bits | `unit_sch_guard_write_held` | `a_guard_released` | 0.2 | 1.2 |
@@ -302,3 +306,4 @@ row. The three benches were already built for other rows, so no build is added.
 | 100 | self-refresh exit wait ends with the rank timers | `unit_pwr_sr_ack_after_txs` | tXS check of the test | 0.2 | 0.2 |
 | 101 | `phy_err_event` masked by `phy_rd_pause` | `top_phy_cnt_flush_s1` | `a_event_every_error` | 1.1 | 1.4 |
 | 102 | acknowledge synchronizer also reset by the core reset | `top_reset_cross_core_s1` | `a_pclk_inputs_sync` | 0.6 | 3.0 |
+| 103 | capped mark set only by the capped bit of the row's PRE or ACT | `unit_sch_capped_after_open` | check of the test, pick model | 1.0 | 1.1 |
