@@ -779,8 +779,10 @@ self-refresh. A refresh that falls due while the rank is in power-down, or in
 the cycles of its exit, is issued after tXP. Pulled-in refreshes are not
 issued in power-down.
 
-The idle cycles are counted up to the cycle in which the PDE is decided, three
-cycles before it reaches the DFI. When a request for the rank is queued or a
+An entry starts once the idle count has passed the ``PWR.PD_IDLE`` in force
+in that cycle, and a later write of PWR does not stop it. The idle cycles are
+counted up to the cycle in which the PDE is decided, three cycles before it
+reaches the DFI. When a request for the rank is queued or a
 burst of the rank is pending before that, the entry is given up, even after
 its PREA. The rank then serves its requests and needs another ``PWR.PD_IDLE``
 idle cycles before the next attempt. A request queued after the decision does

@@ -85,8 +85,8 @@
     end
   endfunction
 
-  // Every PDE against its rank's last RD or WR, under each PD_IDLE and PD_EN the decision may have
-  // used, and against the listed reads that were queued for its rank at the decision. A rank with no
+  // Every PDE against its rank's last RD or WR, under each PD_IDLE its entry may have started with
+  // and each PD_EN its decision may have used, and against the listed reads that were queued for its rank at the decision. A rank with no
   // burst since init has no lower bound, because its idle count may have run from reset.
   function void live_check_pde(pv_axi_txn reads[$]);
     live_pde_total = 0;
@@ -104,12 +104,21 @@
       live_pde_in_write += idle_moving || en_moving;
       if (en_hi == 0)
         tb_fail("test", $sformatf("PDE of rank %0d in cycle %0d, decided in cycle %0d with PD_EN clear", rank, pde_at, decided));
+      // The entry may have started in any cycle of the idle run, with the PD_IDLE in force then
       for (int j = i - 1; j >= 0; j--)
         if (cmd_log[j].rank == rank && (cmd_log[j].op == PV_OP_RD || cmd_log[j].op == PV_OP_WR)) begin
-          longint idle = decided - cmd_log[j].t / 4;
-          if (idle + pd_count_margin < idle_lo)
+          longint burst_at = cmd_log[j].t / 4;
+          longint idle = decided - burst_at;
+          bit started = 0;
+          for (longint c = burst_at + 1; c <= decided && !started; c++) begin
+            int start_lo, start_hi;
+            bit start_moving;
+            live_range(PV_REG_PWR, 0, 16, c, start_lo, start_hi, start_moving);
+            started = (c - burst_at) + pd_count_margin >= start_lo;
+          end
+          if (!started)
             tb_fail("test", $sformatf("PDE of rank %0d in cycle %0d, decided in cycle %0d, %0d cycles after its burst in cycle %0d, PD_IDLE %0d to %0d in force",
-                                      rank, pde_at, decided, idle, cmd_log[j].t / 4, idle_lo, idle_hi));
+                                      rank, pde_at, decided, idle, burst_at, idle_lo, idle_hi));
           break;
         end
     end
