@@ -415,14 +415,19 @@
 
   // CAPPED ROW KEEP
 
+  bit keep_hold;                       // feeders wait, so that the rank can go idle
+  bit keep_masks;                      // random demand masks instead of full lines
+
   // Four single-line reads in flight to three rows of every bank of the rank
   task row_keep_feeder(input int port);
     int count = 0;
     while (starve_feed_on) begin
-      if (reads_in_flight(port) < 4) begin
+      if (!keep_hold && reads_in_flight(port) < 4) begin
         int bank = rand_range(0, 15);
+        bit [7:0] demand = 0;
+        if (keep_masks && chance(70)) demand = 8'(rand_range(1, 255));
         starve_send(make_read(port, addr_of(starve_rank, bank / 4, bank % 4, 300 + rand_range(0, 2), rand_range(0, 127)),
-                              1, 5, PV_BURST_INCR, 0, 8'(count % 8)));
+                              1, 5, PV_BURST_INCR, {16'd0, demand}, 8'(count % 8)));
         count++;
       end
       @(posedge vif.clk);
@@ -489,16 +494,333 @@
     end
   endfunction
 
+  // CAPPED ROW RULE
+
+  // A request counts as capped from AGE_CAP + 6 cycles after its AR handshake. The age starts at
+  // the port's arbiter, which an unloaded read reaches before its RD is on the DFI in cycle 6.
+  localparam int AGE_START_MARGIN = 6;
+
+  // Single-line reads of one rank, each with the time of its RD in nCK, or -1
+  pv_axi_txn keep_reads[$];
+  longint    keep_served[$];
+  int        keep_unmatched;
+
+  function bit keep_capped(int i, longint t);
+    return keep_reads[i].t_addr + tm.age_cap + AGE_START_MARGIN <= t / 4;
+  endfunction
+
+  // Waiting at time t, which a read whose RD was never seen does only while it is still open
+  function bit keep_waiting(int i, longint t);
+    if (keep_reads[i].t_addr < 0 || 4 * keep_reads[i].t_addr >= t) return 0;
+    if (keep_served[i] >= 0) return keep_served[i] > t;
+    return keep_reads[i].t_done < 0;
+  endfunction
+
+  function bit keep_fits(int i, int bank, int row, bit [7:0] sectors);
+    pv_axi_txn txn = keep_reads[i];
+    return bank_of_line(txn.addr[34:6]) % 16 == bank && row_of(txn.addr) == row &&
+           (txn.group_demand[0] & ~sectors) == 0;
+  endfunction
+
+  // Oldest capped read at time t that the row serves with these sectors, or -1
+  function int keep_capped_read(int bank, int row, bit [7:0] sectors, longint t);
+    int found = -1;
+    foreach (keep_reads[i])
+      if (keep_waiting(i, t) && keep_capped(i, t) && keep_fits(i, bank, row, sectors) &&
+          (found < 0 || keep_reads[i].t_addr < keep_reads[found].t_addr))
+        found = i;
+    return found;
+  endfunction
+
+  // Oldest capped read at time t to another row of the bank, or -1
+  function int keep_other_capped(int bank, int row, longint t);
+    int found = -1;
+    foreach (keep_reads[i])
+      if (keep_waiting(i, t) && keep_capped(i, t) && bank_of_line(keep_reads[i].addr[34:6]) % 16 == bank &&
+          row_of(keep_reads[i].addr) != row && (found < 0 || keep_reads[i].t_addr < keep_reads[found].t_addr))
+        found = i;
+    return found;
+  endfunction
+
+  // Each RD goes to the oldest open read of its line that it covers. Two reads of one line may be
+  // served the other way round, which only makes the older one look younger.
+  function void keep_match(int rank, pv_axi_txn txns[$]);
+    int pending[bit [28:0]][$];
+    bit open[16];
+    int row[16];
+    keep_reads.delete();
+    keep_served.delete();
+    keep_unmatched = 0;
+    foreach (txns[i]) begin
+      pv_axi_txn txn = txns[i];
+      if (txn.is_write || txn.t_addr < 0 || txn.group_line.size() != 1) continue;
+      if (bank_of_line(txn.group_line[0]) / 16 != rank) continue;
+      keep_reads.push_back(txn);
+      keep_served.push_back(-1);
+    end
+    foreach (keep_reads[i]) pending[keep_reads[i].group_line[0]].push_back(i);
+
+    foreach (cmd_log[n]) begin
+      pv_cmd_rec command = cmd_log[n];
+      int b = command.bank % 16;
+      if (command.rank != rank) continue;
+      case (command.op)
+        PV_OP_ACT: begin
+          open[b] = 1;
+          row[b] = command.address[PV_DA_ROW_LSB+:16];
+        end
+        PV_OP_PRE: open[b] = 0;
+        PV_OP_PREA, PV_OP_REF, PV_OP_SRE: open = '{default: 0};
+        PV_OP_RD: if (open[b]) begin
+          bit [28:0] line = line_of(rank, b / 4, b % 4, row[b], command.address[PV_DA_COL_LSB+:7]);
+          bit [7:0] mask = command.address[PV_DA_CMASK_LSB+:8];
+          if (pending.exists(line))
+            foreach (pending[line][k]) begin
+              int i = pending[line][k];
+              if (4 * keep_reads[i].t_addr < command.t && (keep_reads[i].group_demand[0] & ~mask) == 0) begin
+                keep_served[i] = command.t;
+                pending[line].delete(k);
+                break;
+              end
+            end
+        end
+        default: ;
+      endcase
+    end
+    foreach (keep_reads[i]) if (keep_served[i] < 0 && keep_reads[i].t_done >= 0) keep_unmatched++;
+  endfunction
+
+  // Next ACT of the bank after entry n with no PREA, REF, SRE or PDE between, or -1. Also gives
+  // the PREs met on the way.
+  function int keep_next_act(int rank, int b, int n, output int pres[$]);
+    pres.delete();
+    for (int m = n + 1; m < cmd_log.size(); m++) begin
+      pv_cmd_rec command = cmd_log[m];
+      if (command.rank != rank) continue;
+      if (command.op inside {PV_OP_PREA, PV_OP_REF, PV_OP_SRE, PV_OP_PDE}) return -1;
+      if (command.bank % 16 != b) continue;
+      if (command.op == PV_OP_ACT) return m;
+      if (command.op == PV_OP_PRE) pres.push_back(m);
+    end
+    return -1;
+  endfunction
+
+  function string keep_read_text(int i, longint t);
+    return $sformatf("%s from cycle %0d, %0d cycles old", keep_reads[i].describe(), keep_reads[i].t_addr,
+                     t / 4 - keep_reads[i].t_addr);
+  endfunction
+
+  // PREs that take a row from a capped read. At every PRE to a bank of the rank, a capped read that
+  // is still waiting and that the bank's open row, or its latched row and mask, can serve as it
+  // stands protects that row until a RD or WR reaches the bank. A PRE for another row is then
+  // forbidden. The row a PRE is for is the row of the bank's next ACT. PREs followed by a REF,
+  // PREA, SRE or PDE before any ACT serve that command and are not counted. Loads must be reads
+  // only, because the current mode is not visible at the pins. A PRE to a closed bank whose mask
+  // holds the whole latch may widen it for its own row, so it is skipped. Otherwise it replaces the
+  // latch, whose row is one of those with a waiting read that the latch covers, and it is counted
+  // only when every such row other than its own has a capped read.
+  function void capped_row_pres(int rank, pv_axi_txn txns[$], output int checked, output int contested,
+                                output int forbidden, output int by_capped, output int skipped);
+    bit        open[16];
+    bit        used[16];
+    bit        latched[16];
+    bit        counted[16];              // one trade is counted once, at its first PRE
+    bit [7:0]  sectors[16];
+    bit [7:0]  latch[16];
+    int        row[16];
+    longint    since[16];
+    string     origin[16];               // how the open row got its sectors
+    string     last_event = "init";      // last REF, PREA, PDX or SRX of the rank
+    longint    last_event_at = 0;
+    checked = 0;
+    contested = 0;
+    forbidden = 0;
+    by_capped = 0;
+    skipped = 0;
+    keep_match(rank, txns);
+
+    foreach (cmd_log[n]) begin
+      pv_cmd_rec command = cmd_log[n];
+      int b = command.bank % 16;
+      if (command.rank != rank) continue;
+      case (command.op)
+        PV_OP_ACT: begin
+          open[b] = 1;
+          used[b] = 0;
+          row[b] = command.address[PV_DA_ROW_LSB+:16];
+          sectors[b] = latched[b] ? latch[b] : 8'hFF;
+          origin[b] = latched[b] ? $sformatf("with the mask latched in cycle %0d", since[b] / 4)
+                                 : $sformatf("with no mask latched, %0d cycles after the %s in cycle %0d",
+                                             command.t / 4 - last_event_at / 4, last_event, last_event_at / 4);
+          since[b] = command.t;
+          counted[b] = 0;
+        end
+        PV_OP_RD, PV_OP_WR: begin
+          if (open[b] && !used[b] && keep_capped_read(b, row[b], sectors[b], command.t - 1) >= 0 &&
+              keep_other_capped(b, row[b], command.t - 1) >= 0)
+            contested++;
+          used[b] = 1;
+        end
+        PV_OP_PREA, PV_OP_REF, PV_OP_SRE, PV_OP_SRX: begin
+          open = '{default: 0};
+          latched = '{default: 0};
+          last_event = command.op == PV_OP_PREA ? "PREA" : command.op == PV_OP_REF ? "REF" :
+                       command.op == PV_OP_SRE ? "SRE" : "SRX";
+          last_event_at = command.t;
+        end
+        PV_OP_PDX: begin
+          last_event = "PDX";
+          last_event_at = command.t;
+        end
+        PV_OP_PRE: begin
+          bit [7:0] mask = command.address[PV_DA_PMASK_LSB+:8];
+          int pres[$];
+          int act = keep_next_act(rank, b, n, pres);
+          int target = act < 0 ? -1 : int'(cmd_log[act].address[PV_DA_ROW_LSB+:16]);
+          int keeper = -1;
+          int kept_row = -1;
+          string state;
+          string text;
+
+          // Open row not yet used
+          if (open[b] && !used[b]) begin
+            keeper = keep_capped_read(b, row[b], sectors[b], command.t);
+            if (keeper >= 0 && keep_other_capped(b, row[b], command.t) >= 0) contested++;
+            kept_row = row[b];
+            state = $sformatf("row %0d open in %02x since the ACT in cycle %0d %s", row[b], sectors[b], since[b] / 4, origin[b]);
+            if (keeper >= 0 && act >= 0 && target != row[b])
+              foreach (pres[k])
+                if ((keep_reads[keeper].group_demand[0] & ~cmd_log[pres[k]].address[PV_DA_PMASK_LSB+:8]) != 0) begin
+                  keeper = -1;
+                  skipped++;
+                  break;
+                end
+          end
+
+          // Latch replaced, only for the last PRE before the ACT
+          if (!open[b] && latched[b] && act >= 0 && pres.size() == 0) begin
+            if ((mask & latch[b]) == latch[b]) skipped++;
+            else begin
+              bit rows[int];
+              int candidates = 0;
+              int uncovered = 0;
+              int first = -1;
+              foreach (keep_reads[i])
+                if (keep_waiting(i, since[b]) && keep_fits(i, b, row_of(keep_reads[i].addr), latch[b]))
+                  rows[row_of(keep_reads[i].addr)] = 1;
+              foreach (rows[r]) begin
+                int capped;
+                if (r == target) continue;
+                candidates++;
+                capped = keep_capped_read(b, r, latch[b], command.t);
+                if (capped < 0) uncovered++;
+                else if (first < 0) first = capped;
+              end
+              if (candidates > 0 && uncovered == 0) begin
+                keeper = first;
+                kept_row = row_of(keep_reads[first].addr);
+                state = $sformatf("%02x latched by the PRE in cycle %0d", latch[b], since[b] / 4);
+              end
+            end
+          end
+
+          if (open[b] && !used[b] || !open[b] && latched[b]) checked++;
+          if (keeper >= 0 && act >= 0 && target != kept_row && !counted[b]) begin
+            int replacer = keep_capped_read(b, target, 8'hFF, command.t);
+            forbidden++;
+            counted[b] = 1;
+            if (replacer >= 0) by_capped++;
+            text = $sformatf("PRE in cycle %0d to rank %0d bank %0d (bank group %0d, bank %0d) for row %0d, %s and no RD or WR since, while the capped read %s waits on row %0d%s. %s. The next ACT is in cycle %0d.",
+                             command.t / 4, rank, b, b / 4, b % 4, target, state,
+                             keep_read_text(keeper, command.t), kept_row,
+                             keep_capped(keeper, since[b]) ? "" : ", not yet capped at that ACT or latch",
+                             replacer >= 0 ? {"Row ", $sformatf("%0d", target), " has the capped read ", keep_read_text(replacer, command.t)}
+                                           : "No read of that row is capped",
+                             cmd_log[act].t / 4);
+            if (forbidden <= 5) tb_fail("test", text);
+            else tb_note("test", text);
+          end
+
+          since[b] = command.t;
+          open[b] = 0;
+          latched[b] = 1;
+          latch[b] = mask;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Set 4 draws its timing from the seed. tFAW stays within four tRRD, so an 8-sector ACT always
+  // fits the window and the guard exception cannot apply. tREFI keeps the margin that refresh needs.
+  function void keep_random_timing();
+    int shortest;
+    tm.trcd = rand_range(1, 255); tm.trp = rand_range(1, 255); tm.tras = rand_range(1, 255); tm.trc = rand_range(1, 255);
+    tm.trrd_s = rand_range(1, 64); tm.trrd_l = rand_range(1, 64);
+    shortest = tm.trrd_s < tm.trrd_l ? tm.trrd_s : tm.trrd_l;
+    tm.tfaw = rand_range(1, 4 * shortest > 255 ? 255 : 4 * shortest);
+    tm.trtp = rand_range(1, 255);
+    tm.tccd_s = rand_range(1, 255); tm.tccd_l = rand_range(1, 255);
+    tm.trfc = rand_range(1, 400);
+    tm.trefi = tm.trfc + tm.trp + (tm.tras > tm.trcd ? tm.tras : tm.trcd) + 64;
+    if (tm.trefi < 128) tm.trefi = 128;
+    tm.trefi += rand_range(0, 800);
+    tm.txs = rand_range(1, 600); tm.txp = rand_range(1, 64); tm.tcke = rand_range(1, 32);
+    tm.age_cap = rand_range(64, 512);
+    tm.pd_en = chance(50);
+    tm.pd_idle = rand_range(8, 64);
+  endfunction
+
+  // Self-refresh while the feeders go on, so that the reads queued meanwhile are capped at the exit
+  task keep_self_refresh();
+    int waited = 0;
+    pause_from.push_back(now_cycle);
+    pause_to.push_back(-1);
+    vif.pwr_sr_req = 1;
+    while (!vif.pwr_sr_ack && waited++ < 20000) @(posedge vif.clk);
+    if (!vif.pwr_sr_ack) begin
+      tb_fail("test", "pwr_sr_ack never rose");
+      starve_stuck = 1;
+      return;
+    end
+    repeat (tm.age_cap + rand_range(0, 200)) @(posedge vif.clk);
+    vif.pwr_sr_req = 0;
+    waited = 0;
+    while (vif.pwr_sr_ack && waited++ < 20000) @(posedge vif.clk);
+    pause_to[$] = now_cycle;
+    if (vif.pwr_sr_ack) begin
+      tb_fail("test", "pwr_sr_ack never fell");
+      starve_stuck = 1;
+    end
+  endtask
+
+  // Feeders stop until the rank has drained and stayed idle past PD_IDLE, so it enters power-down
+  task keep_idle_rank();
+    int waited = 0;
+    keep_hold = 1;
+    while (starve_open.size() > 0 && !starve_stuck && waited++ < 20000) @(posedge vif.clk);
+    repeat (tm.pd_idle + rand_range(20, 200)) @(posedge vif.clk);
+    keep_hold = 0;
+  endtask
+
   // The single-read bound of 4 x AGE_CAP assumes few older capped reads. Here each read may wait
   // behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and behind
   // two refreshes. Refresh leaves a rank time to serve reads between refreshes, but no figure is
-  // given for it, so RDs may pause for four tREFI plus one PRE, ACT and RD.
+  // given for it, so RDs may pause for four tREFI plus one PRE, ACT and RD. Set 4 adds a
+  // self-refresh or power-down exit to both bounds.
   task test_capped_row_keep();
     int set = 1;
     int cycles = 8000;
     int total;
     int forbidden;
     int capped_acts;
+    int checked;
+    int contested;
+    int trades;
+    int by_capped;
+    int skipped;
+    int self_refreshes = 0;
+    int idles = 0;
     void'($value$plusargs("ROW_KEEP_SET=%d", set));
     tm.trcd = 63; tm.trp = 32; tm.tras = 2; tm.trc = 64;
     tm.trrd_s = 16; tm.trrd_l = 8; tm.tfaw = 9;
@@ -507,6 +829,13 @@
     if (set == 2) begin
       tm.trcd = 255; tm.tras = 1; tm.trp = 1; tm.trfc = 1; tm.trefi = 321;
     end
+    if (set == 3) tm.trfc = 2;
+    if (set == 4) begin
+      keep_random_timing();
+      keep_masks = 1;
+      self_refreshes = chance(50) ? 2 : 0;
+      idles = tm.pd_en ? 2 : 0;
+    end
     tm.ref_en = 1;
     tm.pred_en = 0;
     tm.coal_en = 0;
@@ -514,9 +843,17 @@
     starve_column_only = 1;
     starve_bound = 4 * tm.age_cap + 16 * ((tm.tras + tm.trp + tm.trcd + tm.tccd_l + 3) / 4) + (2 * tm.trefi + 3) / 4;
     starve_gap_bound = (4 * tm.trefi + tm.tras + tm.trp + tm.trfc + tm.trcd + tm.tccd_l + 3) / 4;
+    if (set == 4) begin
+      starve_bound += (tm.trfc + tm.txs + tm.txp + tm.tcke + 3) / 4;
+      starve_gap_bound += (tm.txs + tm.txp + tm.tcke + 3) / 4;
+    end
     hang_limit = 4 * starve_bound;
     watchdog_limit = 200000;
     tb_start();
+    if (set == 4)
+      $display("NOTE  capped_row_keep set 4: %s tFAW %0d tRFC %0d tREFI %0d tXS %0d tXP %0d tCKE %0d AGE_CAP %0d PD_EN %0d PD_IDLE %0d, %0d self-refreshes",
+               bank_rules_text(), tm.tfaw, tm.trfc, tm.trefi, tm.txs, tm.txp, tm.tcke,
+               tm.age_cap, tm.pd_en, tm.pd_idle, self_refreshes);
     sb.exact_delivery = 1;
     set_ports(100, 100, 0);
     log_cmds = 1;
@@ -531,18 +868,33 @@
       row_keep_feeder(2);
       row_keep_feeder(3);
     join_none
-    while (cycles-- > 0 && !starve_stuck) @(posedge vif.clk);
+    while (cycles-- > 0 && !starve_stuck) begin
+      @(posedge vif.clk);
+      if (cycles % 2500 == 1000 && self_refreshes > 0) begin
+        keep_self_refresh();
+        self_refreshes--;
+      end else if (cycles % 2500 == 2000 && idles > 0) begin
+        keep_idle_rank();
+        idles--;
+      end
+    end
     starve_feed_on = 0;
     wait_open_done(2 * starve_bound);
     if (!starve_stuck && starve_open.size() > 0) tb_fail("test", $sformatf("%0d reads still open after the traffic", starve_open.size()));
     starve_watch_on = 0;
 
     unused_row_pres(starve_rank, total, forbidden, capped_acts);
+    capped_row_pres(starve_rank, starve_txns, checked, contested, trades, by_capped, skipped);
     $display("MEASURE capped_row_keep set %0d: %0d reads, worst AR to RLAST %0d cycles (bound %0d), longest RD gap %0d cycles (bound %0d), %0d late",
              set, starve_txns.size(), starve_worst, starve_bound, starve_worst_gap, starve_gap_bound, starve_late);
     $display("MEASURE capped_row_keep set %0d: %0d PREs of unused rows, %0d of them forbidden (limit 0), %0d ACTs with no latch for a capped read",
              set, total, forbidden, capped_acts);
-    if (capped_acts == 0) tb_fail("test", "no ACT with no latched mask opened a row for a capped read, so the case was not reached");
+    $display("MEASURE capped_row_keep set %0d: %0d unused open rows with a capped read met a capped read of another row at their first RD or PRE, %0d PREs to an unused row or a latch, %0d of them for another row while a capped read waited (limit 0), %0d of those for a row with a capped read, %0d skipped as possibly for the same row, %0d served reads not matched to a RD",
+             set, contested, checked, trades, by_capped, skipped, keep_unmatched);
+    if (trades > 5) tb_fail("test", $sformatf("%0d PREs in all took a row from a capped read", trades));
+    if (set >= 3 && contested == 0)
+      tb_fail("test", "no unused row with a capped read met a capped read of another row of its bank, so the rule was not exercised");
+    if (set != 4 && capped_acts == 0) tb_fail("test", "no ACT with no latched mask opened a row for a capped read, so the case was not reached");
     if (starve_stuck || starve_open.size() > 0) return;
     wait_idle();
     settle(500);
