@@ -727,16 +727,16 @@
           if (open[b] && !used[b] || !open[b] && latched[b]) checked++;
           if (keeper >= 0 && act >= 0 && target != kept_row && !counted[b]) begin
             int replacer = keep_capped_read(b, target, 8'hFF, command.t);
+            string late = "";
+            string other = "No read of that row is capped";
             forbidden++;
             counted[b] = 1;
             if (replacer >= 0) by_capped++;
+            if (!keep_capped(keeper, since[b])) late = ", not yet capped at that ACT or latch";
+            if (replacer >= 0) other = $sformatf("Row %0d has the capped read %s", target, keep_read_text(replacer, command.t));
             text = $sformatf("PRE in cycle %0d to rank %0d bank %0d (bank group %0d, bank %0d) for row %0d, %s and no RD or WR since, while the capped read %s waits on row %0d%s. %s. The next ACT is in cycle %0d.",
                              command.t / 4, rank, b, b / 4, b % 4, target, state,
-                             keep_read_text(keeper, command.t), kept_row,
-                             keep_capped(keeper, since[b]) ? "" : ", not yet capped at that ACT or latch",
-                             replacer >= 0 ? {"Row ", $sformatf("%0d", target), " has the capped read ", keep_read_text(replacer, command.t)}
-                                           : "No read of that row is capped",
-                             cmd_log[act].t / 4);
+                             keep_read_text(keeper, command.t), kept_row, late, other, cmd_log[act].t / 4);
             if (forbidden <= 5) tb_fail("test", text);
             else tb_note("test", text);
           end
@@ -794,12 +794,23 @@
     end
   endtask
 
-  // Feeders stop until the rank has drained and stayed idle past PD_IDLE, so it enters power-down
+  // Feeders stop until the rank has drained and entered power-down. An idle rank first takes the
+  // refreshes it owes and up to eight pulled-in ones, so the wait allows for sixteen.
   task keep_idle_rank();
+    bit [31:0] value = 0;
     int waited = 0;
+    int limit = tm.pd_idle + 16 * ((tm.trfc + tm.trp + 3) / 4 + 32) + 400;
     keep_hold = 1;
     while (starve_open.size() > 0 && !starve_stuck && waited++ < 20000) @(posedge vif.clk);
-    repeat (tm.pd_idle + rand_range(20, 200)) @(posedge vif.clk);
+    waited = 0;
+    while (!value[PV_STAT_PD_LSB+starve_rank] && waited < limit) begin
+      reg_read(PV_REG_STATUS, value);
+      repeat (20) @(posedge vif.clk);
+      waited += 20;
+    end
+    if (!value[PV_STAT_PD_LSB+starve_rank])
+      tb_note("test", $sformatf("rank %0d did not enter power-down within %0d idle cycles", starve_rank, limit));
+    repeat (rand_range(0, 100)) @(posedge vif.clk);
     keep_hold = 0;
   endtask
 
@@ -891,6 +902,9 @@
              set, total, forbidden, capped_acts);
     $display("MEASURE capped_row_keep set %0d: %0d unused open rows with a capped read met a capped read of another row at their first RD or PRE, %0d PREs to an unused row or a latch, %0d of them for another row while a capped read waited (limit 0), %0d of those for a row with a capped read, %0d skipped as possibly for the same row, %0d served reads not matched to a RD",
              set, contested, checked, trades, by_capped, skipped, keep_unmatched);
+    if (set == 4)
+      $display("MEASURE capped_row_keep set 4: %0d PDX and %0d SRX to rank %0d", count_since(starve_rank, PV_OP_PDX, 0),
+               count_since(starve_rank, PV_OP_SRX, 0), starve_rank);
     if (trades > 5) tb_fail("test", $sformatf("%0d PREs in all took a row from a capped read", trades));
     if (set >= 3 && contested == 0)
       tb_fail("test", "no unused row with a capped read met a capped read of another row of its bank, so the rule was not exercised");
