@@ -448,7 +448,8 @@
   // PREs that close a row before any RD or WR to its bank. Forbidden are those whose row was opened
   // while a capped read to it waited and that came while a capped read to another row waited. The
   // guard exception cannot apply, since the test's tFAW leaves room for an 8-sector ACT at all times.
-  function void unused_row_pres(int rank, output int total, output int forbidden, output int capped_acts);
+  // With partial masks a PRE may widen the row it closes, so such loads count without failing.
+  function void unused_row_pres(int rank, bit full_lines, output int total, output int forbidden, output int capped_acts);
     bit        open[16];
     bit        used[16];
     bit        latched[16];
@@ -476,7 +477,7 @@
             if (capped_read_at(16 * rank + b, row[b], 1, act_at[b] / 4) &&
                 capped_read_at(16 * rank + b, row[b], 0, command.t / 4)) begin
               forbidden++;
-              if (forbidden <= 5)
+              if (full_lines && forbidden <= 5)
                 tb_fail("test", $sformatf("PRE in cycle %0d closes rank %0d bank %0d row %0d, opened for a capped read in cycle %0d, with no RD or WR since",
                                           command.t / 4, rank, b, row[b], act_at[b] / 4));
             end
@@ -832,6 +833,7 @@
     int skipped;
     int self_refreshes = 0;
     int idles = 0;
+    string limit;
     void'($value$plusargs("ROW_KEEP_SET=%d", set));
     tm.trcd = 63; tm.trp = 32; tm.tras = 2; tm.trc = 64;
     tm.trrd_s = 16; tm.trrd_l = 8; tm.tfaw = 9;
@@ -894,12 +896,13 @@
     if (!starve_stuck && starve_open.size() > 0) tb_fail("test", $sformatf("%0d reads still open after the traffic", starve_open.size()));
     starve_watch_on = 0;
 
-    unused_row_pres(starve_rank, total, forbidden, capped_acts);
+    unused_row_pres(starve_rank, !keep_masks, total, forbidden, capped_acts);
     capped_row_pres(starve_rank, starve_txns, checked, contested, trades, by_capped, skipped);
     $display("MEASURE capped_row_keep set %0d: %0d reads, worst AR to RLAST %0d cycles (bound %0d), longest RD gap %0d cycles (bound %0d), %0d late",
              set, starve_txns.size(), starve_worst, starve_bound, starve_worst_gap, starve_gap_bound, starve_late);
-    $display("MEASURE capped_row_keep set %0d: %0d PREs of unused rows, %0d of them forbidden (limit 0), %0d ACTs with no latch for a capped read",
-             set, total, forbidden, capped_acts);
+    limit = keep_masks ? "none, partial masks" : "0";
+    $display("MEASURE capped_row_keep set %0d: %0d PREs of unused rows, %0d of them forbidden (limit %s), %0d ACTs with no latch for a capped read",
+             set, total, forbidden, limit, capped_acts);
     $display("MEASURE capped_row_keep set %0d: %0d unused open rows with a capped read met a capped read of another row at their first RD or PRE, %0d PREs to an unused row or a latch, %0d of them for another row while a capped read waited (limit 0), %0d of those for a row with a capped read, %0d skipped as possibly for the same row, %0d served reads not matched to a RD",
              set, contested, checked, trades, by_capped, skipped, keep_unmatched);
     if (set == 4)
