@@ -819,7 +819,9 @@
   // behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and behind
   // two refreshes. Refresh leaves a rank time to serve reads between refreshes, but no figure is
   // given for it, so RDs may pause for four tREFI plus one PRE, ACT and RD. Set 4 adds a
-  // self-refresh or power-down exit to both bounds.
+  // self-refresh or power-down exit to both bounds. Its short tREFI can keep the rank at one forced
+  // refresh per tREFI, which leaves only tREFI - tRFC - tRP of it for reads, so its request bound is
+  // stretched by that ratio.
   task test_capped_row_keep();
     int set = 1;
     int cycles = 8000;
@@ -859,6 +861,7 @@
     if (set == 4) begin
       starve_bound += (tm.trfc + tm.txs + tm.txp + tm.tcke + 3) / 4;
       starve_gap_bound += (tm.txs + tm.txp + tm.tcke + 3) / 4;
+      starve_bound = starve_bound * tm.trefi / (tm.trefi - tm.trfc - tm.trp);
     end
     hang_limit = 4 * starve_bound;
     watchdog_limit = 200000;
