@@ -2545,7 +2545,8 @@ class pv_tests;
       "guard_release":         test_guard_release();
       "guard_release_seq":     test_guard_release_seq();
       "capped_row_keep":       test_capped_row_keep();
-      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
+      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial",
+      "wkind_random": run_wkind_test(name);
       "rmw_lost_merge", "rmw_lost_random", "scrub_reread_ue", "scrub_join_bad", "phy_cnt_flush":
         run_lost_test(name);
       default: run_cov_test(name);

@@ -498,12 +498,281 @@
     settle(500);
   endtask
 
+  // RANDOM WRITE ENTRIES AT A FULL QUEUE
+
+  // Data bits whose flip in a poisoned word still decodes as bad, so a flip may land on a word that
+  // a lost fill poisoned meanwhile
+  function int safe_flip_bit();
+    int bit_index;
+    do bit_index = rand_range(1, 54); while (bit_index == 5 || bit_index == 20 || bit_index == 21 ||
+                                             bit_index == 36 || bit_index == 46 || bit_index == 52);
+    return bit_index;
+  endfunction
+
+  bit        storm_on;
+  bit [34:0] storm_lines[$];          // lines that take errors, never poisoned writes
+  bit [34:0] storm_poison_lines[$];
+  int        storm_counts[5];         // partial, follow-up, full line, poison line, read
+  int        storm_variants[4];
+  bit [34:0] last_partial_line;
+  bit [63:0] last_partial_strobes;
+  longint    last_partial_at = -1;
+
+  // A follow-up reaches the words that the last partial write of any port left partial:
+  //   0  whole words over them, while their RMW read may be in flight
+  //   1  the bytes that write left out, so the words turn full
+  //   2  other bytes of them, so they stay partial
+  //   3  partial bytes of other words of the line
+  function pv_axi_txn follow_up(int port, bit [7:0] id);
+    bit [7:0] partial_words = 0;
+    bit [63:0] whole = 0;
+    bit [63:0] bytes = 0;
+    bit [63:0] strobes;
+    int variant = rand_range(0, 3);
+    for (int word = 0; word < 8; word++) begin
+      bit [7:0] part = last_partial_strobes[8*word+:8];
+      if (part != 0 && part != 8'hFF) partial_words[word] = 1'b1;
+      bytes[8*word+:8] = partial_byte_mask();
+    end
+    if (partial_words == 0) partial_words = 8'd1 << rand_range(0, 7);
+    whole = word_strobes(partial_words, ~64'd0);
+    case (variant)
+      0: strobes = whole;
+      1: strobes = whole & ~last_partial_strobes;
+      2: strobes = word_strobes(partial_words, bytes);
+      default: strobes = word_strobes(~partial_words, bytes);
+    endcase
+    if (strobes == 0) strobes = whole;
+    storm_variants[variant]++;
+    return masked_write(port, last_partial_line, strobes, 0, id);
+  endfunction
+
+  task storm_port(input int port);
+    int n = 0;
+    while (storm_on) begin
+      if (mst[port].ar_queue.size() + mst[port].aw_queue.size() < 3) begin
+        int pick = rand_range(0, 99);
+        bit [7:0] id = 8'(n % 8);
+        bit [34:0] line = storm_lines[rand_range(0, storm_lines.size() - 1)];
+        // A third of the traffic goes to the first eight lines, so entries meet merges, joins and scrubs
+        if (chance(33)) line = storm_lines[rand_range(0, 7)];
+        n++;
+        if (pick < 30) begin
+          bit [63:0] strobes = kind_strobes(25, 35);
+          bit [63:0] maps[$];
+          if (strobes == 0) strobes[8*rand_range(0, 7)+:8] = partial_byte_mask();
+          maps = '{strobes};
+          send(shaped_write(port, line, chance(70) ? 0 : rand_range(1, 2), maps, 0, id));
+          last_partial_line = line;
+          last_partial_strobes = strobes;
+          last_partial_at = now_cycle;
+          storm_counts[0]++;
+        end else if (pick < 50 && last_partial_at >= 0 && now_cycle - last_partial_at < 24) begin
+          send(follow_up(port, id));
+          storm_counts[1]++;
+        end else if (pick < 75) begin
+          send(make_write(port, line, 1, 5, PV_BURST_INCR, 0, id));
+          storm_counts[2]++;
+        end else if (pick < 80) begin
+          line = storm_poison_lines[rand_range(0, storm_poison_lines.size() - 1)];
+          send(masked_write(port, line, kind_strobes(40, 20), chance(50) ? 9'h100 : 9'h000, id));
+          storm_counts[3]++;
+        end else begin
+          if (chance(10)) line = storm_poison_lines[rand_range(0, storm_poison_lines.size() - 1)];
+          wkind_read(port, line, id);
+          storm_counts[4]++;
+        end
+      end
+      repeat (rand_range(0, 2)) @(posedge vif.clk);
+    end
+  endtask
+
+  task storm_prune();
+    while (storm_on) begin
+      repeat (32) @(posedge vif.clk);
+      foreach (storm_lines[i]) prune_history(storm_lines[i][34:6]);
+      foreach (storm_poison_lines[i]) prune_history(storm_poison_lines[i][34:6]);
+    end
+  endtask
+
+  // A clean word of an error line, or 0 when a few tries find none
+  function int clean_word(output bit [31:0] key, input bit used[bit [31:0]]);
+    for (int tries = 0; tries < 16; tries++) begin
+      bit [34:0] line = storm_lines[rand_range(0, storm_lines.size() - 1)];
+      bit [63:0] data;
+      key = {line[34:6], 3'(rand_range(0, 7))};
+      if (!used.exists(key) && ecc_decode(dev.load(key), data) == 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Four ports write and read 96 lines at write-queue watermarks of 40 to 48 entries. Partial words
+  // force RMW reads, follow-ups of the last partial write merge into its entry while the read is in
+  // flight or overwrite the words it fills, and corrected reads ask for scrubs that join the entries.
+  // Between rounds the queue drains, and single-bit and uncorrectable errors go into DRAM, single-bit
+  // flips onto the read path and, in odd rounds, lost beats into later RDs. Single-bit errors also
+  // go into the busiest lines under traffic.
+  task test_wkind_random();
+    int rounds = 8;
+    int round_cycles = 2500;
+    bit may_correct[bit [31:0]];
+    bit [31:0] ce_count, ue_count, drop_count, phy_count;
+    int read_delays[4] = '{0, 3, 6, 8};
+    longint occupied = 0;
+    longint sampled = 0;
+    int peak = 0;
+    int near_full = 0;
+    int injected_ce = 0, injected_ue = 0, armed_drops = 0;
+    bit [34:0] checked[$];
+    tm.pred_en = 0;
+    tm.scrub_en = 1;
+    tm.wm_high = 40 + seed % 9;
+    tm.wm_low = tm.wm_high - 4 - 3 * (seed % 5);
+    tm.age_cap = 512 + 128 * (seed % 4);
+    tm.set_latency(read_delays[(seed / 4) % 4], 0);
+    tb_start();
+    set_ports(100, 100, 0);
+    storm_lines.delete();
+    storm_poison_lines.delete();
+    for (int k = 0; k < 96; k++) storm_lines.push_back(addr_of(k % 4, (k / 4) % 4, (k / 16) % 2, 500 + k / 32, 30 + k % 8));
+    for (int k = 0; k < 8; k++) storm_poison_lines.push_back(addr_of(k % 4, 3 - k % 4, 2, 510, 70 + k));
+    foreach (storm_lines[i]) checked.push_back(storm_lines[i]);
+    foreach (storm_poison_lines[i]) checked.push_back(storm_poison_lines[i]);
+    wkind_preload(checked);
+    foreach (storm_counts[i]) storm_counts[i] = 0;
+    foreach (storm_variants[i]) storm_variants[i] = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      bit used[bit [31:0]];
+      bit [31:0] key;
+      longint start;
+      int first_error, first_burst;
+
+      // Errors in DRAM and on the read path
+      phy.flip_rules.delete();
+      phy.drop_at.delete();
+      for (int k = 0; k < 2; k++)
+        if (clean_word(key, used)) begin
+          int a = rand_range(0, 63);
+          int b;
+          do b = rand_range(0, 63); while (b == a || (ecc_column(a) ^ ecc_column(b)) == 8'hFF);
+          dev.inject(key[31:3], key[2:0], (72'd1 << a) | (72'd1 << b));
+          sb.model.inject_ue(key[31:3], key[2:0], (64'd1 << a) | (64'd1 << b), now_cycle);
+          tb_note("test", $sformatf("round %0d: line %07x word %0d uncorrectable, bits %0d and %0d", round, key[31:3], key[2:0], a, b));
+          used[key] = 1'b1;
+          injected_ue++;
+        end
+      for (int k = 0; k < 4; k++)
+        if (clean_word(key, used)) begin
+          int flip = chance(20) ? 64 + rand_range(0, 7) : safe_flip_bit();
+          dev.inject(key[31:3], key[2:0], 72'd1 << flip);
+          tb_note("test", $sformatf("round %0d: line %07x word %0d corrected, bit %0d", round, key[31:3], key[2:0], flip));
+          may_correct[key] = 1'b1;
+          used[key] = 1'b1;
+          injected_ce++;
+        end
+      for (int k = 0; k < 6; k++)
+        if (clean_word(key, used)) begin
+          int skip = rand_range(0, 3);
+          int flip = safe_flip_bit();
+          phy.flip_word(key[31:3], key[2:0], skip, 72'd1 << flip);
+          tb_note("test", $sformatf("round %0d: line %07x word %0d flipped on its read %0d, bit %0d", round, key[31:3], key[2:0],
+                                    skip, flip));
+          used[key] = 1'b1;
+        end
+      start = now_cycle;
+      first_error = phy_error_pos.size();
+      first_burst = burst_log.size();
+      if (round % 2 == 1) begin
+        sb.phy_fault_window(start, 64'h7FFF_FFFF_FFFF_FFFF);
+        for (int k = 0; k < 2; k++) begin
+          phy.drop_beat(rand_range(5, 120), 0);
+          armed_drops++;
+        end
+      end
+
+      // Traffic, with the queue sampled every cycle
+      storm_on = 1;
+      fork
+        storm_port(0);
+        storm_port(1);
+        storm_port(2);
+        storm_port(3);
+        storm_prune();
+      join_none
+      for (int c = 0; c < round_cycles; c++) begin
+        int valid = $countones(vif.que_wq_valid);
+        // A single-bit error under traffic is safe on a clean word with no flip armed, so reads of
+        // the busy lines ask for scrubs while the queue is full
+        if (c % 128 == 64) begin
+          bit [31:0] busy = {storm_lines[rand_range(0, 7)][34:6], 3'(rand_range(0, 7))};
+          bit [63:0] data;
+          bit flip_armed = 0;
+          foreach (phy.flip_rules[i])
+            if ({phy.flip_rules[i].line, 3'(phy.flip_rules[i].word)} == busy) flip_armed = 1;
+          if (!flip_armed && ecc_decode(dev.load(busy), data) == 0) begin
+            int flip = safe_flip_bit();
+            dev.inject(busy[31:3], busy[2:0], 72'd1 << flip);
+            tb_note("test", $sformatf("round %0d: line %07x word %0d corrected under traffic, bit %0d", round, busy[31:3],
+                                      busy[2:0], flip));
+            may_correct[busy] = 1'b1;
+            injected_ce++;
+          end
+        end
+        @(posedge vif.clk);
+        occupied += valid;
+        sampled++;
+        if (valid > peak) peak = valid;
+        if (valid >= 40) near_full++;
+      end
+      storm_on = 0;
+      phy.drop_at.delete();
+      wait_idle(200000);
+      settle(1500);
+
+      // Bursts that lost a beat
+      for (int e = first_error; e < phy_error_pos.size(); e++)
+        for (int n = first_burst; n < burst_log.size(); n++)
+          if (burst_log[n].is_read && phy_error_pos[e] >= burst_log[n].first_pos &&
+              phy_error_pos[e] < burst_log[n].first_pos + popcount8(burst_log[n].mask))
+            tb_note("test", $sformatf("round %0d: RD of line %07x mask %02x in cycle %0d lost a beat", round,
+                                      burst_log[n].line, burst_log[n].mask, burst_log[n].cycle));
+
+      // Every line read once, which also asks for the scrubs of corrected words
+      foreach (checked[i]) send(make_read(i % 4, checked[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
+      wait_idle();
+      settle(1500);
+      sb.phy_fault_window(-1, -1);
+      reg_write(PV_REG_IRQ_STAT, 32'hF);
+    end
+
+    foreach (checked[i]) send(make_read(i % 4, checked[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
+    wait_idle();
+    settle(1500);
+    void'(check_dram(checked, may_correct, "random write entries"));
+    reg_read(PV_REG_CE_CNT, ce_count);
+    reg_read(PV_REG_UE_CNT, ue_count);
+    reg_read(PV_REG_DROP_CNT, drop_count);
+    reg_read(PV_REG_PHY_CNT, phy_count);
+    if (peak < 40) tb_fail("test", $sformatf("the write queue never held 40 entries, peak %0d", peak));
+    $display("MEASURE wkind_random WM_HIGH %0d WM_LOW %0d AGE_CAP %0d RDLAT %0d: write queue mean %0.1f peak %0d, %0d of %0d cycles at 40 or more",
+             tm.wm_high, tm.wm_low, tm.age_cap, tm.rdlat, real'(occupied) / sampled, peak, near_full, sampled);
+    $display("MEASURE wkind_random %0d partial, %0d follow-up (%0d %0d %0d %0d by kind), %0d full-line, %0d poison-line writes, %0d reads",
+             storm_counts[0], storm_counts[1], storm_variants[0], storm_variants[1], storm_variants[2], storm_variants[3],
+             storm_counts[2], storm_counts[3], storm_counts[4]);
+    $display("MEASURE wkind_random %0d CE and %0d UE injected, %0d flips and %0d of %0d drops taken, CE_CNT %0d UE_CNT %0d DROP_CNT %0d PHY_CNT %0d, %0d RD and %0d WR commands",
+             injected_ce, injected_ue, phy.flipped, phy.dropped, armed_drops, ce_count, ue_count, drop_count, phy_count,
+             dev.rd_count, dev.wr_count);
+    settle(500);
+  endtask
+
   task run_wkind_test(input string name);
     case (name)
       "wkind_slow_data":       test_wkind_slow_data();
       "wkind_merge_race":      test_wkind_merge_race();
       "wkind_partial_to_full": test_wkind_partial_to_full();
       "wkind_scrub_partial":   test_wkind_scrub_partial();
+      "wkind_random":          test_wkind_random();
       default: tb_fail("test", $sformatf("no test named %s", name));
     endcase
   endtask
