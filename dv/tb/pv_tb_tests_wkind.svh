@@ -651,10 +651,14 @@
       // Errors in DRAM and on the read path
       phy.flip_rules.delete();
       phy.drop_at.delete();
+      // The model takes an uncorrectable word's data from the newest write, which is only exact
+      // once one whole-line write has followed every racing write of the line
       for (int k = 0; k < 2; k++)
         if (clean_word(key, used)) begin
           int a = rand_range(0, 63);
           int b;
+          do_txn(make_write(k, {key[31:3], 6'd0}, 1, 5));
+          settle(1500);
           do b = rand_range(0, 63); while (b == a || (ecc_column(a) ^ ecc_column(b)) == 8'hFF);
           dev.inject(key[31:3], key[2:0], (72'd1 << a) | (72'd1 << b));
           sb.model.inject_ue(key[31:3], key[2:0], (64'd1 << a) | (64'd1 << b), now_cycle);
@@ -742,6 +746,22 @@
       foreach (checked[i]) send(make_read(i % 4, checked[i], 1, 5, PV_BURST_INCR, 0, 8'(i % 8)));
       wait_idle();
       settle(1500);
+
+      // Whole-line writes over every line with a RD in flight at a lost beat. Those reads may be the
+      // RMW reads of entries whose merges the model places only by their AW, which under a full
+      // queue can come long before the merge, so the model cannot say which words were poisoned.
+      begin
+        bit caught[bit [34:0]];
+        for (int e = first_error; e < phy_error_pos.size(); e++)
+          for (int n = first_burst; n < burst_log.size(); n++)
+            if (burst_log[n].is_read && burst_log[n].first_pos + popcount8(burst_log[n].mask) > phy_error_pos[e] &&
+                burst_log[n].cycle <= phy_error_pos[e] / 8 + 8)
+              caught[{burst_log[n].line, 6'd0}] = 1'b1;
+        foreach (caught[line]) send(make_write(0, line, 1, 5));
+        wait_idle();
+        settle(1500);
+        if (caught.size() != 0) tb_note("test", $sformatf("round %0d: %0d lines written again after lost beats", round, caught.size()));
+      end
       sb.phy_fault_window(-1, -1);
       reg_write(PV_REG_IRQ_STAT, 32'hF);
     end
