@@ -2582,7 +2582,8 @@ class pv_tests;
       "capped_row_keep":       test_capped_row_keep();
       "pd_idle_raise":         test_pd_idle_raise();
       "reg_live_rand":         test_reg_live_rand();
-      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial": run_wkind_test(name);
+      "wkind_slow_data", "wkind_merge_race", "wkind_partial_to_full", "wkind_scrub_partial",
+      "wkind_random": run_wkind_test(name);
       "rmw_lost_merge", "rmw_lost_random", "scrub_reread_ue", "scrub_join_bad", "phy_cnt_flush":
         run_lost_test(name);
       default: run_cov_test(name);
