@@ -1429,6 +1429,7 @@ pv_bst    0.48   fixed     19      0         70        180       -21       0    
 pv_pwr    0.44   ref. pin  42      0         63        132       29        0    6      3.1    met
 pv_reg    0.46   ref. pin  43      0         51        167       26        0    12     4.5    met
 pv_msk    0.43   ref. pin  68      0         67        366       28        0    47     14.4   met
+pv_bnk    0.40   ref. pin  1       0         71        97        34        0    110    15.6   met
 pv_que    0.47   ref. pin  -26     -772      0         18        -10       0    41     10.1   missed
 ========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
 
@@ -1436,7 +1437,7 @@ With the fixed port clock each unit missed hold at FF only on outputs that
 leave a flop (``pwr_rank_block``, ``reg_cfg`` and ``bst_rank_quiet``),
 because the unit's own clock is 55 to 77 ps earlier at FF than at SS while
 the port clock was not. From the reference pin both sides move together, and
-the flow's hold repair then meets every port of pv_pwr, pv_reg and pv_msk. The recovery and removal checks
+the flow's hold repair then meets every port of pv_pwr, pv_reg, pv_msk and pv_bnk. The recovery and removal checks
 of the reset ports are met at both corners. pv_que, at 16 and 12 entries,
 misses only on the word flags that pass straight through it, by 26 ps of
 setup at SS from ``wdp_word_part`` to ``que_wq_rmw_mask`` and by 10 ps of

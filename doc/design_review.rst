@@ -296,9 +296,11 @@ Items are numbered on from the plan review.
        when no queued request of the current mode is to the latched row, or
        at the age cap. A capped request does not replace a latch set for
        another capped request, nor close the row opened from it before a
-       column command, except for the starvation guard.
+       column command, except for the starvation guard. This holds also
+       when the request reaches the cap after the row's PRE or ACT.
      - ``unit_sch_latch_keeps_row``, ``top_pre_trade_s1``,
-       ``unit_sch_capped_rows_one_bank``
+       ``unit_sch_capped_rows_one_bank``, ``unit_sch_capped_after_open``,
+       ``top_capped_row_keep`` (sets 1 to 4)
 
 Review of the scheduler pick by queue
 -------------------------------------

@@ -750,8 +750,7 @@ credit, once 8 x tREFI have passed since a rank's last REF or SRX, the
 controller blocks the rank, precharges it and refreshes it ahead of every
 request. It has a whole tREFI left for that, provided tREFI is at least
 128 nCK and at least tRFC + tRP + max(tRAS, tRCD, tRTP, CWL + 4 + tWR) +
-2 x max(RDLAT, WRLAT) + 64 nCK, which also leaves a rank under continuous
-traffic time to serve it between refreshes. The max term covers the last ACT,
+2 x max(RDLAT, WRLAT) + 64 nCK. The max term covers the last ACT,
 RD or WR before the forced PREA, and the RDLAT/WRLAT term an update stop
 before the PREA and another before the REF. Device values are several
 thousand nCK.

@@ -9,7 +9,20 @@ known, so it does not fail CI. Only a name at the head of a bullet counts.
 Failing tests
 -------------
 
-No test is known to fail.
+- ``top_capped_row_keep_s119``: a rank under continuous traffic is starved
+  by its forced refreshes at legal timing (tRCD 113, tRP 17, tRAS 20, tRC
+  234, tRTP 151, tRFC 40 and tREFI 359 nCK, where the specification's lowest
+  tREFI is 316). Once the rank owes eight refreshes it is refreshed once per
+  tREFI, and each time the block and early PREA of the next refresh come
+  before tRCD has run from the ACTs that follow the REF, so no RD issues
+  (none in 2,516 cycles) while its reads stay queued. This breaks "every
+  accepted request completes" and is a hang. A fix must let column commands
+  issue while they still leave the PREA and REF in time. The specification
+  no longer claims that its lowest tREFI leaves a busy rank time between
+  refreshes, since with tRCD and tRTP near their maximum no scheduler could.
+- ``top_capped_row_keep_s108``: the random timing of this seed (tRAS 234,
+  tREFI 1175) never makes a capped read's row meet a capped read of another
+  row, and the test fails its own check that the rule was exercised.
 
 Surviving mutants
 -----------------

@@ -752,8 +752,15 @@
     end
   endfunction
 
+  function int max4(int a, int b, int c, int d);
+    int ab = a > b ? a : b;
+    int cd = c > d ? c : d;
+    return ab > cd ? ab : cd;
+  endfunction
+
   // Set 4 draws its timing from the seed. tFAW stays within four tRRD, so an 8-sector ACT always
-  // fits the window and the guard exception cannot apply. tREFI keeps the margin that refresh needs.
+  // fits the window and the guard exception cannot apply. tREFI starts from the specification's
+  // lowest value for the set.
   function void keep_random_timing();
     int shortest;
     tm.trcd = rand_range(1, 255); tm.trp = rand_range(1, 255); tm.tras = rand_range(1, 255); tm.trc = rand_range(1, 255);
@@ -763,7 +770,8 @@
     tm.trtp = rand_range(1, 255);
     tm.tccd_s = rand_range(1, 255); tm.tccd_l = rand_range(1, 255);
     tm.trfc = rand_range(1, 400);
-    tm.trefi = tm.trfc + tm.trp + (tm.tras > tm.trcd ? tm.tras : tm.trcd) + 64;
+    tm.trefi = tm.trfc + tm.trp + max4(tm.tras, tm.trcd, tm.trtp, tm.cwl + 4 + tm.twr) +
+               2 * (tm.rdlat > tm.wrlat ? tm.rdlat : tm.wrlat) + 64;
     if (tm.trefi < 128) tm.trefi = 128;
     tm.trefi += rand_range(0, 800);
     tm.txs = rand_range(1, 600); tm.txp = rand_range(1, 64); tm.tcke = rand_range(1, 32);
@@ -817,8 +825,8 @@
 
   // The single-read bound of 4 x AGE_CAP assumes few older capped reads. Here each read may wait
   // behind the other fifteen, each served with one PRE, ACT and RD at the bank's timing, and behind
-  // two refreshes. Refresh leaves a rank time to serve reads between refreshes, but no figure is
-  // given for it, so RDs may pause for four tREFI plus one PRE, ACT and RD. Set 4 adds a
+  // two refreshes. The specification gives no figure for the time refresh leaves a busy rank, so
+  // RDs may pause for four tREFI plus one PRE, ACT and RD. Set 4 adds a
   // self-refresh or power-down exit to both bounds. Its short tREFI can keep the rank at one forced
   // refresh per tREFI, which leaves only tREFI - tRFC - tRP of it for reads, so its request bound is
   // stretched by that ratio.
