@@ -504,8 +504,8 @@ Coverage
 
 ``make coverage JOBS=2`` passed in about 33 minutes of wall time on a
 machine that was also running CI and a layout, on the RTL before the last
-changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and
-pv_reg_apb. It has not been rerun since. Every unit test (93) and every
+changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq,
+pv_que_rins and pv_reg_apb. It has not been rerun since. Every unit test (93) and every
 top-level test of the list (332) of that tree passed and left data.
 
 =======  =======================  =======================

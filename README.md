@@ -55,8 +55,8 @@ The tree contains:
 - the specification (`doc/interface.rst`), the microarchitecture
   (`doc/design.rst`), the design review with its tests
   (`doc/design_review.rst`) and the known issues (`doc/known_issues.rst`)
-- the top-level testbench with 338 tests in `dv/tests/top.list`, six unit
-  benches with 98 tests, the bound checkers of every unit, the proofs of
+- the top-level testbench with 374 tests in `dv/tests/top.list`, six unit
+  benches with 102 tests, the bound checkers of every unit, the proofs of
   `dv/formal`, the Murphi models of the ordering rules in `model/` and the
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
@@ -96,7 +96,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make test-depths` | pv_que, pv_rdp and pv_sch at the layout depths of their `PNR_PARAMS_<unit>` lines in `syn/Makefile`: Verilator `-Wall` and slang lint of each unit as the top, then its unit bench rebuilt in `build/unit_depths` and run, with logs named `depth_*` in `build/results`. Three sch tests that need the product's read queue are left out, and `dv/unit/unit.mk` gives the reason for each |
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
-| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq, pv_que_rins and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
 | `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
@@ -120,9 +120,9 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 10 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act). pv_sch misses it by -39 ps from `bnk_col_now` through the bundle to `sch_act_valid` (TNS -999 ps, was -60, -104 and -68 ps), and pv_que by -20 ps (TNS -39 ps) on the word flags that pass through it (+1 ps at the mapping before). pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn synth-top` |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 331,245 mapped alone, 293,737 generic cells before its last change | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
-| line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act), pv_que +18 ps on the word flags that pass through it. pv_sch missed it by -39 ps from `bnk_col_now` through the bundle to `sch_act_valid` (TNS -999 ps) on its RTL before the capped mark that follows a request reaching the age cap, and has not been mapped since. pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn synth-top` |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 331,245 mapped alone before its last change, 326,953 generic cells now (295,977 before it) | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
+| line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived, on an earlier RTL, not rerun since the changes to pv_pwr_ref, pv_reg_apb, pv_que and pv_sch | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 89 rows: 80 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
@@ -164,7 +164,7 @@ Their last results, from 2026-12-22 and 2026-12-23:
 | target | last result |
 |---|---|
 | `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
+| `make coverage` | on the RTL before the last changes of pv_sch_st, pv_sch_rdy, pv_pwr_ref, pv_que, pv_que_wq, pv_que_rins and pv_reg_apb, and not rerun since, passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 33 minutes with two jobs on a loaded machine (`doc/known_issues.rst`, Coverage) |
 | `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | the unit mappings ran on the current RTL: all but pv_sch and pv_que meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch maps to 331,245 cells against its budget of 200,000, with -39 ps from `bnk_col_now` through the command bundle, TNS -999 ps, and pv_que misses by 20 ps on its through paths (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
 | `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min) and pv_msk (+68, +28, 47 min) routed with no DRC violation and no negative slack at either corner. pv_que at 16 and 12 entries missed by -26 ps of setup at SS and -10 ps of hold at FF (41 min). With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_act, pv_bnk, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch were not laid out under these constraints. Run times are on a machine that also ran CI and testbenches |
