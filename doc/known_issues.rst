@@ -243,9 +243,10 @@ units into a sender and a receiver share of the period less 250 ps of wire
   it needed: the late PRE bit per candidate (13,210 more), the per-tier age
   order (3,744 fewer) and the bundle stage that reads the winners' status and
   places every command one-hot (17,804 more). The unit now maps to 331,245
-  cells on its own (``make -C syn unit-pv_sch``). It was 293,737 generic
-  cells before its last change, which added the read hold of pv_sch_rdy
-  (``make -C syn generic-pv_sch``). Most of the picks' cells are the selects
+  cells on its own (``make -C syn unit-pv_sch``). The read hold of pv_sch_rdy
+  and the capped mark that follows a request reaching the age cap after its
+  row's PRE or ACT then took it from 293,737 to 326,953 generic cells
+  (``make -C syn generic-pv_sch``), and it has not been mapped since. Most of the picks' cells are the selects
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
@@ -254,7 +255,8 @@ units into a sender and a receiver share of the period less 250 ps of wire
   the command's placement to ``sch_act_valid``. The mappings before had -60
   and -104 ps on the same stage, and the attempts before that -68, -124, -372
   and -1,060 ps. The pick and every other output of the bundle meet their
-  shares.
+  shares. The capped mark added since is formed from flops and adds one term
+  to the gate of a capped PRE, and the unit has not been mapped with it.
 - pv_que meets its side of the split on its own with 18 ps at SS
   (``make -C syn unit-pv_que``, 79,779 cells), from ``wdp_word_any`` through
   one AND gate to ``que_wq_mask``, a path that the split leaves 40 ps. At FF
@@ -283,8 +285,8 @@ units into a sender and a receiver share of the period less 250 ps of wire
   -716 and -311 ps. Wires between units are not modelled, so the figure holds
   only with the units placed close to their neighbours. ``synth-top`` has not
   run on the current RTL or with the reset release timed.
-- ``make pnr`` has signed off only pv_pwr, pv_reg and pv_msk under the
-  current ``syn/unit.sdc``, with no negative setup or hold slack at SS or FF
+- ``make pnr`` has signed off only pv_pwr, pv_reg, pv_msk and pv_bnk under
+  the current ``syn/unit.sdc``, with no negative setup or hold slack at SS or FF
   and no DRC violation (``design.rst``, Layout). pv_que at 16 and 12 entries,
   on its RTL before the write queue view was restructured, at its first attempt
   under these constraints, routed with no DRC violation but missed setup at
@@ -299,9 +301,10 @@ units into a sender and a receiver share of the period less 250 ps of wire
   21 ps on ``bst_rank_quiet``. pv_pwr and pv_reg missed in the same way at
   their first attempt (41 and 6 ps) and met at their second, from the
   reference pin. pv_bst's second attempt has not run.
-- pv_act, pv_bnk, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been
-  laid out under the current constraints, because layouts run one at a time
-  and take 45 to 105 minutes each. Their figures below are from the earlier
+- pv_act, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been laid out
+  under the current constraints, because layouts run one at a time and take
+  45 to 110 minutes each. pv_bnk met at its first attempt, with 1 ps of setup
+  at SS. Their figures below are from the earlier
   constraints.
 - The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
   lines and pv_msk with no negative slack, ran under the earlier constraints,
