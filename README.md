@@ -64,12 +64,14 @@ The tree contains:
 Every figure below names the make target that measured it. pv_top mapped
 whole met 400 MHz at the slow corner before placement (`make -C syn
 synth-top`, +303 ps) on an earlier RTL and under the earlier constraints, and
-has not been mapped again. The tree does not meet three of the requirements'
-release criteria, and `doc/known_issues.rst` gives each with its best figure:
-pv_sch is over its cell budget, pv_sch and pv_que miss their sides of the
-interface split on their own, `make pnr` has signed off only three of the twelve units under
-the constraints of `syn/unit.sdc` (the others have not been laid out under
-them), and `make gls` has not run on a netlist of the current RTL. The mapped
+has not been mapped again. The tree does not meet several of the
+requirements' release criteria, and `doc/known_issues.rst` gives each with its
+best figure: a rank under continuous traffic can be starved by its forced
+refreshes at some legal timing (a hang), pv_sch is over its cell budget and
+missed its side of the interface split on its own, `make pnr` has signed off
+only four of the twelve units under the constraints of `syn/unit.sdc` (the
+others have not been laid out under them), and `make gls` has not run on a
+netlist of the current RTL. The mapped
 pv_top of an earlier RTL passed the check from unknown values and the smoke
 test.
 
