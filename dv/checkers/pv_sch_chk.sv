@@ -14,6 +14,7 @@ module pv_sch_chk (
     que_rq_mask,
     que_rq_pred,
     que_rq_slot,
+    que_rq_capped,
     que_wq_valid,
     que_wq_out,
     que_wq_alloc,
@@ -24,6 +25,7 @@ module pv_sch_chk (
     que_wq_col,
     que_wq_mask,
     que_wq_rmw_mask,
+    que_wq_capped,
     pwr_cmd_valid,
     pwr_cmd_rank,
     pwr_cmd_addr,
@@ -113,6 +115,7 @@ module pv_sch_chk (
   input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_mask;
   input logic [RQ_DEPTH*PV_MASK_W-1:0] que_rq_pred;
   input logic [RQ_DEPTH*PV_SLOT_W-1:0] que_rq_slot;
+  input logic [RQ_DEPTH-1:0] que_rq_capped;
   input logic [WQ_DEPTH-1:0] que_wq_valid;
   input logic [WQ_DEPTH-1:0] que_wq_out;
   input logic [WQ_DEPTH-1:0] que_wq_alloc;
@@ -123,6 +126,7 @@ module pv_sch_chk (
   input logic [WQ_DEPTH*PV_COL_W-1:0] que_wq_col;
   input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_mask;
   input logic [WQ_DEPTH*PV_MASK_W-1:0] que_wq_rmw_mask;
+  input logic [WQ_DEPTH-1:0] que_wq_capped;
   input logic pwr_cmd_valid;
   input logic [PV_RANK_W-1:0] pwr_cmd_rank;
   input logic [PV_DFI_ADDR_W-1:0] pwr_cmd_addr;
@@ -565,9 +569,62 @@ module pv_sch_chk (
   assign pwr_clears = pwr_cmd_valid &&
       ((pwr_op == PV_OP_PREA) || (pwr_op == PV_OP_REF) || (pwr_op == PV_OP_SRE));
 
+  // Capped requests that fit the row
+  // A row also belongs to a capped request that reaches the cap after the row's PRE or ACT. The
+  // request must hit the open sectors, or be to the latched row within the latched mask, while no
+  // column command has gone to the bank since that PRE or ACT. Each readiness cycle is judged on
+  // its queue view against the bank state after the bundle of that cycle. pv_bnk shows that
+  // state a cycle later, so the view is delayed by one cycle.
+  logic [CANDS-1:0] capped_queued;
+  logic [CANDS-1:0] capped_queued_q;
+  logic [CANDS*PV_BANK_W-1:0] view_bank_q;
+  logic [CANDS*PV_ROW_W-1:0] view_row_q;
+  logic [PV_BANKS-1:0] bank_unused_q;  // no column command since the row's PRE or unlatched ACT
+  logic [PV_BANKS-1:0] capped_fit;
+  logic [PV_BANKS-1:0] capped_fit_q;
+
+  always_comb begin
+    capped_queued[0+:RQ_DEPTH] = que_rq_valid & que_rq_capped;
+    capped_queued[WQ_FIRST+:WQ_DEPTH] = que_wq_valid & que_wq_capped & ~que_wq_alloc &
+        (que_wq_ready | que_wq_rmw);
+  end
+
+  always_ff @(posedge clk) begin
+    capped_queued_q <= capped_queued;
+    view_bank_q <= {que_wq_bank, que_rq_bank};
+    view_row_q <= {que_wq_row, que_rq_row};
+  end
+
+  always_comb begin
+    logic [PV_BANK_W-1:0] bank;
+    logic [PV_ROW_W-1:0] row;
+    logic [PV_MASK_W-1:0] mask;
+    capped_fit = '0;
+    bank = '0;
+    row = '0;
+    mask = '0;
+    if (capped_queued_q != '0) begin
+      for (int cand = 0; cand < CANDS; cand++) begin
+        if (capped_queued_q[cand]) begin
+          bank = view_bank_q[cand*PV_BANK_W+:PV_BANK_W];
+          row = view_row_q[cand*PV_ROW_W+:PV_ROW_W];
+          mask = view_mask_q[cand*PV_MASK_W+:PV_MASK_W];
+          if (bnk_open[bank] ? ((bnk_row[bank*PV_ROW_W+:PV_ROW_W] == row) &&
+                                ((mask & ~bnk_open_mask[bank*PV_MASK_W+:PV_MASK_W]) == '0)) :
+              (bnk_lat_valid[bank] && (bnk_lat_row[bank*PV_ROW_W+:PV_ROW_W] == row) &&
+               ((mask & ~bnk_lat_mask[bank*PV_MASK_W+:PV_MASK_W]) == '0))) begin
+            capped_fit[bank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capped_mark_q <= '0;
+      bank_unused_q <= '0;
+      capped_fit_q <= '0;
       bank_guard_q <= '0;
       pick_guard_valid_q <= 1'b0;
       pick_guard_q <= '0;
@@ -575,29 +632,45 @@ module pv_sch_chk (
       bank_guard_q <= rdy_bank_guard;
       pick_guard_valid_q <= guard_valid;
       pick_guard_q <= {guard_write, guard_index};
+      capped_fit_q <= capped_fit_q | (capped_fit & bank_unused_q);
       for (int bank = 0; bank < PV_BANKS; bank++) begin
         if (pwr_clears && (bank / (PV_BANKS / PV_RANKS) == int'(pwr_cmd_rank))) begin
           capped_mark_q[bank] <= 1'b0;
+          capped_fit_q[bank] <= 1'b0;
         end
       end
       if (col_on) begin
         capped_mark_q[col_bank] <= 1'b0;
+        capped_fit_q[col_bank] <= 1'b0;
+        bank_unused_q[col_bank] <= 1'b0;
       end
       if (act_on && !bnk_lat_valid[act_bank]) begin
         capped_mark_q[act_bank] <= prio_capped_q[pick_act_index];
         capped_row_q[act_bank] <= act_row;
+        capped_fit_q[act_bank] <= 1'b0;
+        bank_unused_q[act_bank] <= 1'b1;
       end
       if (pre_on) begin
         capped_mark_q[pre_bank] <= prio_capped_q[pick_pre_index] ||
             (pre_row_held && capped_mark_q[pre_bank]);
         capped_row_q[pre_bank] <= sch_pre_row;
+        capped_fit_q[pre_bank] <= pre_row_held &&
+            (capped_fit_q[pre_bank] || (capped_fit[pre_bank] && bank_unused_q[pre_bank]));
+        bank_unused_q[pre_bank] <= 1'b1;
       end
     end
   end
 
+  // The PRE of cycle N was picked from the readiness of cycle N-2, and capped_fit_q holds the
+  // fits up to that readiness. The bank was not touched in between, because a command in the
+  // pick register keeps its bank out of the pick.
+  logic capped_row_held;
+
+  assign capped_row_held = (capped_mark_q[pre_bank] && (sch_pre_row != capped_row_q[pre_bank])) ||
+      (capped_fit_q[pre_bank] && !pre_row_held);
+
   a_capped_row_kept :
-  assert property (pre_on && prio_capped_q[pick_pre_index] && capped_mark_q[pre_bank] &&
-      (sch_pre_row != capped_row_q[pre_bank]) &&
+  assert property (pre_on && prio_capped_q[pick_pre_index] && capped_row_held &&
       !(pick_guard_valid_q && (pick_guard_q == pick_pre_index)) |-> !bank_guard_q[pre_bank]);
 
   // DROPPED PICKS
@@ -687,6 +760,7 @@ bind pv_sch pv_sch_chk #(
     .que_rq_mask    (que_rq_mask),
     .que_rq_pred    (que_rq_pred),
     .que_rq_slot    (que_rq_slot),
+    .que_rq_capped  (que_rq_capped),
     .que_wq_valid   (que_wq_valid),
     .que_wq_out     (que_wq_out),
     .que_wq_alloc   (que_wq_alloc),
@@ -697,6 +771,7 @@ bind pv_sch pv_sch_chk #(
     .que_wq_col     (que_wq_col),
     .que_wq_mask    (que_wq_mask),
     .que_wq_rmw_mask(que_wq_rmw_mask),
+    .que_wq_capped  (que_wq_capped),
     .pwr_cmd_valid  (pwr_cmd_valid),
     .pwr_cmd_rank   (pwr_cmd_rank),
     .pwr_cmd_addr   (pwr_cmd_addr),
