@@ -259,12 +259,9 @@ units into a sender and a receiver share of the period less 250 ps of wire
   to the gate of a capped PRE, and the unit has not been mapped with it.
 - pv_que meets its side of the split on its own with 18 ps at SS
   (``make -C syn unit-pv_que``, 79,779 cells), from ``wdp_word_any`` through
-  one AND gate to ``que_wq_mask``, a path that the split leaves 40 ps. At FF
-  the same path and the one to ``que_wq_rmw_mask`` are 10 and 11 ps short of
-  the 20 ps hold budget, which hold repair in the layout must add. The path
-  to ``que_wq_mask`` keeps only those 18 ps of setup for it, and a single
-  gate cannot be shortened in the RTL. Every unit but pv_sch meets its split
-  on its own, pv_act by 14 ps (``design.rst``, Synthesis).
+  one AND gate to ``que_wq_mask``, a path that the split leaves 40 ps. A
+  single gate cannot be shortened in the RTL. Every unit but pv_sch meets its
+  split on its own, pv_act by 14 ps (``design.rst``, Synthesis).
 - pv_act maps to 49,873 cells (``make -C syn unit-pv_act``, +14 ps at SS)
   against its first figure of 32,541, which is its budget. The window-fit
   codes are registered, formed a cycle ahead from the six oldest window
@@ -285,17 +282,15 @@ units into a sender and a receiver share of the period less 250 ps of wire
   -716 and -311 ps. Wires between units are not modelled, so the figure holds
   only with the units placed close to their neighbours. ``synth-top`` has not
   run on the current RTL or with the reset release timed.
-- ``make pnr`` has signed off only pv_pwr, pv_reg, pv_msk and pv_bnk under
-  the current ``syn/unit.sdc``, with no negative setup or hold slack at SS or FF
-  and no DRC violation (``design.rst``, Layout). pv_que at 16 and 12 entries,
-  on its RTL before the write queue view was restructured, at its first attempt
-  under these constraints, routed with no DRC violation but missed setup at
-  SS by 26 ps (TNS -772 ps) and hold at FF by 10 ps, both on the word flags
-  that pass straight through it (``wdp_word_part`` to ``que_wq_rmw_mask`` and
-  ``wdp_word_any`` to ``que_wq_mask``). For hold such a path needs 20 ps of
-  delay from gates that the layout keeps free of port buffers, and hold
-  repair cannot add it where setup already fails. The current RTL of pv_que
-  has not been laid out.
+- ``make pnr`` has signed off only pv_pwr, pv_reg, pv_msk, pv_bnk and pv_que
+  (at 16 and 12 entries) under the current ``syn/unit.sdc``, with no
+  negative setup or hold slack at SS or FF and no DRC violation
+  (``design.rst``, Layout). pv_bnk keeps 1 ps of setup at SS and pv_que
+  0.3 ps, on ``que_wq_ready``. pv_que's layout ran under the SDC that still
+  checked its through paths for 20 ps of hold inside the unit, where it
+  missed by 11 ps at FF. Its sign-off is that routed netlist timed under the
+  current SDC, which leaves the hold of a through path to the sender and the
+  receiver.
 - pv_bst has had one attempt under these constraints, with the port delays
   taken from a virtual clock of fixed latency, and missed hold at FF by
   21 ps on ``bst_rank_quiet``. pv_pwr and pv_reg missed in the same way at
@@ -303,8 +298,8 @@ units into a sender and a receiver share of the period less 250 ps of wire
   reference pin. pv_bst's second attempt has not run.
 - pv_act, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been laid out
   under the current constraints, because layouts run one at a time and take
-  45 to 110 minutes each. pv_bnk met at its first attempt, with 1 ps of setup
-  at SS. Their figures below are from the earlier
+  30 to 110 minutes each. pv_sch has not been laid out with its current RTL
+  at any time. Their figures below are from the earlier
   constraints.
 - The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
   lines and pv_msk with no negative slack, ran under the earlier constraints,

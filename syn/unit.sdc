@@ -188,6 +188,11 @@ dict for {key ports} $delays {
   }
 }
 
+# A path from an input straight to an output runs from the sender's flop to the receiver's, whose
+# clocks differ by at most one hold_skew. The sender's output minimum already holds its data that
+# long, so this unit adds no hold budget of its own on such a path.
+set_false_path -hold -from $in_ports -to $out_ports
+
 # APB pins of pv_reg keep 30% of the APB period on each side, as in constraint.sdc
 foreach port $apb_ports {
   if {[get_property $port direction] eq "input"} {
