@@ -125,7 +125,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act), pv_que +18 ps on the word flags that pass through it. pv_sch missed it by -39 ps from `bnk_col_now` through the bundle to `sch_act_valid` (TNS -999 ps) on its RTL before the capped mark that follows a request reaching the age cap, and has not been mapped since. pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn synth-top` |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 331,245 mapped alone before its last change, 326,953 generic cells now (295,977 before it) | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived, on an earlier RTL, not rerun since the changes to pv_pwr_ref, pv_reg_apb, pv_que and pv_sch | `make coverage` |
-| mutant table | every row killed or proved equivalent, at most two waived | 89 rows: 80 killed, 7 proved equivalent, 2 waived, none surviving | `make mutants` (in CI) |
+| mutant table | every row killed or proved equivalent, at most two waived | 90 rows: 80 killed, 7 proved equivalent, 2 waived, and row 96 surviving, which we expect to be equivalent but have not proved (`doc/known_issues.rst`) | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
 | clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg, pv_msk, pv_bnk and pv_que (16 and 12 entries) routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +0.3 ps of setup at SS in pv_que, +1 ps in pv_bnk). pv_que's layout ran under the earlier hold check of its through paths and was timed again under the current SDC. pv_bst missed hold at FF by 21 ps at its only attempt, under the earlier port clock of fixed latency. pv_act, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been laid out under these constraints (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
@@ -200,32 +200,30 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone of the tree
-before its last RTL simplification of pv_pwr_ref, the read hold of
-pv_sch_rdy with its unit test, a bench fix of the que bench and the document
-commits, while the other six cores ran layouts, unit mappings and
-testbenches. It took 49.4 minutes and ended with 597 passed and 0 failed:
-lint, elab, 97 unit tests, 335 top-level tests, the lint and unit tests at the
-layout depths, the runner and the 89 rows of the mutant table (80 killed, 7
-proved equivalent, 2 waived, none surviving). The changes after it were
-checked by `make test` (433 passed, 0 failed), `make test-depths`, the proof
-of row 47 and the mutant rows on pv_sch_rdy and pv_pwr_ref (10 killed, 1
-waived). An earlier tree with 73 rows took 65.7 minutes on two cores with
-nothing else running, so we keep the 90-minute limit. On all eight cores an
-earlier tree took 25.1 minutes. The figures come from `build/ci_times.txt`.
-Processor time is user plus system time. Lint, elab, the depth checks and
-the two bench builds run side by side, so their wall times overlap.
+before the last document commits, while the other six cores ran a layout.
+It took 43.1 minutes and ended with 642 passed and 1 failed: lint, elab, 102
+unit tests, 374 top-level tests (two of them known failures), the lint and
+unit tests at the layout depths, the runner and the 90 rows of the mutant
+table (80 killed, 7 proved equivalent, 2 waived, row 96 surviving). Row 96
+has since been listed in `doc/known_issues.rst`, with which the same results
+count 642 passed and 0 failed. An earlier tree with 73 rows took 65.7 minutes
+on two cores with nothing else running, so we keep the 90-minute limit. On
+all eight cores an earlier tree took 25.1 minutes. The figures come from
+`build/ci_times.txt`. Processor time is user plus system time. Lint, elab,
+the depth checks and the two bench builds run side by side, so their wall
+times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 2.5 min | 0.8 min |
-| elab | 1.7 min | 0.7 min |
-| unit benches, build | 8.0 min | 6.2 min |
-| layout depths, lint, build and tests | 13.0 min | 7.2 min |
-| top-level bench, build | 9.8 min | 6.2 min |
-| unit tests | 2.9 min | 3.3 min |
-| top-level tests | 7.9 min | 14.1 min |
-| mutants (89 rows) | 30.0 min | 47.8 min |
-| whole run | 49.4 min | |
+| lint | 2.2 min | 0.8 min |
+| elab | 1.6 min | 0.6 min |
+| unit benches, build | 7.3 min | 5.7 min |
+| layout depths, lint, build and tests | 12.5 min | 6.9 min |
+| top-level bench, build | 9.6 min | 6.0 min |
+| unit tests | 3.7 min | 4.0 min |
+| top-level tests | 8.1 min | 14.7 min |
+| mutants (90 rows) | 23.7 min | 40.4 min |
+| whole run | 43.1 min | |
 
 ### Mutant table
 
@@ -239,9 +237,9 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 89 rows in 30.0
+The whole table ran in the two-core CI measurement above: 90 rows in 23.7
 minutes, 80 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
-2 waived (rows 11 and 21) and none surviving. Rows 87 to 89 fault the out bit
+2 waived (rows 11 and 21) and row 96 surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
 read join, and each is killed by a unit test written for that rule. Rows 90
 to 93 fault the bundle stage of pv_sch: the ACT's latch taken from its own
