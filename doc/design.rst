@@ -1453,6 +1453,12 @@ no hold buffer. The routed netlist was then timed again under the current
 ``syn/unit.sdc``, which leaves the hold of such a path to the sender and the
 receiver (Interface timing split), and the row gives that result.
 
+pv_sch at 8 and 6 entries was laid out once on its current RTL, with 62,242
+cells placed at 41%, and stopped in detailed routing. After global routing the
+flow's own timing at SS had -311 ps of setup (TNS -36,277 ps) from
+``bnk_act_now`` through the bundle stage to ``sch_cmd_addr``, the stage that
+misses in the unit's mapping, and +30 ps of hold.
+
 The layouts below ran under the interface split with the earlier hold
 budget (a minimum delay of +125 ps on every input and output) and with the
 reset ports false-pathed, one after another on a machine that also ran

@@ -307,10 +307,15 @@ units into a sender and a receiver share of the period less 250 ps of wire
   21 ps on ``bst_rank_quiet``. pv_pwr and pv_reg missed in the same way at
   their first attempt (41 and 6 ps) and met at their second, from the
   reference pin. pv_bst's second attempt has not run.
-- pv_act, pv_port, pv_rdp, pv_wdp, pv_phy and pv_sch have not been laid out
-  under the current constraints, because layouts run one at a time and take
-  30 to 110 minutes each. pv_sch has not been laid out with its current RTL
-  at any time. Their figures below are from the earlier
+- pv_act, pv_port, pv_rdp, pv_wdp and pv_phy have not been laid out under
+  the current constraints, because layouts run one at a time and take 30 to
+  110 minutes each.
+- pv_sch at 8 and 6 entries (62,242 cells placed at 41%), at its first
+  attempt, on its current RTL, reached detailed routing and was stopped
+  there without a figure. After global routing it missed setup at SS by
+  311 ps (TNS -36,277 ps, the flow's own timing) from ``bnk_act_now``
+  through the bundle stage to ``sch_cmd_addr``, the stage that misses by
+  39 ps in the unit's mapping, with +30 ps of hold. Their figures below are from the earlier
   constraints.
 - The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
   lines and pv_msk with no negative slack, ran under the earlier constraints,
