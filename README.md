@@ -200,13 +200,12 @@ two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
 `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone of the tree
-before the last document commits, while the other six cores ran a layout.
-It took 43.1 minutes and ended with 642 passed and 1 failed: lint, elab, 102
-unit tests, 374 top-level tests (two of them known failures), the lint and
-unit tests at the layout depths, the runner and the 90 rows of the mutant
-table (80 killed, 7 proved equivalent, 2 waived, row 96 surviving). Row 96
-has since been listed in `doc/known_issues.rst`, with which the same results
-count 642 passed and 0 failed. An earlier tree with 73 rows took 65.7 minutes
+before its last document commits, while the other six cores ran a layout.
+It took 42.7 minutes and ended with 642 passed and 0 failed: lint, elab, 102
+unit tests, 374 top-level tests, the lint and unit tests at the layout
+depths, the runner and the 90 rows of the mutant table (80 killed, 7 proved
+equivalent, 2 waived, and row 96 surviving), with the two failing tests and
+row 96 counted as the known failures of `doc/known_issues.rst`. An earlier tree with 73 rows took 65.7 minutes
 on two cores with nothing else running, so we keep the 90-minute limit. On
 all eight cores an earlier tree took 25.1 minutes. The figures come from
 `build/ci_times.txt`. Processor time is user plus system time. Lint, elab,
@@ -215,15 +214,15 @@ times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 2.2 min | 0.8 min |
-| elab | 1.6 min | 0.6 min |
-| unit benches, build | 7.3 min | 5.7 min |
-| layout depths, lint, build and tests | 12.5 min | 6.9 min |
-| top-level bench, build | 9.6 min | 6.0 min |
-| unit tests | 3.7 min | 4.0 min |
-| top-level tests | 8.1 min | 14.7 min |
-| mutants (90 rows) | 23.7 min | 40.4 min |
-| whole run | 43.1 min | |
+| lint | 2.4 min | 0.8 min |
+| elab | 1.5 min | 0.6 min |
+| unit benches, build | 7.8 min | 6.0 min |
+| layout depths, lint, build and tests | 13.1 min | 7.5 min |
+| top-level bench, build | 10.3 min | 5.8 min |
+| unit tests | 3.9 min | 4.4 min |
+| top-level tests | 8.1 min | 14.5 min |
+| mutants (90 rows) | 22.8 min | 39.9 min |
+| whole run | 42.7 min | |
 
 ### Mutant table
 
@@ -237,7 +236,7 @@ is judged:
 | `proof` | the equivalence proof in the row's proof column passes. The row is not simulated |
 | `waived` | always. A survivor is counted as waived, and at most two rows may be waived |
 
-The whole table ran in the two-core CI measurement above: 90 rows in 23.7
+The whole table ran in the two-core CI measurement above: 90 rows in 22.8
 minutes, 80 killed, 7 proved equivalent (rows 16, 42, 47, 55, 70, 80 and 84),
 2 waived (rows 11 and 21) and row 96 surviving. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
