@@ -243,6 +243,7 @@ module pv_sch (
   reg [CANDS-1:0] cand_valid;
   reg [CANDS-1:0] cand_present;
   reg [CANDS-1:0] cand_elig;
+  reg [CANDS-1:0] cand_held;  // eligible and held before this cycle's writes
   reg [CANDS-1:0] cand_capped;
   reg [CANDS-1:0] cand_urgent;  // read that may hold writes off its rank
   reg [CANDS-1:0] cand_write;
@@ -263,6 +264,9 @@ module pv_sch (
       cand_valid[rq_entry] = que_rq_valid[rq_entry];
       cand_present[rq_entry] = que_rq_valid[rq_entry];
       cand_elig[rq_entry] = (que_rq_valid[rq_entry] || rq_new[rq_entry]) &&
+          (!write_mode_q || que_rq_capped[rq_entry] || que_rq_both[rq_entry]);
+      // A new read never lands on a valid entry, so this leaves out the late write pulse
+      cand_held[rq_entry] = que_rq_valid[rq_entry] &&
           (!write_mode_q || que_rq_capped[rq_entry] || que_rq_both[rq_entry]);
       cand_capped[rq_entry] = que_rq_capped[rq_entry];
       cand_write[rq_entry] = 1'b0;
@@ -287,6 +291,7 @@ module pv_sch (
           (que_wq_rmw[wq_entry] || que_wq_ready[wq_entry]);
       cand_elig[WQ_FIRST+wq_entry] = cand_present[WQ_FIRST+wq_entry] &&
           (que_wq_rmw[wq_entry] || write_mode_q || que_wq_capped[wq_entry]);
+      cand_held[WQ_FIRST+wq_entry] = cand_elig[WQ_FIRST+wq_entry] && !que_wq_alloc[wq_entry];
       cand_capped[WQ_FIRST+wq_entry] = que_wq_capped[wq_entry];
       cand_write[WQ_FIRST+wq_entry] = !que_wq_rmw[wq_entry];
       cand_alloc[WQ_FIRST+wq_entry] = que_wq_alloc[wq_entry];
@@ -485,6 +490,7 @@ module pv_sch (
       .rst_n            (rst_n),
       .reg_cfg          (reg_cfg),
       .cand_elig        (cand_elig),
+      .cand_held        (cand_held),
       .cand_capped      (cand_capped),
       .cand_urgent      (cand_urgent),
       .cand_write       (cand_write),

@@ -4,6 +4,7 @@ module pv_sch_rdy (
     rst_n,
     reg_cfg,
     cand_elig,
+    cand_held,
     cand_capped,
     cand_urgent,
     cand_write,
@@ -110,6 +111,7 @@ module pv_sch_rdy (
 
   // CANDIDATES
   input wire [CANDS-1:0] cand_elig;  // may issue in the current mode
+  input wire [CANDS-1:0] cand_held;  // the same, of an entry held before this cycle's writes
   input wire [CANDS-1:0] cand_capped;
   input wire [CANDS-1:0] cand_urgent;  // read eligible in both modes that writes may starve
   input wire [CANDS-1:0] cand_write;
@@ -293,9 +295,9 @@ module pv_sch_rdy (
   end
 
   // CAPPED REQUESTS THAT FIT THEIR ROW
-  // Taken from this cycle's queue view and each entry's status before the bundle, with no term of
-  // the bundle, so that the per-bank OR below is formed from flops. An entry written in this
-  // cycle has no status yet.
+  // Taken from the entries held before this cycle's writes and each entry's status before the
+  // bundle, with no term of the bundle and none of the read queue's late write pulse. An entry
+  // written in this cycle has no status yet.
   reg [CANDS-1:0] capped_fit;
   reg [PV_MASK_W-1:0] fit_mask;
   integer fit_cand;
@@ -303,8 +305,8 @@ module pv_sch_rdy (
   always @(*) begin
     for (fit_cand = 0; fit_cand < CANDS; fit_cand = fit_cand + 1) begin
       fit_mask = kept_mask[fit_cand*PV_MASK_W+:PV_MASK_W];
-      capped_fit[fit_cand] = cand_capped[fit_cand] && cand_elig[fit_cand] &&
-          !cand_alloc[fit_cand] && (st_open_q[fit_cand] ?
+      capped_fit[fit_cand] = cand_capped[fit_cand] && cand_held[fit_cand] &&
+          (st_open_q[fit_cand] ?
           (st_row_open_q[fit_cand] &&
            ((fit_mask & ~st_open_mask_q[fit_cand*PV_MASK_W+:PV_MASK_W]) == {PV_MASK_W{1'b0}})) :
           (st_lat_valid_q[fit_cand] && st_lat_own_q[fit_cand] &&

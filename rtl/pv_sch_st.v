@@ -189,8 +189,9 @@ module pv_sch_st (
   reg [PV_BANKS-1:0] bank_unused_q;  // no column command since the latch or the unlatched ACT
 
   // A request that fits the row and reaches the cap after the row's PRE or ACT marks the bank as
-  // well, until the first column command. The fit is taken from this cycle's queue view and the
-  // status before the bundle, so the mark is in the status that this cycle's readiness reads.
+  // well, until the first column command. The fit is taken from the entries held before this
+  // cycle's writes and their status before the bundle, so the mark is in the status that this
+  // cycle's readiness reads.
   wire [PV_BANKS-1:0] bank_mark = bank_lat_capped_q | (bank_unused_q & bank_capped_fit);
 
   // A PRE to the row the bank already holds, open or latched, carries that row's words with its
