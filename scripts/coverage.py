@@ -9,7 +9,7 @@ UNITS = ["pv_port", "pv_msk", "pv_que", "pv_wdp", "pv_rdp", "pv_sch", "pv_bnk", 
          "pv_bst", "pv_phy", "pv_pwr", "pv_reg", "common"]
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 LINE_TARGET = 90.0        # lines and branches of the whole RTL, from the requirements
-UNIT_LINE_TARGET = 95.0   # lines of each unit, from the test plan
+UNIT_LINE_TARGET = 95.0   # lines of each unit
 
 dat_path, annotate_dir, file_list, waiver_path = sys.argv[1:5]
 errors = []

@@ -122,7 +122,8 @@ $(addprefix pnr-,$(UNITS)): pnr-%: check-flow
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/runtime_s; exit $$status
 
 # eco-<name>: hold repair at the fast corner on a routed unit, written to eco/ in its layout build,
-# then timed by pnr_report.sh from there. The lead runs it, because it reroutes the unit.
+# then timed by pnr_report.sh from there. It is kept out of pnr and CI, because the detailed router
+# takes the whole unit again and runs about as long as the flow's routing.
 ECO_HOLD_MARGIN ?= 10
 
 $(addprefix eco-,$(UNITS)): eco-%: check-flow
