@@ -42,10 +42,6 @@ the sectors of a row that the mask selects and moves only the words it names.
 `doc/known_issues.rst` lists the missed timing targets and every other open
 item.
 
-The ports and registers are specified in `doc/interface.rst`, the
-microarchitecture is described in `doc/design.rst`, and the design review
-and its tests are in `doc/design_review.rst`.
-
 ## Contents
 
 The tree contains:
@@ -61,10 +57,7 @@ The tree contains:
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
 
-Every figure below names the make target that measured it. pv_top mapped
-whole met 400 MHz at the slow corner before placement (`make -C syn
-synth-top`, +303 ps) on an earlier RTL and under the earlier constraints, and
-has not been mapped again. The tree does not meet several of the
+Every figure below names the make target that measured it. The tree does not meet several of the
 requirements' release criteria, and `doc/known_issues.rst` gives each with its
 best figure: pv_sch is over its cell budget and missed its side of the
 interface split on its own, `make pnr` has signed off only eight of the
@@ -72,9 +65,6 @@ twelve units under the constraints of `syn/unit.sdc`, pv_act among them after
 the hold repair step `make -C syn eco-pv_act` (pv_sch, pv_port, pv_rdp and pv_wdp
 have not been laid out to the end under them), and `make gls` has
 not run on a netlist of the current RTL.
-The mapped
-pv_top of an earlier RTL passed the check from unknown values and the smoke
-test.
 
 ## Running
 
@@ -100,8 +90,8 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | `make elab` | Yosys elaboration checks for latches, loops and undriven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, run against its test in a copy of its bench, or proved equivalent, as in CI |
 | `make coverage` | every unit and top-level test again with line, branch and cover-bin coverage in `build/cov`, then the figures of every unit after the waivers of `dv/coverage_waivers.txt`, outside CI |
-| `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
-| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
+| `make formal` | the 10 proofs of `dv/formal`, outside CI: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make model` | the two Murphi models of `model/`, outside CI. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow of each unit on its own and then of pv_top, each timed at both corners, outside CI |
 | `make pnr` | each unit laid out on its own in the OpenROAD flow, one after another, outside CI. pv_rdp is laid out with 32 read-buffer lines and pv_que with 16 read and 12 write queue entries and pv_sch with 8 and 6 (`PNR_PARAMS_<unit>` in `syn/Makefile`), every other unit at full size. The layout table in `doc/design.rst` gives each unit's last stage and figures |
 | `make -C syn eco-<unit>` | hold repair at FF on a unit already routed by `make pnr`, rerouted incrementally and timed by `syn/pnr_report.sh` from `eco/` in the unit's layout build, outside CI (`doc/design.rst`, Layout) |
@@ -167,12 +157,12 @@ Their last results, from 2026-12-22 to 2026-12-24:
 
 | target | last result |
 |---|---|
-| `make formal` | on the current RTL, all 10 proofs pass, on a loaded machine: pv_arb_rr at N=4, pv_fifo at depth 3 and 4, SECDED, the predictor, the open-sector and rank-closed properties of pv_bnk, the tRRD spacing of pv_act, and its activation window for rank 0 with tFAW and tRRD of at most 16 device clocks, with a cover that a full window of 32 sectors is reachable. No proof covers pv_sch |
+| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine |
 | `make coverage` | on the RTL before the last change of pv_sch_st passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 22 minutes with two jobs and a warm compiler cache on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine. `pv_order.m` models the scrub word that an uncorrectable re-read leaves empty. `pv_insert.m` picks freely, so it covers the WAR hold that now lasts a cycle longer, and it models no scrub and no write that waits while its entry sits in the pick register |
+| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine |
 | `make synth` | the unit mappings ran on the current RTL: all but pv_sch meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_que by 18 ps on its through paths, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch mapped to 331,245 cells against its budget of 200,000, with -39 ps from `bnk_col_now` through the command bundle, TNS -999 ps, on its RTL before the capped mark that follows a request reaching the age cap. On the current RTL it was mapped only at its layout depths (`make -C syn unit-pv_sch PNR_DEPTHS=1`, 59,292 cells), with -168 ps at SS from `bnk_act_now` through the bundle to `sch_act_valid`, TNS -4,793 ps, four of its 90 misses at flops by 0.6 ps, and +231 ps at FF (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
 | `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min), pv_msk (+68, +28, 47 min), pv_bnk (+1, +34, 110 min) pv_que at 16 and 12 entries (+0.3, +27, 32 min), pv_bst (+27, +29, 29 min), pv_phy (+34, +8, 54 min) and pv_act (+12, +9 after `make -C syn eco-pv_act`, 96 min and 20 min) routed with no DRC violation and no negative slack at either corner. In the flow alone pv_act missed hold at FF by 3 ps on the input `sch_starve[2]`. pv_que ran under the earlier hold check of its through paths, where it missed hold at FF by 11 ps, and its figures are the routed netlist timed under the current SDC. Its first attempt, on the RTL before the view was restructured, missed by -26 ps of setup at SS and -10 ps of hold at FF. With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_sch at 8 and 6 entries was stopped in detailed routing at its first attempt, on an earlier RTL, with -311 ps of setup at SS after global routing (TNS -36,277 ps) from `bnk_act_now` through the bundle stage. pv_port, pv_rdp and pv_wdp were not laid out under these constraints. Run times are on a machine that also ran CI and testbenches |
-| `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
+| `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
 
@@ -243,11 +233,7 @@ rows in 29.0 minutes, 80 killed, 7 proved equivalent (rows 16, 42, 47, 55,
 70, 80 and 84) and 2 waived (rows 11 and 21). Row 96 was retired with the
 dead lines it faulted. Rows 87 to 89 fault the out bit
 of a write entry, the readiness compare of the pick and the rest rule of a
-read join, and each is killed by a unit test written for that rule. Rows 90
-to 93 fault the bundle stage of pv_sch: the ACT's latch taken from its own
-entry, the PRE-first placement of a widening pair, the ACT that waits when
-its pair does not fit, and the row test of the latch term in the PRE's mask.
-Each is killed by the top-level test written for that rule. Before rows 79 to 86 were added,
+read join, and each is killed by a unit test written for that rule. Before rows 79 to 86 were added,
 the 65 rows of the table ran in one `make mutants` on the schema copies and
 gave exactly the verdicts that their one-row copies had given before, and
 rows 36 and 78, which had not run since their last change, were killed.
@@ -271,13 +257,13 @@ lose a survivor.
 Rows 90 to 93 fault the bundle stage of pv_sch: the ACT winner's latch read
 from its entry, the PRE-first order of a widening pair, the pair's fallback
 when it does not fit, and the row test of the PRE mask's latched words. Rows
-91 to 93 name the top-level tests ``latch_pair_phase``, ``latch_pair_fit``
-and ``latch_own``, which are written apart from that RTL. Run against
-``unit_sch_timing_random`` and ``unit_sch_open_sector_random`` instead, row 91
+91 to 93 are killed by the top-level tests `latch_pair_phase`, `latch_pair_fit`
+and `latch_own`, which are written apart from that RTL. Run against
+`unit_sch_timing_random` and `unit_sch_open_sector_random` instead, row 91
 is killed by the first and rows 92 and 93 survive both. When the bundle
 stage was rewritten, rows 12, 30 and 48 moved their faults onto the lines
 that now place the PRE, place the ACT and open the PRE, and rows 12, 30, 48,
-51 and 90 were run (``scripts/mutants.py run --rows 12,30,48,51,90``) and
+51 and 90 were run (`scripts/mutants.py run --rows 12,30,48,51,90`) and
 killed.
 
 Rows 94, 95 and 97 to 102 put back the faults that the latest fixes removed,
@@ -294,8 +280,8 @@ gains both runs of each test, the one with no row chosen and the one with the
 row. The three benches were already built for other rows, so no build is added.
 
 Row 103 puts back the fault of a row whose request reaches the age cap after
-the row's PRE or ACT, which the capped mark then missed. We ran it on its own
-(`scripts/mutants.py run --rows 103`), and its new test killed it.
+the row's PRE or ACT, which the capped mark then missed. Run on its own
+(`scripts/mutants.py run --rows 103`), it was killed by its new test.
 
 Row 104 holds reads for a capped write from its ACT on again, rather than
 from when its bank allows the WR. Run on its own (`scripts/mutants.py run
