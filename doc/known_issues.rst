@@ -266,10 +266,11 @@ units into a sender and a receiver share of the period less 250 ps of wire
   bundle stage, which took it to 41,796 cells. The issued ACT now selects
   precomputed tRRD loads and window shifts in the last gates, which takes
   the path from ``sch_cmd_addr`` from 1,408 to 986 ps and adds 8,077 cells.
-- pv_bst maps to 17,658 cells (``make -C syn unit-pv_bst``, +867 ps at SS)
-  against its first figure of 12,037, which is its budget. The class timers
-  now load from tables of stepped sums, so that the issued command reaches
-  them through a decode and a select, which the late bundle stage needs.
+- pv_bst maps to 17,889 cells (``make -C syn unit-pv_bst``, ``design.rst``,
+  Synthesis) against its first figure of 12,037, which is its budget. The
+  class timers now load from tables of stepped sums, so that the issued
+  command reaches them through a decode and a select, which the late bundle
+  stage needs.
 - pv_top met the clock before placement on an earlier RTL but has not been
   laid out. Mapped whole with pv_sch inside (``make -C syn synth-top``,
   1,037,695 cells, before the last change of pv_wdp and every change since),
@@ -301,24 +302,16 @@ units into a sender and a receiver share of the period less 250 ps of wire
   through the bundle stage to ``sch_cmd_addr``, the stage that misses by
   39 ps in the unit's mapping, with +30 ps of hold. Their figures below are from the earlier
   constraints.
-- The layouts below, and the routed pv_que at 16 and 12 entries, pv_rdp at 32
-  lines and pv_msk with no negative slack, ran under the earlier constraints,
-  with minimum input and output delays of +125 ps, where the sender's and
-  the receiver's hold budgets did not agree, and false paths on the reset
-  ports. They are the best figures of those units, not a sign-off.
+- pv_rdp at 32 lines and pv_port were laid out only under the earlier
+  constraints, with minimum input and output delays of +125 ps, where the
+  sender's and the receiver's hold budgets did not agree, and false paths on
+  the reset ports. pv_rdp routed there with no negative slack. These are the
+  best figures of both units, not a sign-off.
 - pv_port's first try routed with no DRC violation and +37 ps of hold but
   missed setup by 35 ps (TNS -7,147 ps), from ``rdp_lrd_ready`` into the
   read-buffer data flops, which the grant reaches through about 17 cells of
   control logic and a buffer tree of fanout 35. A second try needs the grant
   moved to the end of that select.
-- pv_bnk misses after two tries. Its second, on the RTL with the per-bank
-  column compare, routed with no DRC violation and +27 ps of hold but missed
-  setup by 70 ps (TNS -15,455 ps), from ``sch_pre_row`` into the latched
-  rows of its banks (290 ps share), and by 31 ps from ``sch_cmd_addr``. Its
-  first try missed by 258 ps after global routing.
-- pv_wdp has not been laid out under the split, for lack of machine time.
-  Its drain clear now leaves 130 ps on the paths from the column command,
-  against 13 ps at its last mapping before.
 - pv_sch at 8 and 6 entries has not been laid out. Mapped flat, 100 of its
   outputs miss the split by up to 110 ps already at synthesis, from the
   ``_now`` codes of pv_bnk, so its layout cannot meet the split until these
@@ -458,11 +451,8 @@ Verification not closed
   before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (``make -C
   syn synth-top``, 1,028,661 cells) and on that of tree 1edf78d. It has not
   run on the netlist of the current RTL, because it cannot run beside a
-  layout.
-  The first run on the older netlist had its C++ compile finished by hand,
-  before ``make gls`` verilated and compiled in two steps.
-- The X check compile of pv_top peaked at 11.7 GB and the smoke verilation at
-  9.4 GB, so ``make gls`` cannot run beside a layout.
+  layout. The X check compile of pv_top peaked at 11.7 GB and the smoke
+  verilation at 9.4 GB.
 - The X check drives no AXI traffic. The smoke test runs our flop models in
   place of the library's UDP flops, and of the bound checkers only those of
   pv_bnk and pv_bst bind to pv_top's netlist.
@@ -481,8 +471,7 @@ Verification not closed
   edge, and no test saw a difference. They now reset. A check that every new control flop has a reset was made on
   that netlist by comparing its unreset flops with those of the previous
   netlist, and found no other.
-- ``make formal`` passes all ten tasks on the current RTL (the longest in 35 s
-  on a loaded machine), but stays outside CI. No harness covers pv_sch.
+- ``make formal`` stays outside CI, and no harness covers pv_sch.
 - ``act_window`` is proved for rank 0 only with the other ranks idle, and for
   tFAW and tRRD of at most 16 device clocks, where at most five ACTs share a
   window. It closes by k-induction (bitwuzla, depth 1) only with invariants
@@ -510,9 +499,7 @@ Verification not closed
 - ``bnk_state`` holds the scheduler to the bundle shape that ``pv_bnk_chk``
   asserts (``a_bundle_shape``). Without that contract its step failed at depth
   1, because the harness offered bundles that pv_bnk does not accept.
-- ``make model`` passes both models on the current tree:
-  ``pv_order.m`` with 3,032,917 states in 76 s and ``pv_insert.m`` with
-  482,906 states in 107 s. ``pv_insert.m`` leaves out scrubs altogether, so
+- ``pv_insert.m`` leaves out scrubs altogether, so
   the drop of a scrub word after an uncorrectable or lost re-read is modelled
   in ``pv_order.m`` only. Its weakened forms ``WEAK_SCRUB_DROP`` and
   ``WEAK_FILL_POISON_ANY`` still fail with that rule in place. The model checks
@@ -532,7 +519,8 @@ Coverage
 formed per bank), in about 22 minutes of
 wall time, with the compiler cache warm from an earlier run, on a machine
 that was also running a layout and other testbenches. Every unit test (102)
-and every top-level test of the list (391) passed and left data.
+and every top-level test of the list as it then stood (391) passed and left
+data.
 
 =======  =======================  =======================
 unit     lines                    branches
@@ -576,9 +564,8 @@ Weaknesses
   ``?:`` takes the wider of its two arms. In every row of the table such an
   expression is a one-bit constant in both arms, so the widths match, but the
   runner does not check widths for new rows.
-- CI takes 33.5 minutes on two cores with the rest of the machine busy
-  (README, CI time), over the requirements' aim of half an hour. An earlier tree took 65.7 minutes on
-  two cores, and the cause of the difference has not been found.
+- CI on two cores takes longer than the requirements' aim of half an hour
+  (README, CI time).
 - A poisoned word that takes one more flipped data bit can decode as a
   corrected error and lose its poison. This is a limit of the (72,64) code,
   described in the specification.
@@ -613,9 +600,8 @@ Weaknesses
   multiple of four. pv_phy hands the third over a cycle late, so its last PHY
   beat to RVALID is 5 cycles, which the specification allows for the third
   burst of a cycle. ``top_ret_min_spacing_s1`` and ``_s2`` program all three
-  timings to 1 at read latencies 22 and 23 and reach 113 and 112 such cycles,
-  with every word correct and the third burst at 5 cycles whenever its port
-  is free.
+  timings to 1 at read latencies 22 and 23 and check the third burst at 5
+  cycles whenever its port is free (README, Measured results).
 - The predictor's history records the delivered mask at insertion as the
   fetched words, so a predicted word that the column command later drops
   still counts as fetched and is cleared by decay when unused.
