@@ -854,8 +854,9 @@ one-hot slot lookups, per-port slot tables and no reset on slot bookkeeping,
 to 82,511. That version held one waiting burst and overflowed under mixed
 traffic. The hold stage of two entries that the w + 2 bound needs, a second
 entry lookup of the slot's copy mask and the second completion source of the
-write channel bring it to 88,500 cells (``make -C syn unit-pv_rdp``), after
-assembly from even start lanes only saved one level of the beat shifters.
+write channel bring it to 87,864 cells (``make -C syn unit-pv_rdp``, table
+above), after assembly from even start lanes only saved one level of the beat
+shifters.
 That is within its budget of 90,000, which counts the second hold entry. Its hold figure at FF is -2 ps before
 placement, on the write-stage flops that drive the data pins of the
 read-buffer macros directly, and is left to hold repair after clock tree
@@ -1233,7 +1234,8 @@ cells.
 The bundle closes a loop within one cycle. pv_bnk's timers form the ``_now``
 codes, the bundle reads them, and the timers take the bundle. The shares on
 the loop (400, 600 and 1,000 ps, with two wires of 250 ps) fill the period,
-and pv_bnk used 999 ps of its 1,000 at synthesis. A fix must take the bank
+and pv_bnk uses 799 ps of its 1,000 at synthesis (``make -C syn
+unit-pv_bnk``). A fix must take the bank
 codes out of the bundle's path:
 
 - pv_bnk registers its ``_now`` codes, formed a cycle ahead for each outcome
@@ -1430,8 +1432,8 @@ that maps to about 50,000 cells, the size of pv_act, which routed here in
 
 ``make test-depths`` lints each unit at its layout depths with Verilator
 ``-Wall`` and slang, and runs its unit bench there, built with the same
-parameters. It runs in CI. The rdp bench passes its 12 tests at 32 lines and
-the que bench its 19 at 16 and 12 entries. The sch bench passes 30 of its 33
+parameters. It runs in CI. The rdp bench runs its 12 tests at 32 lines and
+the que bench its 21 at 16 and 12 entries. The sch bench runs 40 of its 43
 at 8 and 6 entries. The three left out need more queued requests than the
 queue holds, and all three pass at the product's depths:
 
@@ -1638,9 +1640,10 @@ the current settings, and the loaded gcells on M4 to M7 fell from 677 to 159,
 for 16% more wire. The worst port path, timed at SS on the placement with a
 300 ps ideal tree and no repair, lost 64 ps (+78 to +14 ps). Spacing the ports
 alone still needed 15 iterations, and with a placement density of 0.40 alone
-overflow remained after 30. pv_phy's next try takes these settings
-(``PNR_MACRO_HALO_pv_phy`` and ``PNR_PIN_ARGS_pv_phy``), and the excluded
-spans must move with the rows if its floorplan changes.
+overflow remained after 30. pv_phy's layout from the reference pin (first
+table of this section) takes these settings (``PNR_MACRO_HALO_pv_phy`` and
+``PNR_PIN_ARGS_pv_phy``), and the excluded spans must move with the rows if
+its floorplan changes.
 
 pv_que passes each write entry's word flags from pv_wdp (``wdp_word_part``,
 ``wdp_word_full`` and ``wdp_word_any``) straight through to its view for
@@ -1731,11 +1734,10 @@ the PRE's bank before the write to the latches would take it off the share,
 at the cost of one cycle before pv_sch sees the latched row.
 
 pv_wdp and pv_sch at 8 and 6 entries have not been laid out
-under the split, pv_phy's fourth try with the floorplan settings above has not
-run, and pv_que, pv_rdp and pv_sch have not been placed at full size (see
-``known_issues.rst``, Layout). A survey of the flat mappings at SS found no
-path from an input port to an output port in pv_wdp, pv_bnk, pv_port and
-pv_act. pv_rdp has four, from ``port_lrd_valid`` to ``rdp_lrd_ready``, with
+under the split, and pv_que, pv_rdp and pv_sch have not been placed at full
+size (see ``known_issues.rst``, Missed targets). A survey of the flat
+mappings at SS found no path from an input port to an output port in
+pv_wdp, pv_bnk, pv_port and pv_act. pv_rdp has four, from ``port_lrd_valid`` to ``rdp_lrd_ready``, with
 +183 ps at synthesis. pv_sch at 8 and 6 entries had 129, 110 of them
 negative at synthesis, the worst -660 ps from ``bnk_lat_valid`` through
 about 41 cell levels to ``sch_cmd_addr``. Mapped flat on the current RTL
@@ -1868,7 +1870,7 @@ end to end on the same netlist and on the netlist of the RTL before the last cha
 coverage run and the proofs but no layout:
 
 ============================  ======================  ===========
-step on the current netlist   wall time               peak memory
+step, 1,028,661 cells         wall time               peak memory
 ============================  ======================  ===========
 rewrite (``make gls-flat``)   83 s                    0.7 GB
 X check compile               84 s                    11.7 GB
