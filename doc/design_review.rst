@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. They worked concrete cases through
-it and reported only faults they could show. Every finding below was accepted
+The plan was reviewed independently before design work, from the
+requirements and the plan alone. The review worked concrete cases through it
+and reported only faults it could show. Every finding below was accepted
 and the plan was changed. The last column names the test or run that covers
 the case, and a row stays open until that test exists. A covering test that
 fails is marked so in the row and is listed in ``known_issues.rst``.
@@ -228,9 +228,9 @@ cases. Each held for the plan and was settled as shown.
 Review of the scheduler, bank-state and read-return rework
 ----------------------------------------------------------
 
-One reviewer read the requirements and the reworked plan (readiness from
+A review of the reworked plan against the requirements (readiness from
 per-entry bank status, bus rules carried in the pick feedback, the predictor,
-the QoS class and the area budgets) and found five cases. The pick per
+the QoS class and the area budgets) found five cases. The pick per
 previous bank group of item 13 of the plan review was withdrawn in this
 rework, because at 112 candidates it multiplies the pick's area by sixteen.
 Items are numbered on from the plan review.
@@ -385,8 +385,8 @@ pv_top mapped whole missed 2.5 ns on a path from pv_que's insertion stage
 through the queue view into the pick. The plan was changed so that the pick
 reads only flops of pv_que, entries that stage 3 changes are removed by one
 early bit per entry, and each interface's period is split between its two
-units with a wire allowance. One reviewer read the requirements and the
-revised plan and looked for faults that the change brings in.
+units with a wire allowance. The revised plan was reviewed against the
+requirements for faults that the change brings in.
 
 .. list-table::
    :header-rows: 1
