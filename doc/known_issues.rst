@@ -302,11 +302,11 @@ units into a sender and a receiver share of the period less 250 ps of wire
   through the bundle stage to ``sch_cmd_addr``, the stage that misses by
   39 ps in the unit's mapping, with +30 ps of hold. Their figures below are from the earlier
   constraints.
-- pv_rdp at 32 lines and pv_port were laid out only under the earlier
-  constraints, with minimum input and output delays of +125 ps, where the
-  sender's and the receiver's hold budgets did not agree, and false paths on
-  the reset ports. pv_rdp routed there with no negative slack. These are the
-  best figures of both units, not a sign-off.
+- pv_rdp at 32 lines and pv_port were laid out (``make pnr``) only under
+  the earlier constraints, with minimum input and output delays of +125 ps,
+  where the sender's and the receiver's hold budgets did not agree, and false
+  paths on the reset ports. pv_rdp routed there with no negative slack. These
+  are the best figures of both units, not a sign-off.
 - pv_port's first try routed with no DRC violation and +37 ps of hold but
   missed setup by 35 ps (TNS -7,147 ps), from ``rdp_lrd_ready`` into the
   read-buffer data flops, which the grant reaches through about 17 cells of
