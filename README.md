@@ -39,9 +39,6 @@ the sectors of a row that the mask selects and moves only the words it names.
 - Verilog-2005, written for one clock near 400 MHz on ASAP7, with a 1:4
   DFI-style PHY interface.
 
-`doc/known_issues.rst` lists the missed timing targets and every other open
-item.
-
 ## Contents
 
 The tree contains:
@@ -57,8 +54,8 @@ The tree contains:
   mutant table
 - the synthesis and layout setup for the OpenROAD flow in `syn/`
 
-Every figure below names the make target that measured it. The tree does not meet several of the
-requirements' release criteria, and `doc/known_issues.rst` gives each with its
+Every figure below names the make target that measured it. The tree does not
+meet several of the requirements' release criteria, and `doc/known_issues.rst` gives each with its
 best figure: pv_sch is over its cell budget and missed its side of the
 interface split on its own, `make pnr` has signed off only eight of the
 twelve units under the constraints of `syn/unit.sdc`, pv_act among them after
