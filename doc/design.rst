@@ -1487,7 +1487,8 @@ times were taken on a machine that also built and ran testbenches.
 
 ========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
 unit      util   port      setup   TNS SS    hold SS   setup FF  hold FF   DRC  run    peak   result
-                 clock     SS (ps) (ps)      (ps)      (ps)      (ps)           (min)  (GB)
+                 clock     SS      (ps)      (ps)      (ps)      (ps)           (min)  (GB)
+                           (ps)
 ========  =====  ========  ======  ========  ========  ========  ========  ===  =====  =====  ======
 pv_pwr    0.45   fixed     46      0         44        201       -41       0    11     3.1    missed
 pv_reg    0.47   fixed     48      0         54        202       -6        0    21     4.0    missed
