@@ -2086,7 +2086,7 @@ class pv_tests;
     next.phy_wr_delay = 0;
     next.rdlat = next.cl;
     next.wrlat = next.cwl;
-    for (int i = 0; i < 8; i++) reg_write(PV_REG_TIM0 + 12'(4 * i), next.reg_value(PV_REG_TIM0 + 12'(4 * i)));
+    upd_stage(next);
     fork
       rand_traffic(300, 40);
     join_none
