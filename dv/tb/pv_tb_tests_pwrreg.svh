@@ -315,34 +315,29 @@
     return a < b ? a : b;
   endfunction
 
-  // The device model checks a pair of commands that straddles an update with the smaller values
-  function void live_model_both(pv_timing a, pv_timing b);
-    tm.trcd = live_min(a.trcd, b.trcd); tm.trp = live_min(a.trp, b.trp);
-    tm.tras = live_min(a.tras, b.tras); tm.trc = live_min(a.trc, b.trc);
-    tm.trrd_s = live_min(a.trrd_s, b.trrd_s); tm.trrd_l = live_min(a.trrd_l, b.trrd_l);
-    tm.tfaw = live_min(a.tfaw, b.tfaw); tm.trtp = live_min(a.trtp, b.trtp);
-    tm.twr = live_min(a.twr, b.twr); tm.tccd_s = live_min(a.tccd_s, b.tccd_s);
-    tm.tccd_l = live_min(a.tccd_l, b.tccd_l); tm.twtr_s = live_min(a.twtr_s, b.twtr_s);
-    tm.twtr_l = live_min(a.twtr_l, b.twtr_l); tm.trtw = live_min(a.trtw, b.trtw);
-    tm.trtrs = live_min(a.trtrs, b.trtrs); tm.trfc = live_min(a.trfc, b.trfc);
-    tm.txs = live_min(a.txs, b.txs); tm.txp = live_min(a.txp, b.txp);
-    tm.tcke = live_min(a.tcke, b.tcke);
-  endfunction
-
+  // The harness moves tm over in the cycle in which the active set takes the update, and the device
+  // model holds a pair across it to the smaller of the two values
   task live_update();
     pv_timing next = live_timing();
     bit [11:0] offsets[6] = '{PV_REG_TIM0, PV_REG_TIM1, PV_REG_TIM2, PV_REG_TIM3, PV_REG_TIM5, PV_REG_TIM7};
+    int waited = 0;
     foreach (offsets[i]) live_write(offsets[i], next.reg_value(offsets[i]));
-    live_model_both(live_set, next);
     tb_note("test", $sformatf("update to tRCD %0d tRP %0d tRAS %0d tRFC %0d tXS %0d tXP %0d tCKE %0d, from tRFC %0d tXS %0d tXP %0d tCKE %0d",
                               next.trcd, next.trp, next.tras, next.trfc, next.txs, next.txp, next.tcke,
                               live_set.trfc, live_set.txs, live_set.txp, live_set.tcke));
+    timing_next = next;
     live_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    while (timing_next != null && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (timing_next != null) begin
+      tb_fail("test", $sformatf("update %0d never reached the active set", live_updates));
+      timing_next = null;
+      tm.copy(next);
+    end
     reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 400);
-    // Bank and rank timers loaded before the copy may still run on the old values
-    repeat (200) @(posedge vif.clk);
     live_set = next;
-    tm.copy(next);
     live_updates++;
   endtask
 
