@@ -380,9 +380,13 @@ Verification not closed
   tZQ has passed after the last ZQC, and ``update_all`` asks it of no rule.
   A pair across a lowering update cannot be counted this way, so no test
   shows which of the two values the controller used for it.
-  ``update_column`` plants its tWTR pairs, but its tRTW pairs come from the
-  random traffic alone: seed 8, run as a probe and not in the list, had none
-  and failed that count, and tCCD_L had a single pair on some seeds.
+  ``update_column`` plants a pair after every update that lowers its group,
+  for tWTR_L, tWTR_S, tRTW and tCCD_L in turn, three of each a run. A pair
+  starts only once its rank has pulled in all 8 refreshes, because a REF
+  pulled in between the two commands held the second past the raised value.
+  On seeds 1 to 16 (``make tb-run TEST=update_column SEED=n``) every planted
+  pair was counted, and the fewest pairs of a run were 3 for tRTW and 4 for
+  tCCD_L. The counts of tCCD_S and tRTRS still come from the random traffic.
 - pv_phy flags a burst as lost when its last beat shares a DFI cycle with an
   error in another burst's lanes, or when it is the third burst held back a
   cycle. Whether that fits "has not received its last beat" is open, and no

@@ -342,22 +342,39 @@
     endcase
   endtask
 
-  // Column group: a WR and then a RD to the same rank across a raised tWTR_L or tWTR_S. The RD
-  // follows the UPDATE write to a column of the WR's open row or to another bank group, so it goes
-  // out soon after the copy and only the older value allows it.
+  // Column group: two column commands to the same rank across a raised rule (WR then RD for tWTR,
+  // RD then WR for tRTW, RD then RD for tCCD_L). The second follows the UPDATE write to a column of
+  // the first one's open row, or to another bank group for tWTR_S, so it goes out soon after the copy
+  // and only the older value allows it.
   task upd_column_pair(input pv_timing next, input pv_rule_e rule);
     bit found;
+    int waited = 0;
     int rank = rand_range(0, 3);
     int group = rand_range(0, 3);
     int bank = rand_range(0, 3);
     int row = rand_range(0, 3);
-    int read_group = rule == RULE_TWTR_L ? group : (group + rand_range(1, 3)) % 4;
+    int second_group = rule == RULE_TWTR_S ? (group + rand_range(1, 3)) % 4 : group;
+    bit first_write = rule == RULE_TWTR_L || rule == RULE_TWTR_S;
+    bit [34:0] first_addr = addr_of(rank, group, bank, row, 0);
+    bit [34:0] second_addr = addr_of(rank, second_group, bank, row, 1);
+    bit [3:0] first_op = first_write ? PV_OP_WR : PV_OP_RD;
     upd_hold = 1;
     wait_idle();
-    send(make_write(rank % 4, addr_of(rank, group, bank, row, 0), 1, 5));
-    gate_wait_op(rank, PV_OP_WR, PV_OP_WR, 8000, found);
-    if (!found) tb_fail("test", $sformatf("rank %0d got no WR ahead of the update", rank));
-    upd_go(next, make_read(rank % 4, addr_of(rank, read_group, bank, row, 1), 1, 5));
+
+    // An idle rank pulls in refreshes, and a REF between the two commands holds the second past the
+    // raised value. The pair therefore starts once the rank has pulled in all 8 and its next tREFI
+    // tick is at least 500 cycles away.
+    while (waited < 20000 && (dev.refs_owed(rank, 4 * now_cycle) > -8 ||
+                              (4 * now_cycle - dev.credit_from[rank]) % tm.trefi > tm.trefi - 2000)) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (waited >= 20000) tb_fail("test", $sformatf("rank %0d never had 8 refreshes pulled in", rank));
+
+    send(first_write ? make_write(rank % 4, first_addr, 1, 5) : make_read(rank % 4, first_addr, 1, 5));
+    gate_wait_op(rank, first_op, first_op, 8000, found);
+    if (!found) tb_fail("test", $sformatf("rank %0d got no %s ahead of the update", rank, first_write ? "WR" : "RD"));
+    upd_go(next, rule == RULE_TRTW ? make_write(rank % 4, second_addr, 1, 5) : make_read(rank % 4, second_addr, 1, 5));
     upd_hold = 0;
   endtask
 
@@ -387,11 +404,13 @@
       end
       repeat (rand_range(150, 800)) @(posedge vif.clk);
 
-      // Column group: after even updates that leave tWTR low, two more raise one tWTR and put it back
-      if (group == UPD_COLUMN && u % 2 == 0 && tm.twtr_l <= 12 && tm.twtr_s <= 4) begin
+      // Column group: after every update that lowers the group, two more raise one rule and put it back
+      if (group == UPD_COLUMN && tm.twtr_l <= 12 && tm.twtr_s <= 4) begin
         pv_timing raised = new();
         pv_timing back = new();
-        pv_rule_e rule = column_pairs % 2 == 0 ? RULE_TWTR_L : RULE_TWTR_S;
+        pv_rule_e planted[4] = '{RULE_TWTR_L, RULE_TWTR_S, RULE_TRTW, RULE_TCCD_L};
+        pv_rule_e rule = planted[column_pairs % 4];
+        int pairs_before = dev.old_value_pairs[rule];
         back.copy(tm);
         raised.copy(tm);
         raised.set_rule_value(rule, rand_range(160, 255));
@@ -399,7 +418,8 @@
         upd_column_pair(raised, rule);
         upd_stage(back);
         upd_go(back);
-        tb_note("test", $sformatf("%s raised to %0d for a planted pair and put back", rule_name(rule), raised.rule_value(rule)));
+        tb_note("test", $sformatf("%s raised to %0d for a planted pair and put back, %0d pairs counted",
+                                  rule_name(rule), raised.rule_value(rule), dev.old_value_pairs[rule] - pairs_before));
         column_pairs++;
         repeat (rand_range(150, 800)) @(posedge vif.clk);
       end
