@@ -737,8 +737,8 @@ pv_msk    40,752   5,588       151         0           -26         ``rdp_free_va
 pv_que    79,779   10,512      18          0           -26         ``wdp_word_any`` to ``que_wq_mask``
 pv_wdp    56,626   8,946       101         0           -32         ``wdp_word_any`` flop to its port
 pv_rdp    87,864   13,814      101         0           -26         ``rdp_skip_rd`` flop to its port
-pv_sch    331,245  35,921      -39         -999        -17         ``bnk_col_now`` through the bundle
-                                                                   stage to ``sch_act_valid``
+pv_sch    360,449  38,642      -36         -1,039      -17         ``bnk_act_now`` through the bundle
+                                                                   stage to ``sch_cmd_valid``
 pv_bnk    42,187   5,321       95          0           -17         ``sch_pre_row`` to ``bnk_lat_row``
 pv_act    49,873   5,484       14          0           -26         ``sch_cmd_addr`` to ``act_fit_now``
 pv_bst    17,889   1,974       101         0           -26         ``bst_rank_quiet`` flop to its port
@@ -1192,23 +1192,30 @@ but pv_sch_out, whose RTL is the same, mapped to 32,383 cells instead of
 325,895 cells, hold +35 ps at FF). A late select of precomputed ACT and PRE
 placements by pv_bnk's ACT code, tried in the same round, took -104 ps on
 this path and pushed ``bnk_pre_now`` to -56 ps, so it was not kept. The
-latest mapping has -39 ps (TNS -999 ps, 331,245 cells), now from
-``bnk_col_now`` through the bundle stage to ``sch_act_valid``. pv_bnk forms its
-``_now`` codes from its timers in logic. Registering them in pv_bnk would
-shorten the path.
+current mapping has -35.5 ps (TNS -1,039 ps, 360,449 cells) from
+``bnk_act_now`` through the bundle stage to ``sch_cmd_valid``, and all 49 of
+its misses are outputs of the bundle. pv_bnk forms its ``_now`` codes from its
+timers in logic. Registering them in pv_bnk would shorten the path.
 
-On the current RTL we mapped pv_sch only at its layout depths, flat, as its
-layout maps it (``make -C syn unit-pv_sch PNR_DEPTHS=1``). It has 59,292
-cells, -168 ps of setup at SS (TNS -4,793 ps) and +231 ps at FF. Of the 90
-paths that miss, 86 reach an output from an input through the bundle stage,
-the worst from ``bnk_act_now`` to ``sch_act_valid``, and four end at
-``rdy_pre_free`` with -0.6 ps. Before the read hold of a capped write waited
-for its bank, the unit had 58,690 cells and -211 ps (TNS -7,710 ps), with
-every path that ends at a flop met, the worst with +45 ps. Before the capped mark was formed per
-bank, rather than selected by the PRE's bank after the late fit, and before
-the entries' capped bit lost its update at a PRE or ACT, the unit had 59,750
-cells and -221 ps (TNS -14,509 ps), with -74 ps from ``que_rq_new`` into the
-mark.
+The capped mark that follows a request reaching the age cap is set from a
+per-bank OR of the capped requests that fit the open or latched row, and
+every entry's status and ``rdy_pre_free`` read the mark in the same cycle.
+The fit is formed from the entries held before this cycle's writes
+(``cand_held``), with the read queue's eligibility taken from
+``que_rq_valid``. Formed from the eligibility with the new-entry pulse in it,
+as at first, the path ran from ``que_rq_new`` (1,580 ps at the port) through
+the OR over 112 candidates and missed by 376 ps (TNS -48,033 ps, 252
+endpoints, 112 of them ``rdy_pre_free`` and 61 ``bank_lat_capped_q``). A new
+read never lands on a valid entry (``a_new_read_free`` of pv_que_chk), so the
+two forms give the same fit.
+
+Mapped flat at its layout depths, as its layout maps it (``make -C syn
+unit-pv_sch PNR_DEPTHS=1``), pv_sch has 58,462 cells, -196 ps of setup at SS
+(TNS -5,868 ps) and +215 ps at FF. All 96 paths that miss reach an output
+from an input through the bundle stage, the worst from ``bnk_pre_now`` to
+``sch_act_valid``. With the earlier fit the same mapping had -168 ps, four
+of its misses at ``rdy_pre_free`` by 0.6 ps, and the bundle's RTL has not
+changed in between.
 
 The split leaves a path from ``bnk_*_now`` (650 ps) to ``sch_cmd_*`` and
 ``sch_act_valid`` (1,250 ps) 600 ps. In the mapped netlist the select of the
@@ -1398,7 +1405,7 @@ pv_sch    8 read and 6 write entries    55,114            248,428
 With the bundle stage that reads the winners' latches from pv_sch_st, pv_sch
 is 53,749 generic cells at its layout depths and 251,993 at the product's
 (``make -C syn generic-pv_sch``, with ``PNR_DEPTHS=1`` for the first). Mapped flat
-at its layout depths on the current RTL it is 58,690 cells (``make -C syn
+at its layout depths on the current RTL it is 58,462 cells (``make -C syn
 unit-pv_sch PNR_DEPTHS=1``).
 
 At 32 lines each port may hold 8 lines, a quarter of the buffer as at 128,
@@ -1548,6 +1555,11 @@ routing. After global routing the
 flow's own timing at SS had -311 ps of setup (TNS -36,277 ps) from
 ``bnk_act_now`` through the bundle stage to ``sch_cmd_addr``, the stage that
 misses in the unit's mapping, and +30 ps of hold.
+
+The last runs of pv_port, pv_wdp and pv_rdp ran one at a time beside
+testbench builds and mappings, and each was stopped by the machine's memory
+limit in the first pass of detailed routing (the flow's own peak 15.9, 18.2
+and 20.4 GB). They gave no figure.
 
 The layouts below ran under the interface split with the earlier hold
 budget (a minimum delay of +125 ps on every input and output) and with the
@@ -1734,18 +1746,18 @@ pv_bnk 290 ps, and the bundle inputs keep -31 ps (``sch_cmd_addr``) and
 the PRE's bank before the write to the latches would take it off the share,
 at the cost of one cycle before pv_sch sees the latched row.
 
-pv_wdp and pv_sch at 8 and 6 entries have not been laid out
-under the split, and pv_que, pv_rdp and pv_sch have not been placed at full
+pv_port, pv_rdp and pv_wdp have not been laid out to the end under the
+current split, pv_sch at 8 and 6 entries only to detailed routing on an
+earlier RTL, and pv_que, pv_rdp and pv_sch have not been placed at full
 size (see ``known_issues.rst``, Missed targets). A survey of the flat
 mappings at SS found no path from an input port to an output port in
 pv_wdp, pv_bnk, pv_port and pv_act. pv_rdp has four, from ``port_lrd_valid`` to ``rdp_lrd_ready``, with
 +183 ps at synthesis. pv_sch at 8 and 6 entries had 129, 110 of them
 negative at synthesis, the worst -660 ps from ``bnk_lat_valid`` through
 about 41 cell levels to ``sch_cmd_addr``. Mapped flat on the current RTL
-(``make -C syn unit-pv_sch PNR_DEPTHS=1``, 59,292 cells, 6,560 um2) 86
-paths to its outputs still miss their share, by up to 168 ps (TNS -4,793
-ps), the worst from ``bnk_act_now`` to ``sch_act_valid``, and four paths to
-``rdy_pre_free`` miss by 0.6 ps.
+(``make -C syn unit-pv_sch PNR_DEPTHS=1``, 58,462 cells, 6,523 um2) 96
+paths to its outputs still miss their share, by up to 196 ps (TNS -5,868
+ps), the worst from ``bnk_pre_now`` to ``sch_act_valid``.
 Its layout cannot meet the split before these paths change.
 
 ``make gls NETLIST=<file>`` runs two checks on a mapped netlist of pv_top,

@@ -74,8 +74,8 @@ rejects the indices, so the row cannot be simulated as written. A copy built
 with those two warnings waived folds the write to ``row[16]`` onto ``row[0]``
 and fails ``unit_sch_timing_random``, but that is not the row's circuit. Yosys
 drops the assignment out of range, as the language does, and ``equiv-84``
-proves the two copies of pv_sch_st equal (5,478 of 5,478 points by
-``equiv_simple``). An abc pdr run of the same pair was stopped undecided
+proves the two copies of pv_sch_st equal (9,127 of 9,127 cells by
+``equiv_simple`` on the current RTL). An abc pdr run of the same pair was stopped undecided
 after 16 minutes.
 
 Two rows are waived, the most the table allows. Row 21 sets the reset value
@@ -229,31 +229,35 @@ units into a sender and a receiver share of the period less 250 ps of wire
   it needed: the late PRE bit per candidate (13,210 more), the per-tier age
   order (3,744 fewer) and the bundle stage that reads the winners' status and
   places every command one-hot (17,804 more). The unit now maps to 331,245
-  cells on its own (``make -C syn unit-pv_sch``). The read hold of pv_sch_rdy
-  and the capped mark that follows a request reaching the age cap after its
-  row's PRE or ACT then took it from 293,737 to 326,953 generic cells
-  (``make -C syn generic-pv_sch``), and it has not been mapped at the
-  product's depths since. The
-  read hold now takes a flag per rank from the write-queue pick (an AND of
-  each capped write's readiness with the bank code the pick already selects,
-  and an OR per rank), which has not been synthesized. Most of the picks' cells are the selects
+  cells on its own (``make -C syn unit-pv_sch``). The read hold of a capped
+  write, which takes a flag per rank from the write-queue pick, and the
+  capped mark that follows a request reaching the age cap after its row's
+  PRE or ACT then took it to 360,449 cells on its own (``make -C syn
+  unit-pv_sch``). Most of the picks' cells are the selects
   of the per-bank codes by each candidate's bank, and the ways left to shrink
   them lengthen the pick loop.
 - pv_sch misses its side of the interface split on its own after two
-  attempts at the bundle stage, by -39 ps of setup at SS (TNS -999 ps,
-  ``make -C syn unit-pv_sch``, 331,245 cells), from ``bnk_col_now`` through
-  the command's placement to ``sch_act_valid``. The mappings before had -60
-  and -104 ps on the same stage, and the attempts before that -68, -124, -372
-  and -1,060 ps. The pick and every other output of the bundle meet their
-  shares. On the current RTL, mapped flat at its layout depths of 8 read and
-  6 write entries (``make -C syn unit-pv_sch PNR_DEPTHS=1``, 59,292 cells),
-  it misses by -168 ps at SS (TNS -4,793 ps) from ``bnk_act_now`` through
-  the bundle to ``sch_act_valid``. 86 of its 90 misses are paths from an
-  input to an output, and the other four end at ``rdy_pre_free`` with
-  -0.6 ps. Before the read hold of a capped write waited for its bank, the
-  same mapping had 58,690 cells, -211 ps and no miss at a flop. Two more cycle-exact forms of the placement did not help. The
-  bundle closes a one-cycle loop with pv_bnk's timers, and a fix must take
-  pv_bnk's ``_now`` codes out of its path (``design.rst``, Synthesis).
+  attempts at the bundle stage, by -35.5 ps of setup at SS (TNS -1,039 ps,
+  ``make -C syn unit-pv_sch``, 360,449 cells), from ``bnk_act_now`` through
+  the command's placement to ``sch_cmd_valid``. All 49 failing endpoints are
+  outputs of the bundle stage (``sch_cmd_addr``, ``sch_cmd_rank`` and
+  ``sch_cmd_valid``), and every path that ends at a flop meets, with +295 ps
+  of setup at FF. The mapping before the capped mark that follows a request
+  reaching the age cap had -39 ps (TNS -999 ps, 41 endpoints, 331,245
+  cells), and the mappings before it -60 and -104 ps on the same stage. The
+  first form of that mark took the fit from this cycle's queue view, with
+  the read queue's new-entry pulse in it, and had -376 ps (TNS -48,033 ps,
+  252 endpoints, 360,463 cells), 173 of the misses from ``que_rq_new``
+  through the mark into ``rdy_pre_free`` and ``bank_lat_capped_q``. The pick
+  and every other output of the bundle meet their shares. Mapped flat at its
+  layout depths of 8 read and 6 write entries (``make -C syn unit-pv_sch
+  PNR_DEPTHS=1``, 58,462 cells) it misses by -196 ps at SS (TNS -5,868 ps)
+  from ``bnk_pre_now`` through the bundle to ``sch_act_valid``, on all 96
+  failing endpoints outputs of the bundle stage. ABC drives that output at
+  the end of a chain of five buffers that also feeds the unit's own copies
+  of the issued commands. The same mapping gave -168 ps before the last
+  change, with the bundle's RTL unchanged. The bundle closes a one-cycle
+  loop with pv_bnk's timers (``design.rst``, Synthesis).
 - pv_que meets its side of the split on its own with 18 ps at SS
   (``make -C syn unit-pv_que``, 79,779 cells), from ``wdp_word_any`` through
   one AND gate to ``que_wq_mask``, a path that the split leaves 40 ps. A
@@ -292,15 +296,17 @@ units into a sender and a receiver share of the period less 250 ps of wire
   the input ``sch_starve[2]``, and meets it with +9 ps only after the hold
   repair step ``make -C syn eco-pv_act``, which is not part of ``make pnr``.
 - pv_port, pv_rdp and pv_wdp have not been laid out under the
-  current constraints, because layouts run one at a time and take 30 to
-  110 minutes each.
+  current constraints. Their last runs of ``make -C syn pnr-<unit>``, one at
+  a time beside testbench builds and mappings, were each stopped by the
+  machine's memory limit in the first pass of detailed routing (at 15.9,
+  18.2 and 20.4 GB of the flow's own peak), with no figure.
 - pv_sch at 8 and 6 entries (62,242 cells placed at 41%), at its first
   attempt, on its RTL before the capped mark was formed per bank and before
   the read hold of a capped write waited for its bank, reached detailed routing and was stopped
   there without a figure. After global routing it missed setup at SS by
   311 ps (TNS -36,277 ps, the flow's own timing) from ``bnk_act_now``
-  through the bundle stage to ``sch_cmd_addr``, the stage that misses by
-  39 ps in the unit's mapping, with +30 ps of hold. Their figures below are from the earlier
+  through the bundle stage to ``sch_cmd_addr``, the stage that misses in
+  the unit's mapping, with +30 ps of hold. Their figures below are from the earlier
   constraints.
 - pv_rdp at 32 lines and pv_port were laid out (``make pnr``) only under
   the earlier constraints, with minimum input and output delays of +125 ps,
@@ -312,10 +318,6 @@ units into a sender and a receiver share of the period less 250 ps of wire
   read-buffer data flops, which the grant reaches through about 17 cells of
   control logic and a buffer tree of fanout 35. A second try needs the grant
   moved to the end of that select.
-- pv_sch at 8 and 6 entries has not been laid out. Mapped flat, 100 of its
-  outputs miss the split by up to 110 ps already at synthesis, from the
-  ``_now`` codes of pv_bnk, so its layout cannot meet the split until these
-  paths change.
 - pv_que, pv_rdp and pv_sch have not been placed at full size.
 - pv_que's through ports are left without port buffers in its layout, and
   ``syn/unit.sdc`` gives no driving cell or load, so they are timed with an
@@ -519,12 +521,11 @@ Verification not closed
 Coverage
 --------
 
-``make coverage JOBS=2`` passed, on the RTL before the last change of pv_sch_st (the capped mark
-formed per bank), in about 22 minutes of
-wall time, with the compiler cache warm from an earlier run, on a machine
-that was also running a layout and other testbenches. Every unit test (102)
-and every top-level test of the list as it then stood (391) passed and left
-data.
+``make coverage JOBS=2`` passed on the current RTL in 1 hour 48 minutes of
+wall time, with no compiler cache, on two cores that also ran testbench
+builds and mappings (a load of 13 to 20). An earlier run with the cache warm
+took about 22 minutes. Every unit test (102) and every top-level test of the
+list (431) passed and left data.
 
 =======  =======================  =======================
 unit     lines                    branches
@@ -534,7 +535,7 @@ pv_msk   156 of 156 (100.0%)      44 of 44 (100.0%)
 pv_que   348 of 348 (100.0%)      104 of 104 (100.0%)
 pv_wdp   159 of 159 (100.0%)      54 of 54 (100.0%)
 pv_rdp   275 of 275 (100.0%)      117 of 117 (100.0%)
-pv_sch   715 of 715 (100.0%)      226 of 226 (100.0%)
+pv_sch   718 of 718 (100.0%)      224 of 224 (100.0%)
 pv_bnk   220 of 220 (100.0%)      31 of 31 (100.0%)
 pv_act   170 of 170 (100.0%)      36 of 36 (100.0%)
 pv_bst   192 of 192 (100.0%)      19 of 19 (100.0%)
@@ -542,7 +543,7 @@ pv_phy   218 of 218 (100.0%)      56 of 56 (100.0%)
 pv_pwr   432 of 432 (100.0%)      200 of 200 (100.0%)
 pv_reg   224 of 224 (100.0%)      91 of 91 (100.0%)
 common   41 of 41 (100.0%)        27 of 27 (100.0%)
-all      3,548 of 3,548 (100.0%)  1,213 of 1,213 (100.0%)
+all      3,551 of 3,551 (100.0%)  1,211 of 1,211 (100.0%)
 =======  =======================  =======================
 
 The counts leave out the lines waived in ``dv/coverage_waivers.txt``, each
@@ -550,15 +551,15 @@ with its reason there: wiring-only files, the saturation of a 32-bit event
 counter (more than 500 million cycles away) and the owed scrub-drop count of
 ``pv_que_wins.v`` saturating at seven, which cannot exceed one. Both line
 waivers still name an uncovered line, which ``scripts/coverage.py`` checks.
-The new lines of pv_que, pv_sch and pv_pwr are all hit, so no test or waiver
-was added.
+Every line and branch of pv_sch is hit, the held-entry fit of the capped mark
+included, so no test or waiver was added.
 
 The run hit 361 of the 364 cover bins, and the other three are waived: the
 two INCR crosses of more than 128 beats of 32 bytes, which cross 4 KB, and
 ``cg_pred`` train and decay in one cycle, which the history cannot produce
 because a read either finds its line and trains or enters as a new line and
-decays the oldest. The run counts 6,460 debt-forced and 1,410 gap-forced REFs
-in ``cg_ref``.
+decays the oldest. The run counts 14,087 debt-forced and 1,501 gap-forced
+REFs in ``cg_ref``, summed over the tests.
 
 Weaknesses
 ----------

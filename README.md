@@ -111,13 +111,13 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | idle controller, two reads of one line from two ports, one cycle apart, AR to command on the DFI | at most 6 and 7 cycles (the specification's) | 6 and 7 cycles | `make test` (top_latency_same_line_s1) |
 | tCCD_S, tCCD_L and tRTRS of 1, last PHY beat to RVALID of the third burst ending in one DFI cycle | at most 5 cycles (the specification's) | 5 cycles, in 105 and 81 DFI cycles with three bursts ending, every word correct | `make test` (top_ret_min_spacing_s1 and _s2) |
 | QoS class under contention, high-class port against low-class port | lower mean and maximum latency, every read within 4 x AGE_CAP (512 cycles at the test's AGE_CAP of 128) | mean 84.1 against 153.9 cycles, maximum 187 against 205 | `make test` (top_qos_class_s1) |
-| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act), pv_que +18 ps on the word flags that pass through it. pv_sch misses it. Mapped flat at its layout depths of 8 read and 6 write entries on the current RTL it has -168 ps from `bnk_act_now` through the bundle to `sch_act_valid` (TNS -4,793 ps). 86 of the 90 misses are paths from an input to an output, and the other four end at `rdy_pre_free` with -0.6 ps. Its product depths were last mapped before the capped mark that follows a request reaching the age cap (-39 ps). pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn unit-pv_sch PNR_DEPTHS=1`, `make -C syn synth-top` |
-| mapped cells of pv_sch | at most 200,000 (its budget) | 331,245 mapped alone before its last three changes, 326,953 generic cells before the last change of pv_sch_pick and pv_sch_rdy (295,977 before it). 59,292 mapped flat at its layout depths on the current RTL | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch`, `make -C syn unit-pv_sch PNR_DEPTHS=1` |
-| line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived, on the RTL before the last change of pv_sch_st | `make coverage` |
+| clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act), pv_que +18 ps on the word flags that pass through it. pv_sch misses it on its bundle stage alone: -35.5 ps at SS (TNS -1,039 ps) at the product's depths, all 49 failing endpoints outputs of the bundle (`bnk_act_now` to `sch_cmd_valid` and `sch_cmd_addr`), against -39 ps (TNS -999 ps) before the capped mark that follows a request reaching the age cap and -376 ps (TNS -48,033 ps, from `que_rq_new` into `rdy_pre_free`) with that mark's first form. Mapped flat at its layout depths of 8 read and 6 write entries it has -196 ps from `bnk_pre_now` to `sch_act_valid` (TNS -5,868 ps), again only on outputs of the bundle. pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn unit-pv_sch`, `make -C syn unit-pv_sch PNR_DEPTHS=1`, `make -C syn synth-top` |
+| mapped cells of pv_sch | at most 200,000 (its budget) | 360,449 mapped alone at the product's depths, 331,245 before the read hold of a capped write and the capped mark that follows a request reaching the age cap. 58,462 mapped flat at its layout depths | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch`, `make -C syn unit-pv_sch PNR_DEPTHS=1` |
+| line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
 | mutant table | every row killed or proved equivalent, at most two waived | 90 rows: 81 killed (row 104 on its own), 7 proved equivalent, 2 waived | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
-| clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg, pv_msk, pv_bnk, pv_que (16 and 12 entries), pv_bst, pv_phy and pv_act routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +0.3 ps of setup at SS in pv_que, +1 ps in pv_bnk). pv_act met hold at FF only after the hold repair step (`make -C syn eco-pv_act`, +9 ps), having missed it by 3 ps in the flow. pv_que's layout ran under the earlier hold check of its through paths and was timed again under the current SDC. pv_sch at 8 and 6 entries, at its first attempt on an earlier RTL, was stopped in detailed routing and had -311 ps of setup at SS after global routing, on its bundle stage. pv_port, pv_rdp and pv_wdp have not been laid out under these constraints (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
+| clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg, pv_msk, pv_bnk, pv_que (16 and 12 entries), pv_bst, pv_phy and pv_act routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +0.3 ps of setup at SS in pv_que, +1 ps in pv_bnk). pv_act met hold at FF only after the hold repair step (`make -C syn eco-pv_act`, +9 ps), having missed it by 3 ps in the flow. pv_que's layout ran under the earlier hold check of its through paths and was timed again under the current SDC. pv_sch at 8 and 6 entries, at its first attempt on an earlier RTL, was stopped in detailed routing and had -311 ps of setup at SS after global routing, on its bundle stage. pv_port, pv_rdp and pv_wdp have not been laid out under these constraints: their last runs were stopped by the machine's memory limit in detailed routing (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
 
 ## Continuous integration
 
@@ -154,11 +154,11 @@ Their last results, from 2026-12-22 to 2026-12-24:
 
 | target | last result |
 |---|---|
-| `make formal` | on the current RTL, all 10 proofs pass, the longest in 35 s, on a loaded machine |
-| `make coverage` | on the RTL before the last change of pv_sch_st passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in about 22 minutes with two jobs and a warm compiler cache on a loaded machine (`doc/known_issues.rst`, Coverage) |
-| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 76 s) and `pv_insert.m` passes (482,906 states, 107 s) on a loaded machine |
-| `make synth` | the unit mappings ran on the current RTL: all but pv_sch meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_que by 18 ps on its through paths, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch mapped to 331,245 cells against its budget of 200,000, with -39 ps from `bnk_col_now` through the command bundle, TNS -999 ps, on its RTL before the capped mark that follows a request reaching the age cap. On the current RTL it was mapped only at its layout depths (`make -C syn unit-pv_sch PNR_DEPTHS=1`, 59,292 cells), with -168 ps at SS from `bnk_act_now` through the bundle to `sch_act_valid`, TNS -4,793 ps, four of its 90 misses at flops by 0.6 ps, and +231 ps at FF (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
-| `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min), pv_msk (+68, +28, 47 min), pv_bnk (+1, +34, 110 min) pv_que at 16 and 12 entries (+0.3, +27, 32 min), pv_bst (+27, +29, 29 min), pv_phy (+34, +8, 54 min) and pv_act (+12, +9 after `make -C syn eco-pv_act`, 96 min and 20 min) routed with no DRC violation and no negative slack at either corner. In the flow alone pv_act missed hold at FF by 3 ps on the input `sch_starve[2]`. pv_que ran under the earlier hold check of its through paths, where it missed hold at FF by 11 ps, and its figures are the routed netlist timed under the current SDC. Its first attempt, on the RTL before the view was restructured, missed by -26 ps of setup at SS and -10 ps of hold at FF. With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_sch at 8 and 6 entries was stopped in detailed routing at its first attempt, on an earlier RTL, with -311 ps of setup at SS after global routing (TNS -36,277 ps) from `bnk_act_now` through the bundle stage. pv_port, pv_rdp and pv_wdp were not laid out under these constraints. Run times are on a machine that also ran CI and testbenches |
+| `make formal` | on the current RTL, all 10 proofs pass, the longest in 156 s of wall time on two cores shared with other jobs |
+| `make coverage` | on the current RTL passes: 100% of lines and branches of every unit after the waivers of `dv/coverage_waivers.txt`, no new waiver, 361 of 364 cover bins hit and the other 3 waived, in 1 hour 48 minutes with two jobs and no compiler cache on two cores shared with other jobs (`doc/known_issues.rst`, Coverage) |
+| `make model` | on the current tree, `pv_order.m` passes (3,032,917 states, 461 s) and `pv_insert.m` passes (482,906 states, 553 s) on two cores shared with other jobs |
+| `make synth` | the unit mappings ran on the current RTL: all but pv_sch meet 2.5 ns at SS under the interface split of `syn/unit.sdc`, pv_que by 18 ps on its through paths, pv_act by 14 ps and every other unit by 64 ps or more. pv_sch mapped to 360,449 cells against its budget of 200,000 (`make -C syn unit-pv_sch`), with -35.5 ps at SS from `bnk_act_now` through the command bundle, TNS -1,039 ps, every one of its 49 misses an output of the bundle, and +295 ps at FF. At its layout depths (`make -C syn unit-pv_sch PNR_DEPTHS=1`, 58,462 cells) it has -196 ps at SS from `bnk_pre_now` to `sch_act_valid`, TNS -5,868 ps, all 96 misses outputs of the bundle, and +215 ps at FF (`doc/design.rst`, Synthesis). Before placement each unit's worst hold at FF is the removal check of its reset port over an ideal net (-17 to -32 ps). `make -C syn synth-top` was not rerun: on an earlier RTL pv_top mapped whole to 1,037,695 cells with +303 ps at SS and -1.7 ps of hold at FF before placement |
+| `make pnr` | under the current `syn/unit.sdc`, port delays from the reference pin: pv_pwr (+42 ps setup at SS, +29 ps hold at FF, 6 min), pv_reg (+43, +26, 12 min), pv_msk (+68, +28, 47 min), pv_bnk (+1, +34, 110 min) pv_que at 16 and 12 entries (+0.3, +27, 32 min), pv_bst (+27, +29, 29 min), pv_phy (+34, +8, 54 min) and pv_act (+12, +9 after `make -C syn eco-pv_act`, 96 min and 20 min) routed with no DRC violation and no negative slack at either corner. In the flow alone pv_act missed hold at FF by 3 ps on the input `sch_starve[2]`. pv_que ran under the earlier hold check of its through paths, where it missed hold at FF by 11 ps, and its figures are the routed netlist timed under the current SDC. Its first attempt, on the RTL before the view was restructured, missed by -26 ps of setup at SS and -10 ps of hold at FF. With the earlier port clock of fixed latency pv_pwr, pv_reg and pv_bst missed hold at FF by 41, 6 and 21 ps. pv_sch at 8 and 6 entries was stopped in detailed routing at its first attempt, on an earlier RTL, with -311 ps of setup at SS after global routing (TNS -36,277 ps) from `bnk_act_now` through the bundle stage. pv_port, pv_rdp and pv_wdp were not laid out under these constraints: their last runs were stopped by the machine's memory limit in the first pass of detailed routing, beside testbench builds. Run times are on a machine that also ran CI and testbenches |
 | `make gls` | not rerun on the current RTL. On the pv_top netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), the check from unknown values passes (614 cycles after reset, no unknown control output, 84 s compile at 11.7 GB, 5 min run), and the smoke test passes, built from the netlist rewritten as plain gates and flops (11 min to verilate at 9.4 GB, 12 min to compile with three jobs, 2 s run). Both also pass on the netlist of tree 1edf78d and on the pv_reg netlist (`GLS_UNIT=pv_reg`) |
 
 The details are in `doc/known_issues.rst` and `doc/design.rst`.
