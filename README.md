@@ -114,7 +114,7 @@ benches build two at a time with two compile jobs each, whatever `JOBS` is.
 | clock at the slow ASAP7 corner | 400 MHz | 11 of 12 units meet their share of the interface split on their own, the smallest margin +14 ps (pv_act), pv_que +18 ps on the word flags that pass through it. pv_sch misses it on its bundle stage alone: -35.5 ps at SS (TNS -1,039 ps) at the product's depths, all 49 failing endpoints outputs of the bundle (`bnk_act_now` to `sch_cmd_valid` and `sch_cmd_addr`), against -39 ps (TNS -999 ps) before the capped mark that follows a request reaching the age cap and -376 ps (TNS -48,033 ps, from `que_rq_new` into `rdy_pre_free`) with that mark's first form. Mapped flat at its layout depths of 8 read and 6 write entries it has -196 ps from `bnk_pre_now` to `sch_act_valid` (TNS -5,868 ps), again only on outputs of the bundle. pv_top mapped whole had +303 ps at SS before placement (1,037,695 cells) on an earlier RTL | `make synth` (`make -C syn unit-<unit>`), `make -C syn unit-pv_sch`, `make -C syn unit-pv_sch PNR_DEPTHS=1`, `make -C syn synth-top` |
 | mapped cells of pv_sch | at most 200,000 (its budget) | 360,449 mapped alone at the product's depths, 331,245 before the read hold of a capped write and the capped mark that follows a request reaching the age cap. 58,462 mapped flat at its layout depths | `make -C syn unit-pv_sch`, `make -C syn generic-pv_sch`, `make -C syn unit-pv_sch PNR_DEPTHS=1` |
 | line and branch coverage of every unit | at least 90% of lines and branches, 95% of lines per unit | 100% of lines and branches of every unit after the waivers, 361 of 364 cover bins hit and 3 waived | `make coverage` |
-| mutant table | every row killed or proved equivalent, at most two waived | 90 rows: 81 killed (row 104 on its own), 7 proved equivalent, 2 waived | `make mutants` (in CI) |
+| mutant table | every row killed or proved equivalent, at most two waived | 90 rows: 81 killed, 7 proved equivalent, 2 waived | `make mutants` (in CI) |
 | mapped pv_top from unknown values in Icarus | every control output known after reset | 614 cycles checked after reset, 0 unknown control outputs, on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL | `make gls` (check from unknown values) |
 | one top-level test on the mapped pv_top | passes | the smoke test passes on the netlist of the RTL before the last changes of pv_bnk, pv_bst, pv_sch and pv_wdp (1,028,661 cells), not rerun on the current RTL: 37 reads and 27 writes, 4,333 bytes checked, with the checkers of pv_bnk and pv_bst | `make gls` (smoke test) |
 | clock after layout, setup and hold at the slow and fast corners | 400 MHz, no negative slack | under the current `syn/unit.sdc`, pv_pwr, pv_reg, pv_msk, pv_bnk, pv_que (16 and 12 entries), pv_bst, pv_phy and pv_act routed with no DRC violation and no negative setup or hold slack at SS or FF (worst +0.3 ps of setup at SS in pv_que, +1 ps in pv_bnk). pv_act met hold at FF only after the hold repair step (`make -C syn eco-pv_act`, +9 ps), having missed it by 3 ps in the flow. pv_que's layout ran under the earlier hold check of its through paths and was timed again under the current SDC. pv_sch at 8 and 6 entries, at its first attempt on an earlier RTL, was stopped in detailed routing and had -311 ps of setup at SS after global routing, on its bundle stage. pv_port, pv_rdp and pv_wdp have not been laid out under these constraints: their last runs were stopped by the machine's memory limit in detailed routing (`doc/design.rst`, Layout, and `doc/known_issues.rst`) | `make pnr` |
@@ -188,13 +188,12 @@ The requirements aim CI at half an hour. We hold `.ci/run` to 90 minutes on
 two cores and 45 minutes on eight, inside the CI limit of 120 minutes.
 
 The two-core figure was measured with
-`HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone of the tree
-before its last document commits, while the other six cores ran a layout.
-It took 55.6 minutes and ended with 701 passed and 0 failed: lint, elab, 102
+`HOME=$(mktemp -d) taskset -c 2,3 bash .ci/run` on a clean clone of the tree
+before its last document commits, with nothing heavy on the other cores.
+It took 59.5 minutes and ended with 702 passed and 0 failed: lint, elab, 102
 unit tests, 431 top-level tests, the lint and unit tests at the layout
-depths, the runner and the 89 rows of the mutant table (80 killed, 7 proved
-equivalent, 2 waived). Row 104 was added after that run and was run on its
-own (below). An earlier tree with 73 rows took 65.7 minutes
+depths, the runner and the 90 rows of the mutant table (81 killed, 7 proved
+equivalent, 2 waived) in 35.2 minutes. An earlier tree with 73 rows took 65.7 minutes
 on two cores with nothing else running, so we keep the 90-minute limit. On
 all eight cores an earlier tree took 25.1 minutes. The figures come from
 `build/ci_times.txt`. Processor time is user plus system time. Lint, elab,
@@ -203,15 +202,15 @@ times overlap.
 
 | stage | wall time, two cores | processor time |
 |---|---|---|
-| lint | 3.1 min | 1.1 min |
-| elab | 1.7 min | 0.8 min |
-| unit benches, build | 10.3 min | 7.6 min |
-| layout depths, lint, build and tests | 16.4 min | 9.1 min |
-| top-level bench, build | 13.1 min | 8.0 min |
-| unit tests | 4.7 min | 5.0 min |
-| top-level tests | 11.6 min | 21.3 min |
-| mutants (89 rows) | 29.0 min | 49.1 min |
-| whole run | 55.6 min | |
+| lint | 2.5 min | 0.8 min |
+| elab | 1.6 min | 0.6 min |
+| unit benches, build | 7.7 min | 6.1 min |
+| layout depths, lint, build and tests | 13.4 min | 7.7 min |
+| top-level bench, build | 11.3 min | 6.9 min |
+| unit tests | 4.0 min | 4.3 min |
+| top-level tests | 11.3 min | 21.8 min |
+| mutants (90 rows) | 35.2 min | 57.9 min |
+| whole run | 59.5 min | |
 
 ### Mutant table
 
