@@ -320,20 +320,16 @@
   task live_update();
     pv_timing next = live_timing();
     bit [11:0] offsets[6] = '{PV_REG_TIM0, PV_REG_TIM1, PV_REG_TIM2, PV_REG_TIM3, PV_REG_TIM5, PV_REG_TIM7};
-    int waited = 0;
+    bit copied;
     foreach (offsets[i]) live_write(offsets[i], next.reg_value(offsets[i]));
     tb_note("test", $sformatf("update to tRCD %0d tRP %0d tRAS %0d tRFC %0d tXS %0d tXP %0d tCKE %0d, from tRFC %0d tXS %0d tXP %0d tCKE %0d",
                               next.trcd, next.trp, next.tras, next.trfc, next.txs, next.txp, next.tcke,
                               live_set.trfc, live_set.txs, live_set.txp, live_set.tcke));
     timing_next = next;
     live_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
-    while (timing_next != null && waited < 20000) begin
-      @(posedge vif.clk);
-      waited++;
-    end
-    if (timing_next != null) begin
+    upd_wait_copy(copied);
+    if (!copied) begin
       tb_fail("test", $sformatf("update %0d never reached the active set", live_updates));
-      timing_next = null;
       tm.copy(next);
     end
     reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 400);

@@ -235,19 +235,25 @@
 
   // The harness moves the device model over in the cycle in which the active set changes. A
   // transaction in after is sent once the UPDATE write has finished, so it waits for the copy.
-  task upd_go(input pv_timing next, input pv_axi_txn after = null);
+  // Wait for the harness to move tm over to timing_next, which it does in the cycle of the copy
+  task upd_wait_copy(output bit copied);
     int waited = 0;
-    timing_next = next;
-    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
-    if (after != null) send(after);
     while (timing_next != null && waited < 20000) begin
       @(posedge vif.clk);
       waited++;
     end
-    if (timing_next != null) begin
-      tb_fail("test", $sformatf("update %0d never reached the active set", upd_copies));
-      timing_next = null;
-    end else upd_copies++;
+    copied = timing_next == null;
+    timing_next = null;
+  endtask
+
+  task upd_go(input pv_timing next, input pv_axi_txn after = null);
+    bit copied;
+    timing_next = next;
+    reg_write(PV_REG_CTRL, tm.ctrl_value() | (32'd1 << PV_CTRL_UPDATE));
+    if (after != null) send(after);
+    upd_wait_copy(copied);
+    if (!copied) tb_fail("test", $sformatf("update %0d never reached the active set", upd_copies));
+    else upd_copies++;
     reg_poll(PV_REG_STATUS, PV_STAT_UPD_BUSY, 0, 400);
   endtask
 
